@@ -1,0 +1,797 @@
+=====================================
+Smelter-SPD interface specification
+=====================================
+
+This is the specification of everything seen at the ports and registers of ``sme_top``.
+The testbench and the reference model are written from it. Where the RTL and this text
+disagree, this text decides which is fixed. Items marked *not built* are specified here
+but not yet present in the RTL; the README lists them.
+
+All ports are synchronous to ``clk_i`` (400 MHz). Packed structures and their field
+widths are those of ``sme_pkg`` and ``sme_cfg_pkg``, which are part of this
+specification. Field tables list fields from the most significant end.
+
+Variants
+========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Address width
+     - Expanded entries
+     - Policies
+     - SAs
+   * - gw4
+     - 32
+     - 16,384 (16 banks x 256 buckets x 4) plus a 64-entry stash
+     - 4,096
+     - 16,384
+   * - gw4 quarter size (layout only)
+     - 32
+     - 4,096 plus the stash
+     - 1,024
+     - 4,096
+   * - gw46 (*not built*)
+     - 128
+     - 8,192 plus the stash
+     - 4,096
+     - 16,384
+
+In gw46 an IPv4 address is carried in the top 32 bits of the 128-bit field.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released synchronously inside.
+   * - ``s_axi_*``
+     - 
+     - AXI4-Lite
+     - Control slave, 12-bit byte address, 32-bit data. ``awprot`` and ``arprot`` are ignored.
+   * - ``ob_req_valid_i`` / ``ob_req_ready_o`` / ``ob_req_i``
+     - in/out/in
+     - ``sel_req_t``
+     - Outbound selector lookups.
+   * - ``ob_res_valid_o`` / ``ob_res_ready_i`` / ``ob_res_o``
+     - out/in/out
+     - ``sel_res_t``
+     - Outbound results, in request order.
+   * - ``ib_req_*``, ``ib_res_*``
+     - 
+     - ``sel_req_t``, ``sel_res_t``
+     - Inbound inner-selector checks and their results, in request order.
+   * - ``sa_req_*``, ``sa_res_*``
+     - 
+     - ``sa_req_t``, ``sa_res_t``
+     - Inbound SA lookups by (VRF, family, outer destination, SPI) (*not built*: ``sa_req_ready_o`` stays low).
+   * - ``commit_req_*``, ``commit_rsp_*``
+     - 
+     - ``commit_req_t``, ``commit_rsp_t``
+     - Anti-replay commits from the crypto engine (*not built*: ``commit_req_ready_o`` stays low).
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+Every channel uses valid/ready. A transfer happens in a cycle where both are high. Once
+valid is high, the payload must stay stable and valid must stay high until the transfer.
+Ready may depend on valid.
+
+Selector request (``sel_req_t``)
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Returned unchanged in the result.
+   * - ``vrf``
+     - 12
+     - Routing instance, always matched exactly.
+   * - ``family``
+     - 1
+     - 0 for IPv4, 1 for IPv6. Matched exactly.
+   * - ``src_addr``, ``dst_addr``
+     - ``AddrWidth`` each
+     - Inner source and destination address.
+   * - ``proto``
+     - 8
+     - IP protocol.
+   * - ``src_port``, ``dst_port``
+     - 16 each
+     - Transport ports. Software puts 0 where the protocol has none.
+   * - ``length``
+     - 16
+     - Packet length in bytes, added to the policy's byte counter.
+   * - ``owner_valid``
+     - 1
+     - Inbound only: the packet arrived on an SA and ``owner`` holds the policy that SA belongs to.
+   * - ``owner``
+     - 12 + 8
+     - Policy id and generation of the SA's owning policy.
+
+The outbound channel ignores ``owner_valid`` and ``owner``.
+
+Selector result (``sel_res_t``)
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - The request's tag.
+   * - ``matched``
+     - 1
+     - A policy matched and every word the lookup read was correctable.
+   * - ``policy``
+     - 12 + 8
+     - Id and generation of the matched policy, else 0.
+   * - ``action``
+     - 2
+     - What the datapath must do: 0 bypass, 1 discard, 2 protect.
+   * - ``reason``
+     - 4
+     - Why, from the table below.
+   * - ``sa``
+     - 14 + 8
+     - SA handle (index, generation) of a protect result, else 0.
+   * - ``seq``
+     - 64
+     - Outbound protect: the extended sequence number (*not built*: always 0).
+
+.. list-table:: Result reasons
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Action
+     - Condition
+   * - 0
+     - ``MATCH``
+     - the policy's
+     - The first matching policy of the lookup's list.
+   * - 1
+     - ``NO_MATCH``
+     - discard
+     - No policy matches.
+   * - 2
+     - ``ECC``
+     - discard
+     - The lookup read an uncorrectable word. ``matched`` and ``policy`` are 0.
+   * - 3
+     - ``IB_MISMATCH``
+     - discard
+     - Inbound with ``owner_valid``: the matched policy is not ``owner`` (id and generation) or its action is not protect.
+   * - 4
+     - ``IB_CLEAR``
+     - discard
+     - Inbound without ``owner_valid`` matched a protect policy.
+   * - 5 to 7
+     - ``SA_STOPPED``, ``SA_STALE``, ``SA_ERROR``
+     - discard
+     - Outbound protect whose SA cannot issue a number (*not built*).
+
+For ``IB_MISMATCH`` and ``IB_CLEAR`` the result still carries ``matched = 1`` and the
+matched policy, so software can tell which policy refused the packet.
+
+Classification
+==============
+
+The ordered list of an epoch is the set of policies present in that epoch, sorted by
+priority (24 bits, smaller first) and then by policy id (smaller first). A lookup with
+direction d (outbound for the ob channel, inbound for the ib channel) matches policy P
+when P's direction is d, its VRF and family are equal to the request's, the request's
+source and destination addresses lie in P's address ranges, the protocol is equal to P's
+or P's protocol is a wildcard, and both ports lie in P's port ranges (bounds included).
+The result is taken from the first matching policy of the list.
+
+Epochs
+------
+
+The block holds two lists, selected by an epoch bit E. Lookups use the committed list,
+epoch E. Policy commands change the staging list, epoch not-E, which no lookup sees. A
+COMMIT flips E. Every lookup uses the list of the epoch that was current in the cycle in
+which it was accepted, and keeps it to its result, so a classification always equals a
+first-match scan of either the old or the new list, never a mix. The COMMIT completion is
+written into the completion queue after the flip, so every lookup accepted after software
+can see the completion uses the new list.
+
+Each result's action, SA handle and generation are those of the matched policy in the
+lookup's epoch.
+
+Latency and throughput
+----------------------
+
+A lookup accepted in cycle c (valid and ready both high) has its result valid in cycle
+c + 24, provided that its channel's result queue was empty and its result ready was high.
+Results leave each channel in request order. Each result channel has a 32-entry queue, and
+a request is accepted only while its queue has room for it, so results are never dropped
+and a stalled result channel stops its own requests only.
+
+The classifier runs on a four-cycle wheel. It accepts a lookup in three cycles of every
+four (whichever channel the round robin picks among those valid with room) and uses the
+fourth for table maintenance, so it accepts at least 3 of every 4 cycles under continuous
+commits and maintenance. When both channels are valid and have room they alternate.
+
+Counters
+--------
+
+Every result with ``matched = 1`` adds one to its policy's 64-bit packet counter and
+``length`` to its 64-bit byte counter, in both epochs' use of the policy id. Counters wrap
+at 2^64. POLICY_ADD clears the counters of its id. COUNTER_READ returns them, and with the
+clear flag zeroes them in the same step, so no count is lost or counted twice.
+
+Registers
+=========
+
+Registers are 32 bits wide at word-aligned byte addresses. Writes with a partial strobe
+write only the enabled bytes. Reads of unmapped addresses return 0 with OKAY, writes to
+unmapped or read-only addresses are ignored with OKAY. The only SLVERR is a push into a
+full command queue. Reserved bits read as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5350_0100 (gw4), 0x5350_0101 (gw46)
+     - Block identifier, version 1 in bits 15:8, variant in bits 7:0.
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - Bits 3:0 log2 of bank rows, 7:4 log2 of policies, 11:8 log2 of SAs, bit 16 dual stack.
+   * - 0x008
+     - ``STATUS``
+     - RO, bit 2 W1C
+     - 0
+     - Bit 0 ``INIT_DONE``, bit 1 ``BUSY`` (a command is executing), bit 2 ``CMD_OVERFLOW`` (sticky), bit 3 ``EPOCH``, bit 4 ``BATCH_FAILED``.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RO, bits 1 and 2 W1C
+     - 0
+     - Bit 0 ``EVQ_NONEMPTY`` (level), bit 1 ``CMD_OVERFLOW`` (sticky), bit 2 ``EVENT_DROPPED`` (sticky).
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per ``IRQ_STATUS`` bit.
+   * - 0x018
+     - ``CMDQ_LEVEL``
+     - RO
+     - 0
+     - Bits 6:0 entries in the command queue, not counting the executing command.
+   * - 0x01C
+     - ``EVQ_LEVEL``
+     - RO
+     - 0
+     - Bits 6:0 entries in the completion and event queue.
+   * - 0x020
+     - ``EVENT_DROPS``
+     - RO, write clears
+     - 0
+     - Datapath events dropped for a full queue, saturating at 2^32-1.
+   * - 0x024
+     - ``SCRATCH``
+     - RW
+     - 0
+     - No effect.
+   * - 0x040 to 0x09C
+     - ``CMD_ARG0`` to ``CMD_ARG23``
+     - RW
+     - 0
+     - Staging words of the next command.
+   * - 0x0A0
+     - ``CMD_PUSH``
+     - WO
+     - 
+     - Bits 7:0 opcode, bits 31:16 software tag. Pushes the opcode, tag and all 24 argument words into the command queue as one entry.
+   * - 0x0C0 to 0x0D4
+     - ``EVQ_HEAD0`` to ``EVQ_HEAD5``
+     - RO
+     - 0
+     - The oldest entry of the completion and event queue, or all zero when it is empty.
+   * - 0x0E0
+     - ``EVQ_POP``
+     - WO
+     - 
+     - Any write removes the oldest entry. A write to an empty queue does nothing.
+
+The staging words keep their values after a push, so a command that differs in one field
+from the previous one needs only that word rewritten. The push is refused with SLVERR when
+the command queue holds 64 entries; the entry is lost, ``CMD_OVERFLOW`` is set, and the
+bus never stalls. A read of ``CMDQ_LEVEL`` after a push's response already counts it.
+
+Completion and event queue
+--------------------------
+
+The queue holds 64 entries. Every command posts exactly one completion, in command order.
+Datapath events are posted between completions as they occur. Datapath events may fill at
+most 63 entries. An event that finds no room is dropped, counted in ``EVENT_DROPS``, and
+sets ``EVENT_DROPPED``. A completion waits for room, and the command sequencer does not
+start the next command until its completion is queued, so a completion always finds the
+entry that events cannot take.
+
+.. list-table:: Entry words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Completion
+     - Event
+   * - ``EVQ_HEAD0``
+     - 31
+     - 1 (valid)
+     - 1 (valid)
+   * - 
+     - 30
+     - 0
+     - 1
+   * - 
+     - 23:16
+     - completion code
+     - 0
+   * - 
+     - 7:0
+     - opcode
+     - event type
+   * - ``EVQ_HEAD1``
+     - 15:0
+     - software tag
+     - 0
+   * - ``EVQ_HEAD2`` to ``EVQ_HEAD5``
+     - 31:0
+     - result data 0 to 3
+     - event data 0 to 3
+
+Commands
+========
+
+Software writes the argument words, then the opcode and a tag to ``CMD_PUSH``. Commands
+execute one at a time in queue order, only after the initialization sweep, and each posts
+one completion. Fields not listed for a command are ignored. Checks are made in the order
+the tables give, and the first failing one sets the code. A command that fails leaves
+every table and the epoch as they were before it.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Summary
+   * - 0x00
+     - ``NOP``
+     - Completes with OK. Useful to fence the queue.
+   * - 0x01
+     - ``POLICY_ADD``
+     - Stage a new policy.
+   * - 0x02
+     - ``POLICY_DELETE``
+     - Stage the removal of a policy.
+   * - 0x03
+     - ``POLICY_MODIFY``
+     - Stage a new action, SA handle or priority.
+   * - 0x04
+     - ``COMMIT``
+     - Make the staged list the committed one.
+   * - 0x05
+     - ``ABORT``
+     - Drop every staged change.
+   * - 0x06
+     - ``TUPLE_SET``
+     - Program one tuple's prefix lengths and seeds.
+   * - 0x07
+     - ``POLICY_READ``
+     - Read a policy's action copies.
+   * - 0x08
+     - ``COUNTER_READ``
+     - Read, and optionally clear, a policy's counters.
+   * - 0x09
+     - ``SLOT_CLEAR``
+     - Free a poisoned table slot.
+   * - 0x10 to 0x13
+     - ``SA_ADD``, ``SA_DELETE``, ``SA_READ``, ``ENGINE_SYNC``
+     - SA commands (*not built*: they complete with ``NOT_BUILT``).
+
+Any other opcode completes with ``BAD_OPCODE``.
+
+.. list-table:: Completion codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - ``OK``
+     - Done.
+   * - 0x01
+     - ``BAD_OPCODE``
+     - Unknown opcode.
+   * - 0x02
+     - ``BAD_FIELD``
+     - A field is out of range.
+   * - 0x03
+     - ``BAD_ID``
+     - Policy id not below the number of policies.
+   * - 0x04
+     - ``ID_IN_USE``
+     - The id is present in either epoch.
+   * - 0x05
+     - ``NO_POLICY``
+     - The id is not present in the staging epoch.
+   * - 0x06
+     - ``TOO_MANY_ENTRIES``
+     - The policy expands to more than 256 entries.
+   * - 0x07
+     - ``TABLE_FULL``
+     - An entry found no place. The policy was rolled back.
+   * - 0x08
+     - ``BATCH_FAILED``
+     - COMMIT refused because a staging command of this batch failed.
+   * - 0x09
+     - ``TABLES_NOT_EMPTY``
+     - TUPLE_SET refused while a policy is present in either epoch.
+   * - 0x0A
+     - ``ECC_ERROR``
+     - The command's own table word is uncorrectable.
+   * - 0x0B
+     - ``NOT_BUILT``
+     - The unit that executes this command is not in this build.
+   * - 0x0C
+     - ``STALE_HANDLE``
+     - An SA handle's generation does not match (*not built*).
+   * - 0x0D
+     - ``NOT_POISONED``
+     - SLOT_CLEAR of a slot that holds a correctable word.
+   * - 0x0E
+     - ``ENGINE_NOT_SYNCED``
+     - SA add before ENGINE_SYNC after a reset (*not built*).
+
+POLICY_ADD
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - 11:0
+     - policy id
+   * - ARG0
+     - 17:16
+     - action (0 bypass, 1 discard, 2 protect)
+   * - ARG0
+     - 20
+     - direction (0 outbound, 1 inbound)
+   * - ARG0
+     - 21
+     - family (0 IPv4, 1 IPv6)
+   * - ARG0
+     - 24
+     - protocol wildcard (1 matches any protocol)
+   * - ARG1
+     - 23:0
+     - priority (smaller first)
+   * - ARG2
+     - 11:0
+     - VRF
+   * - ARG2
+     - 23:16
+     - protocol
+   * - ARG3
+     - 21:0
+     - SA handle, index in 21:8 and generation in 7:0
+   * - ARG4
+     - 15:0, 31:16
+     - source port low, high
+   * - ARG5
+     - 15:0, 31:16
+     - destination port low, high
+   * - ARG6 to ARG9
+     - 
+     - source address low, most significant word first
+   * - ARG10 to ARG13
+     - 
+     - source address high
+   * - ARG14 to ARG17
+     - 
+     - destination address low
+   * - ARG18 to ARG21
+     - 
+     - destination address high
+
+An IPv4 address uses only the first word of its field (ARG6, ARG10, ARG14, ARG18) in gw4.
+
+Checks, in order: id below the number of policies (``BAD_ID``); action at most 2, family
+IPv4 in gw4, every low bound not above its high bound (``BAD_FIELD``); the id present in
+neither epoch (``ID_IN_USE``); at most 256 entries in the cross product of the four ranges'
+prefix covers (``TOO_MANY_ENTRIES``, data 0 holds the count, saturated at 257); a place for
+every entry (``TABLE_FULL``). The new policy is present in the staging epoch only. Its
+generation is the id's current generation, returned in data 0 bits 7:0 with OK, together
+with the number of entries in data 1 and how many of them went to the stash in data 2.
+
+The SA handle of a protect policy is stored as given (*not built*: it is not checked
+against the SA table).
+
+POLICY_DELETE and POLICY_MODIFY
+-------------------------------
+
+ARG0 bits 11:0 hold the id. POLICY_MODIFY also takes ARG0 bits 17:16 (action), bit 28
+(change the action), bit 29 (change the SA handle), bit 30 (change the priority), ARG1
+(priority) and ARG3 (SA handle).
+
+Checks, in order: ``BAD_ID``; for MODIFY an action above 2 or no change bit set
+(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``). A delete removes the
+policy from the staging epoch. When its commit has retired, the id is free and its
+generation has been incremented, so a later add of the same id gets a new generation. A
+modify changes only the staging epoch's copy, and a priority change takes effect in every
+entry of the policy, in place, without needing free table space.
+
+COMMIT and ABORT
+----------------
+
+A staging command (POLICY_ADD, POLICY_DELETE, POLICY_MODIFY) that fails for any reason
+marks the batch as failed. COMMIT of a failed batch completes with ``BATCH_FAILED`` and
+leaves the epoch and the staged changes alone, because committing the rest could drop a
+deleted policy's replacement. ABORT drops every staged change, making the staging list
+equal to the committed one, and clears the mark. A successful COMMIT flips the epoch,
+completes with OK and the new epoch in data 0 bit 0, and then retires the old list. A
+COMMIT with nothing staged completes with OK without flipping. No command of any kind
+starts until the previous COMMIT's retire or the previous ABORT has finished, and
+``STATUS.BUSY`` stays set until then.
+
+TUPLE_SET
+---------
+
+ARG0 bits 2:0 select the tuple. ARG1 holds its prefix lengths: bits 7:0 source, 15:8
+destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. ARG2 and
+ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
+``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
+in either epoch, because stored entries were placed by the old hash. After reset the
+tuples have the values below and implementation-defined seeds.
+
+.. list-table:: Tuples after reset
+   :header-rows: 1
+
+   * - Tuple
+     - Source
+     - Destination
+     - Protocol
+     - Source port
+     - Destination port
+   * - 0
+     - 32
+     - 32
+     - exact
+     - 16
+     - 16
+   * - 1
+     - 32
+     - 32
+     - exact
+     - 0
+     - 0
+   * - 2
+     - 24
+     - 24
+     - any
+     - 0
+     - 0
+   * - 3
+     - 16
+     - 16
+     - any
+     - 0
+     - 0
+   * - 4
+     - 0
+     - 0
+     - exact
+     - 0
+     - 16
+   * - 5
+     - 0
+     - 0
+     - any
+     - 0
+     - 12
+   * - 6
+     - 0
+     - 0
+     - any
+     - 0
+     - 6
+   * - 7
+     - 0
+     - 0
+     - any
+     - 0
+     - 0
+
+POLICY_READ and COUNTER_READ
+----------------------------
+
+ARG0 bits 11:0 hold the id (``BAD_ID`` above the number of policies). POLICY_READ returns,
+for epoch 0 in data 0 and 1 and for epoch 1 in data 2 and 3, a word with bit 31 present,
+bits 25:24 action and bits 7:0 generation, followed by the SA handle. COUNTER_READ returns
+the packet counter in data 0 (low) and data 1 (high) and the byte counter in data 2 and 3.
+With ARG0 bit 31 set, both counters are zeroed by the same read.
+
+SLOT_CLEAR
+----------
+
+ARG0 bit 0 selects the stash. ARG1 bits 3:0 hold the bank, ARG2 the row, ARG3 the slot (0
+to 3 in a bucket, 0 to 63 in the stash); a value out of range is ``BAD_FIELD``. A slot that
+holds a correctable word is refused with ``NOT_POISONED``. Otherwise the slot is written
+empty. Software re-adds the lost policy before clearing its poisoned slot.
+
+SA commands after a reset (*not built*)
+---------------------------------------
+
+A reset of the block does not reach the crypto engine, which may still hold commits for SA
+handles issued before it. Generations restart after the sweep, so such a commit could
+carry a handle that a new SA gets again. Until software issues ENGINE_SYNC, which it does
+once the crypto engine has drained, every commit is answered ``STALE`` and SA_ADD completes
+with ``ENGINE_NOT_SYNCED``. Policy commands are not affected.
+
+Lifetime events (*not built*)
+-----------------------------
+
+An SA records a limit event as reported only once the event is queued. Every visit of the
+SA scrubber to a row that shows a crossed limit not yet reported raises the event again,
+so an event dropped for a full queue is raised within one scrub pass even when no further
+packet reaches the SA.
+
+
+SA state (*not built*)
+======================
+
+This section fixes the SA rules that the reference model implements ahead of the RTL.
+
+Every SA is outbound or inbound and has its own soft and hard limits in packets, bytes and
+sequence numbers. A limit of 0 is disabled. Packets and bytes are counted at an outbound
+allocation and at an accepted inbound commit. When a count reaches its soft limit the
+block posts ``SA_SOFT_LIMIT`` once. When a count reaches its hard limit the operation that
+reached it completes normally and the SA is stopped, with ``SA_HARD_LIMIT`` posted. A
+stopped SA refuses every later allocation (reason ``SA_STOPPED``), check (verdict
+``STOPPED``) and commit (status ``STOPPED``).
+
+Outbound allocation
+-------------------
+
+An outbound SA issues 1, 2, 3 and so on, in the order its protect results are produced.
+Without extended sequence numbers the last number issued is 2^32-1, and with them 2^64-1.
+A request that would need the next number stops the SA, gets ``SA_STOPPED`` and posts
+``SA_SEQ_EXHAUSTED``. A hard sequence-number limit L stops the SA after L has been issued.
+
+Inbound window
+--------------
+
+An inbound SA keeps the top T of its window (the highest sequence number committed, 0
+after SA_ADD) and a 256-bit map of the numbers T-255 to T. Bit 0 (number T) starts set, so
+number 0 is never accepted. A check or commit carries the low 32 bits of the number. With
+extended sequence numbers the high 32 bits are inferred as in RFC 4303, Appendix A, with
+W = 256, Tl and Th the low and high halves of T, and Seql the received low half:
+
+* If Tl >= W - 1: the high half is Th when Seql >= Tl - W + 1, else Th + 1.
+* If Tl < W - 1: the high half is Th - 1 when Seql >= Tl - W + 1 (modulo 2^32), else Th.
+
+Without extended sequence numbers the number is Seql. With S the full number, a check
+answers ``PASS`` when S > T or when S >= T - 255 and bit T - S is clear, ``REPLAY`` when
+that bit is set, and ``TOO_OLD`` when S < T - 255. A check changes nothing.
+
+A commit carries the full 64-bit number that passed the ICV. With ``icv_ok`` low it is
+answered ``ICV_FAIL`` and changes nothing. Otherwise it applies the same rule as a check,
+and a passing commit sets the number's bit, moving T up to S when S > T (bits that leave
+the window are dropped). A commit of a number whose bit is set is answered ``DUPLICATE``,
+one below the window ``TOO_OLD``. Commits may arrive in any order and are answered in
+channel order.
+
+
+Events
+======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Data
+   * - 0x01
+     - ``ECC_UNCORRECTABLE``
+     - data 0: table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue); data 1: address (*not built*)
+   * - 0x10
+     - ``SA_SOFT_LIMIT``
+     - data 0: SA handle (*not built*)
+   * - 0x11
+     - ``SA_HARD_LIMIT``
+     - data 0: SA handle (*not built*)
+   * - 0x12
+     - ``SA_SEQ_EXHAUSTED``
+     - data 0: SA handle (*not built*)
+
+Errors
+======
+
+Every table word is protected by SECDED. A single-bit error is corrected inline and never
+changes a result. A lookup that reads an uncorrectable word returns discard with reason
+``ECC``, whatever else it matched: every entry of every bucket it reads counts, and so does
+every stash entry. Table maintenance never re-encodes an uncorrectable word: it is left
+as it is or poisoned, so it stays detected until SLOT_CLEAR. A command whose own word is
+uncorrectable completes with ``ECC_ERROR``.
+
+Reset and initialization
+========================
+
+``rst_ni`` resets all control state and discards every request in flight. No result,
+completion or response is produced for a request that was in flight at the reset. After
+reset an initialization sweep writes every table row empty and correctly encoded, so all
+tables are empty, the epoch is 0, and the tuples hold their reset values. The sweep takes
+as many cycles as the deepest table has rows. ``STATUS.INIT_DONE`` rises when it ends.
+
+The AXI4-Lite port answers from the first cycle after reset. Commands may be pushed during
+the sweep and execute after it. The selector channels hold ready low during reset and
+until the sweep ends, and accept in the first cycle after it that the wheel allows.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A lookup and an epoch flip
+     - The lookup uses the epoch current in its accepting cycle, for every table it reads.
+   * - A lookup and a cuckoo move
+     - A move writes the entry's new copy before clearing the old one, and a lookup reads all tables in one cycle, so the lookup finds the entry at least once. Seeing it twice gives the same result.
+   * - A lookup and a staging command on the same policy
+     - The lookup does not see the change until the COMMIT that follows it.
+   * - A lookup and COUNTER_READ on the same policy
+     - Each increment is counted exactly once, either in the value read or in the counter after it. The order is free.
+   * - Two commands
+     - Executed one at a time in queue order. None starts during a retire.
+   * - Table maintenance and the scrubber on one row
+     - Serialized in the maintenance slot, so a scrub write-back never undoes another write.
+   * - A push and a full command queue
+     - SLVERR, the command is lost, ``CMD_OVERFLOW`` is set.
+   * - An event and a full queue
+     - The event is dropped and counted. Completions are never dropped.
+   * - A reset in mid-traffic
+     - Requests in flight are lost without results, the queues are emptied, all tables are empty after the sweep.
+   * - A check and a commit on one SA (*not built*)
+     - A check accepted after the commit's response sees the commit. A check and a commit that overlap may see each other in either order.
+   * - Two commits on one SA (*not built*)
+     - Applied in channel order, each answered in order, a sequence number committed once.
+   * - Outbound allocations back to back on one SA (*not built*)
+     - Consecutive numbers in acceptance order, never repeated, never wrapping.
