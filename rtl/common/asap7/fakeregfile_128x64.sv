@@ -1,0 +1,44 @@
+// Simulation model of the ASAP7 fakeregfile_128x64 macro
+//
+// The kit's Liberty gives 218 ps from rclk to rdata_out and 50 ps setup and hold on every input
+// (its time unit is 1 ns). A read of the row written at the same edge returns the old word, and
+// rdata_out holds its value except after a read. The RAM wrappers rely on both. A wmask_in bit of
+// one lets the matching data bit be written.
+`include "sme_assert.svh"
+
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem_q[128];
+  logic [63:0] rdata_q;
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_q <= mem_q[raddr_in];
+    end
+  end
+
+  assign rdata_out = rdata_q;
+
+  `SME_CHECKS_START(rclk)
+  `SME_ASSERT_CLK(RenKnown, !$isunknown(ren_in), rclk, checks_started)
+  `SME_ASSERT_CLK(RaddrKnown, ren_in |-> !$isunknown(raddr_in), rclk, checks_started)
+  `SME_ASSERT_CLK(WenKnown, !$isunknown(wen_in), wclk, checks_started)
+  `SME_ASSERT_CLK(WaddrKnown, wen_in |-> !$isunknown({waddr_in, wmask_in}), wclk, checks_started)
+
+endmodule

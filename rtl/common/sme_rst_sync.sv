@@ -1,0 +1,28 @@
+// Reset synchronizer, asserted asynchronously and released after two clock edges
+//
+// Every synchronizer flop of the design is here, so that synthesis and timing can treat this
+// module alone as the place where rst_ni may go metastable.
+`include "sme_assert.svh"
+
+module sme_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+  `SME_CHECKS_START(clk_i)
+  `SME_ASSERT_CLK(HeldInReset, !rst_ni |-> !rst_no, clk_i, checks_started)
+
+endmodule
