@@ -1,0 +1,90 @@
+# Smelter-SPD build, lint and test entry points
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+ROOT := $(abspath .)
+BUILD_DIR := $(ROOT)/build
+TOP := sme_top
+
+# shipped builds and their file lists
+BUILDS := gw4 gw4q
+FILELIST_gw4 := rtl/gw4.f
+FILELIST_gw4q := rtl/gw4q.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+include tools/tools.mk
+
+.PHONY: all ci lint test elab synth model clean
+all: ci
+
+ci: lint test elab
+
+# ---------------------------------------------------------------------------
+# lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
+# ---------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS)) lint-common
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(FILELIST_$*) --top-module $(TOP)
+	$(SLANG) -f $(FILELIST_$*) --top $(TOP) -Werror=default --quiet
+	@echo "lint $*: clean"
+
+# ---------------------------------------------------------------------------
+# elab: synthesis reads the whole design and refuses latches, loops,
+# undriven and multiply driven nets
+# ---------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB) --top $(TOP) -f $(FILELIST_$*)
+	@echo "elab $*: clean"
+
+# ---------------------------------------------------------------------------
+# test: unit and top-level tests, each in the simulator and in Verilator
+# ---------------------------------------------------------------------------
+
+TEST_TARGETS :=
+-include dv/unit/*/*.mk
+-include dv/tests/*/*.mk
+
+test: $(TEST_TARGETS)
+	@dv/summarize $(BUILD_DIR)/logs
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# ---------------------------------------------------------------------------
+# Test helpers for the fragments
+#   $(call sim_test,LOG,FILELIST,TOP,SEED,PLUSARGS)  runs one test in the simulator
+#   $(call vl_build,DIR,FILELIST,TOP)                 builds a Verilator testbench
+#   $(call vl_test,LOG,DIR,TOP,SEED,PLUSARGS)         runs one test of that build
+# A test that crashes or times out leaves no PASS line, which counts as a failure.
+# ---------------------------------------------------------------------------
+
+LOG_DIR := $(BUILD_DIR)/logs
+
+define sim_test
+	@mkdir -p $(LOG_DIR)
+	@timeout 900 $(call SIM_RUN,$(2),$(3),$(4),$(5)) > $(LOG_DIR)/$(1).log 2>&1 \
+	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
+	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
+endef
+
+define vl_build
+	@mkdir -p $(1)
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) -f $(2) --top-module $(3) -Mdir $(1) -o V$(3) > $(1)/build.log 2>&1 \
+	  || (tail -30 $(1)/build.log; false)
+endef
+
+define vl_test
+	@mkdir -p $(LOG_DIR)
+	@timeout 900 $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 $(5) > $(LOG_DIR)/$(1).log 2>&1 \
+	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
+	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
+endef

@@ -1,0 +1,44 @@
++incdir+rtl/common
+rtl/pkg/sme_pkg.sv
+rtl/ecc/sme_ecc_pkg.sv
+rtl/ins/sme_ins_pkg.sv
+rtl/tss/sme_tss_pkg.sv
+rtl/ecc/sme_secded_enc.sv
+rtl/ecc/sme_secded_dec.sv
+rtl/common/sme_ram_1rw.sv
+rtl/common/sme_ram_1r1w.sv
+rtl/common/sme_fifo.sv
+rtl/common/sme_fifo_ram.sv
+rtl/common/sme_rr_arb.sv
+rtl/common/sme_rst_sync.sv
+rtl/csr/sme_csr_axi.sv
+rtl/csr/sme_csr_regs.sv
+rtl/csr/sme_csr_cmdq.sv
+rtl/csr/sme_csr_evq.sv
+rtl/csr/sme_csr_check.sv
+rtl/csr/sme_csr_seq.sv
+rtl/csr/sme_csr.sv
+rtl/r2p/sme_r2p_field.sv
+rtl/r2p/sme_r2p.sv
+rtl/hash/sme_hash.sv
+rtl/tss/sme_tss_wheel.sv
+rtl/tss/sme_tss_bank.sv
+rtl/tss/sme_tss_stash.sv
+rtl/tss/sme_tss_match.sv
+rtl/tss/sme_tss_update.sv
+rtl/tss/sme_tss_mnt.sv
+rtl/tss/sme_tss.sv
+rtl/pri/sme_pri_group.sv
+rtl/pri/sme_pri.sv
+rtl/act/sme_act_resolve.sv
+rtl/act/sme_act_counter.sv
+rtl/act/sme_act_maint.sv
+rtl/act/sme_act.sv
+rtl/ins/sme_ins_order.sv
+rtl/ins/sme_ins_path.sv
+rtl/ins/sme_ins_journal.sv
+rtl/ins/sme_ins_walk.sv
+rtl/ins/sme_ins_place.sv
+rtl/ins/sme_ins_cmd.sv
+rtl/ins/sme_ins.sv
+rtl/top/sme_top.sv
