@@ -1,0 +1,14 @@
+# sme_pri unit test, in the simulator and in Verilator
+
+PRI_FILES := dv/unit/pri/pri.f
+PRI_VL_DIR := $(BUILD_DIR)/pri/verilator-pri
+
+.PHONY: test-pri
+test-pri:
+	$(call sim_test,pri_sim_seed1,$(PRI_FILES),tb_pri,1,)
+	$(call sim_test,pri_sim_seed2,$(PRI_FILES),tb_pri,2,)
+	$(call vl_build,$(PRI_VL_DIR),$(PRI_FILES),tb_pri)
+	$(call vl_test,pri_vl_seed1,$(PRI_VL_DIR),tb_pri,1,)
+	$(call vl_test,pri_vl_seed2,$(PRI_VL_DIR),tb_pri,2,)
+
+TEST_TARGETS += test-pri
