@@ -1,0 +1,1099 @@
+// Unit testbench of sme_act
+`timescale 1ns / 1ps
+
+module tb_act;
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 1500000;
+  localparam int unsigned ResultLatency = LookupLatency - BestStage;
+  localparam int unsigned OpTimeout = 500;
+  localparam int unsigned DrainTimeout = 5000;
+  localparam int unsigned NumReasons = 8;
+
+  typedef struct {
+    longint unsigned issue;
+    sel_res_t        res;
+  } expect_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic        clk;
+  logic        rst_n;
+  logic        init_done;
+  logic        best_valid;
+  best_t       best;
+  lookup_ctx_t best_ctx;
+  logic        res_valid     [2];
+  logic        res_ready     [2];
+  sel_res_t    res           [2];
+  logic        credit        [2];
+  logic        act_req_valid;
+  logic        act_req_ready;
+  act_req_t    act_req;
+  logic        act_rsp_valid;
+  act_rsp_t    act_rsp;
+
+  sme_act u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .init_done_o    (init_done),
+      .best_valid_i   (best_valid),
+      .best_i         (best),
+      .best_ctx_i     (best_ctx),
+      .ob_res_valid_o (res_valid[DIR_OUT]),
+      .ob_res_ready_i (res_ready[DIR_OUT]),
+      .ob_res_o       (res[DIR_OUT]),
+      .ib_res_valid_o (res_valid[DIR_IN]),
+      .ib_res_ready_i (res_ready[DIR_IN]),
+      .ib_res_o       (res[DIR_IN]),
+      .ob_credit_o    (credit[DIR_OUT]),
+      .ib_credit_o    (credit[DIR_IN]),
+      .act_req_valid_i(act_req_valid),
+      .act_req_ready_o(act_req_ready),
+      .act_req_i      (act_req),
+      .act_rsp_valid_o(act_rsp_valid),
+      .act_rsp_o      (act_rsp)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping and verdicts
+  // ---------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  int unsigned     errors;
+  int unsigned     test_errors;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    wait (cycle == WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+  task automatic fail(string what);
+    if (test_errors < 12) $error("cycle %0d: %s", cycle, what);
+    test_errors++;
+    errors++;
+  endtask
+
+  task automatic verdict(string name);
+    if (test_errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s: %0d mismatches", name, test_errors);
+    test_errors = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model: tables as software sees them, and the counter history
+  // ---------------------------------------------------------------------------
+
+  action_row_t     model_row     [NumPolicies];
+  bit              model_row_bad [NumPolicies];
+  descriptor_t     model_desc    [NumPolicies];
+  bit              model_desc_bad[NumPolicies];
+  bit              counter_bad   [NumPolicies];
+  // matched lookups per policy in issue order, and how many of them the last clear took
+  longint unsigned inc_cycle     [NumPolicies] [$];
+  int unsigned     inc_length    [NumPolicies] [$];
+  int unsigned     cleared_upto  [NumPolicies];
+  // a clear of an uncorrectable row reports no count, so its cut is only known to lie in a range
+  bit              cut_pending   [NumPolicies];
+  int unsigned     cut_low       [NumPolicies];
+  int unsigned     cut_high      [NumPolicies];
+  bit              journal       [NumPolicies];
+  logic            epoch_model;
+
+  task automatic model_reset();
+    for (int i = 0; i < NumPolicies; i++) begin
+      model_row[i]      = '0;
+      model_row_bad[i]  = 1'b0;
+      model_desc[i]     = '0;
+      model_desc_bad[i] = 1'b0;
+      counter_bad[i]    = 1'b0;
+      inc_cycle[i].delete();
+      inc_length[i].delete();
+      cleared_upto[i] = 0;
+      cut_pending[i]  = 1'b0;
+      journal[i]      = 1'b0;
+    end
+    epoch_model = 1'b0;
+  endtask
+
+  // Result rules, written from the specification of the result
+  function automatic sel_res_t expect_result(logic found, logic [PolicyIdWidth-1:0] id,
+                                             lookup_ctx_t ctx);
+    sel_res_t     r;
+    action_copy_t c;
+    r = '0;
+    r.tag = ctx.tag;
+    c = model_row[id].copy[ctx.epoch];
+    if (ctx.ecc_error || (found && (model_row_bad[id] || !c.present))) begin
+      r.action = ACTION_DISCARD;
+      r.reason = REASON_ECC;
+      return r;
+    end
+    if (!found) begin
+      r.action = ACTION_DISCARD;
+      r.reason = REASON_NO_MATCH;
+      return r;
+    end
+    r.matched    = 1'b1;
+    r.policy.id  = id;
+    r.policy.gen = c.gen;
+    r.action     = c.action;
+    r.reason     = REASON_MATCH;
+    if (ctx.dir == DIR_IN && ctx.owner_valid) begin
+      if (ctx.owner.id != id || ctx.owner.gen != c.gen || c.action != ACTION_PROTECT) begin
+        r.action = ACTION_DISCARD;
+        r.reason = REASON_IB_MISMATCH;
+      end
+    end else if (ctx.dir == DIR_IN && c.action == ACTION_PROTECT) begin
+      r.action = ACTION_DISCARD;
+      r.reason = REASON_IB_CLEAR;
+    end
+    r.sa = r.action == ACTION_PROTECT ? c.sa : '0;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lookup traffic, standing in for sme_pri and sme_tss
+  // ---------------------------------------------------------------------------
+
+  bit                 traffic_on;
+  int unsigned        issue_percent;
+  int unsigned        found_percent;
+  int unsigned        ecc_percent;
+  int unsigned        active_ids    [$];
+  int                 credits       [2];
+  int unsigned        ready_mode    [2];
+  bit                 ready_burst   [2];
+  logic        [15:0] next_tag;
+  expect_t            expected      [2] [$];
+  int unsigned        issued;
+
+  function automatic action_copy_t random_copy();
+    action_copy_t c;
+    c.present = ($urandom % 6) != 0;
+    c.action  = action_e'($urandom % 3);
+    c.sa      = sa_handle_t'($urandom);
+    c.gen     = PolicyGenWidth'($urandom);
+    return c;
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    best_valid = 1'b0;
+    best       = '0;
+    best_ctx   = '0;
+    if (rst_n && init_done && traffic_on && cycle % 4 != 3 && $urandom % 100 < issue_percent) begin
+      int unsigned dir;
+      dir = $urandom % 2;
+      if (credits[dir] == 0) dir = 1 - dir;
+      if (credits[dir] > 0) begin
+        logic         [PolicyIdWidth-1:0] id;
+        action_copy_t                     c;
+        expect_t                          e;
+        id                   = PolicyIdWidth'(active_ids[$urandom%active_ids.size()]);
+        c                    = model_row[id].copy[epoch_model];
+        best.found           = ($urandom % 100) < found_percent;
+        best.prio            = PrioWidth'($urandom);
+        best.policy_id       = best.found ? id : PolicyIdWidth'($urandom % NumPolicies);
+        best_ctx.dir         = dir_e'(dir);
+        best_ctx.tag         = next_tag;
+        best_ctx.epoch       = epoch_model;
+        best_ctx.length      = LengthWidth'($urandom);
+        best_ctx.ecc_error   = ($urandom % 100) < ecc_percent;
+        best_ctx.owner_valid = 1'($urandom);
+        case ($urandom % 4)
+          0, 1: best_ctx.owner = '{id: id, gen: c.gen};
+          2: best_ctx.owner = '{id: id, gen: c.gen + 1'b1};
+          default: best_ctx.owner = '{id: id ^ PolicyIdWidth'(1 + $urandom % 7), gen: c.gen};
+        endcase
+        best_valid = 1'b1;
+        next_tag++;
+        issued++;
+        e.issue = cycle;
+        e.res   = expect_result(best.found, best.policy_id, best_ctx);
+        expected[dir].push_back(e);
+        credits[dir]--;
+        if (e.res.matched) begin
+          inc_cycle[id].push_back(cycle);
+          inc_length[id].push_back(best_ctx.length);
+        end
+      end
+    end
+  end
+
+  // Result backpressure: 0 always ready, 1 random, 2 long bursts, 3 stalled
+  always @(posedge clk) begin
+    #1;
+    for (int ch = 0; ch < 2; ch++) begin
+      if ($urandom % 100 < 2) ready_burst[ch] = !ready_burst[ch];
+      case (ready_mode[ch])
+        0: res_ready[ch] = 1'b1;
+        1: res_ready[ch] = ($urandom % 100) < 60;
+        2: res_ready[ch] = ready_burst[ch];
+        default: res_ready[ch] = 1'b0;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result monitor
+  // ---------------------------------------------------------------------------
+
+  bit              head_seen       [         2];
+  longint unsigned last_pop        [         2];
+  int unsigned     results_checked;
+  int unsigned     exact_latency;
+  int unsigned     reason_seen     [NumReasons];
+  int unsigned     action_seen     [         4];
+  int unsigned     max_occupancy;
+  int unsigned     full_seen;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (credit[ch] !== (res_valid[ch] && res_ready[ch])) begin
+          fail($sformatf(
+               "channel %0d credit %b with valid %b ready %b",
+               ch,
+               credit[ch],
+               res_valid[ch],
+               res_ready[ch]
+               ));
+        end
+        if (expected[ch].size() > max_occupancy) max_occupancy = expected[ch].size();
+        // all credits used and every result due: the queue must be full
+        if (expected[ch].size() == ResultFifoDepth &&
+            expected[ch][ResultFifoDepth-1].issue + ResultLatency <= cycle) begin
+          full_seen++;
+        end
+        if (res_valid[ch] === 1'b1) begin
+          if (expected[ch].size() == 0) begin
+            fail($sformatf("channel %0d result %p with none expected", ch, res[ch]));
+          end else begin
+            if (!head_seen[ch]) begin
+              longint unsigned due;
+              head_seen[ch] = 1'b1;
+              due = expected[ch][0].issue + ResultLatency;
+              if (last_pop[ch] + 1 > due) due = last_pop[ch] + 1;
+              if (cycle != due) begin
+                fail($sformatf(
+                     "channel %0d tag %h valid at %0d, due at %0d (best at %0d)",
+                     ch,
+                     res[ch].tag,
+                     cycle,
+                     due,
+                     expected[ch][0].issue
+                     ));
+              end
+              if (cycle == expected[ch][0].issue + ResultLatency) exact_latency++;
+              if (res[ch] !== expected[ch][0].res) begin
+                fail($sformatf(
+                     "channel %0d result %p, expected %p", ch, res[ch], expected[ch][0].res));
+              end
+              reason_seen[res[ch].reason]++;
+              action_seen[res[ch].action]++;
+            end
+            if (res_ready[ch]) begin
+              void'(expected[ch].pop_front());
+              results_checked++;
+              head_seen[ch] = 1'b0;
+              last_pop[ch]  = cycle;
+              credits[ch]++;
+            end
+          end
+        end else if (res_valid[ch] !== 1'b0) begin
+          fail($sformatf("channel %0d valid unknown", ch));
+        end
+      end
+    end
+  end
+
+  task automatic clear_result_state();
+    for (int ch = 0; ch < 2; ch++) begin
+      expected[ch].delete();
+      credits[ch]   = ResultFifoDepth;
+      head_seen[ch] = 1'b0;
+      last_pop[ch]  = 0;
+    end
+  endtask
+
+  task automatic clear_coverage();
+    results_checked = 0;
+    exact_latency   = 0;
+    issued          = 0;
+    max_occupancy   = 0;
+    full_seen       = 0;
+    for (int i = 0; i < NumReasons; i++) reason_seen[i] = 0;
+    for (int i = 0; i < 4; i++) action_seen[i] = 0;
+  endtask
+
+  // Maintenance responses come exactly once per accepted op
+  int ops_open;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ops_open = 0;
+    end else begin
+      if (act_req_valid && act_req_ready) ops_open++;
+      if (act_rsp_valid) ops_open--;
+      if (ops_open < 0 || ops_open > 1) fail($sformatf("%0d maintenance ops open", ops_open));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance driver
+  // ---------------------------------------------------------------------------
+
+  longint unsigned op_accepted;
+  longint unsigned op_responded;
+
+  task automatic act_op(act_req_t req, output act_rsp_t rsp);
+    int unsigned waited;
+    @(posedge clk);
+    #1;
+    act_req_valid = 1'b1;
+    act_req       = req;
+    waited        = 0;
+    forever begin
+      @(negedge clk);
+      if (act_req_ready) break;
+      if (++waited > OpTimeout) begin
+        fail($sformatf("op %s not accepted", req.op.name()));
+        break;
+      end
+    end
+    op_accepted = cycle;
+    @(posedge clk);
+    #1;
+    act_req_valid = 1'b0;
+    act_req       = random_req();
+    waited        = 0;
+    forever begin
+      if (act_rsp_valid) break;
+      if (++waited > OpTimeout) begin
+        fail($sformatf("op %s got no response", req.op.name()));
+        break;
+      end
+      @(negedge clk);
+    end
+    op_responded = cycle;
+    rsp          = act_rsp;
+  endtask
+
+  // Action row ops, each checked against the model
+
+  task automatic op_read(int unsigned id);
+    act_req_t req;
+    act_rsp_t rsp;
+    req    = '0;
+    req.op = ACT_OP_READ;
+    req.id = PolicyIdWidth'(id);
+    act_op(req, rsp);
+    if (rsp.uncorrectable !== model_row_bad[id]) begin
+      fail($sformatf("READ %0d uncorrectable %b", id, rsp.uncorrectable));
+    end else if (!model_row_bad[id] && rsp.row !== model_row[id]) begin
+      fail($sformatf("READ %0d row %p, expected %p", id, rsp.row, model_row[id]));
+    end
+  endtask
+
+  task automatic op_write_copy(int unsigned id, logic epoch, action_copy_t c);
+    act_req_t    req;
+    act_rsp_t    rsp;
+    action_row_t row;
+    req       = '0;
+    req.op    = ACT_OP_WRITE_COPY;
+    req.id    = PolicyIdWidth'(id);
+    req.epoch = epoch;
+    req.copy  = c;
+    act_op(req, rsp);
+    if (model_row_bad[id]) begin
+      if (rsp.uncorrectable !== 1'b1) fail($sformatf("WRITE_COPY %0d over a bad row taken", id));
+      return;
+    end
+    row = model_row[id];
+    row.copy[epoch] = c;
+    model_row[id] = row;
+    journal[id] = 1'b1;
+    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
+      fail($sformatf("WRITE_COPY %0d response %p, expected %p", id, rsp.row, row));
+    end
+  endtask
+
+  task automatic op_retire(int unsigned id, logic new_epoch, logic revert);
+    act_req_t    req;
+    act_rsp_t    rsp;
+    action_row_t row;
+    req        = '0;
+    req.op     = ACT_OP_RETIRE;
+    req.id     = PolicyIdWidth'(id);
+    req.epoch  = new_epoch;
+    req.revert = revert;
+    act_op(req, rsp);
+    if (model_row_bad[id]) begin
+      if (rsp.uncorrectable !== 1'b1) fail($sformatf("RETIRE %0d over a bad row taken", id));
+      return;
+    end
+    row = model_row[id];
+    if (revert) row.copy[new_epoch] = row.copy[!new_epoch];
+    else row.copy[!new_epoch] = row.copy[new_epoch];
+    model_row[id] = row;
+    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
+      fail($sformatf("RETIRE %0d response %p, expected %p", id, rsp.row, row));
+    end
+  endtask
+
+  // Counter ops. The request and its response bound which lookups it can have seen: every
+  // lookup issued up to the accepting cycle, none issued at or after the response. Within that
+  // window the packet count tells how many it saw, and the byte count must agree.
+  int unsigned counter_reads;
+
+  function automatic int unsigned issued_by(int unsigned id, longint unsigned last_cycle);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = 0; i < inc_cycle[id].size(); i++) begin
+      if (inc_cycle[id][i] <= last_cycle) count = i + 1;
+    end
+    return count;
+  endfunction
+
+  task automatic check_counter(int unsigned id, act_rsp_t rsp, bit clears);
+    int unsigned     cut;
+    int unsigned     seen_before;
+    int unsigned     first;
+    longint unsigned bytes;
+    counter_reads++;
+    if (counter_bad[id]) begin
+      if (rsp.uncorrectable !== 1'b1) fail($sformatf("counter %0d bad row not reported", id));
+      if (clears) begin
+        counter_bad[id] = 1'b0;
+        cut_pending[id] = 1'b1;
+        cut_low[id]     = issued_by(id, op_accepted);
+        cut_high[id]    = issued_by(id, op_responded - 1);
+      end
+      return;
+    end
+    if (rsp.uncorrectable !== 1'b0) begin
+      fail($sformatf("counter %0d reported uncorrectable", id));
+      return;
+    end
+    seen_before = issued_by(id, op_accepted);
+    if (cut_pending[id]) begin
+      // only resolved by a read that sees every lookup issued so far
+      if (seen_before != inc_cycle[id].size()) begin
+        fail($sformatf("counter %0d read under traffic while a cut is open", id));
+        return;
+      end
+      if (rsp.packets > longint'(inc_cycle[id].size() - cut_low[id]) ||
+          rsp.packets < longint'(inc_cycle[id].size() - cut_high[id])) begin
+        fail($sformatf(
+             "counter %0d packets %0d after a clear of a bad row, expected %0d to %0d",
+             id,
+             rsp.packets,
+             inc_cycle[id].size() - cut_high[id],
+             inc_cycle[id].size() - cut_low[id]
+             ));
+        return;
+      end
+      first = inc_cycle[id].size() - int'(rsp.packets);
+      cut = inc_cycle[id].size();
+      cut_pending[id] = 1'b0;
+    end else begin
+      first = cleared_upto[id];
+      if (rsp.packets > longint'(inc_cycle[id].size() - first)) begin
+        fail($sformatf(
+             "counter %0d packets %0d, at most %0d", id, rsp.packets, inc_cycle[id].size() - first
+             ));
+        return;
+      end
+      cut = first + int'(rsp.packets);
+      if (cut < seen_before) begin
+        fail($sformatf(
+             "counter %0d missed %0d lookups issued before the request", id, seen_before - cut));
+      end
+      if (cut > 0 && inc_cycle[id][cut-1] >= op_responded) begin
+        fail($sformatf("counter %0d counted a lookup issued after the response", id));
+      end
+    end
+    bytes = 0;
+    for (int unsigned i = first; i < cut; i++) bytes += inc_length[id][i];
+    if (rsp.bytes !== bytes) begin
+      fail($sformatf(
+           "counter %0d bytes %0d, expected %0d for %0d packets", id, rsp.bytes, bytes, rsp.packets
+           ));
+    end
+    cleared_upto[id] = clears ? cut : first;
+  endtask
+
+  task automatic op_counter(int unsigned id, bit read_clear, bit clear_op);
+    act_req_t req;
+    act_rsp_t rsp;
+    req       = '0;
+    req.op    = clear_op ? ACT_OP_COUNTER_CLEAR : ACT_OP_COUNTER_READ;
+    req.id    = PolicyIdWidth'(id);
+    req.clear = read_clear;
+    act_op(req, rsp);
+    if (!clear_op) check_counter(id, rsp, read_clear);
+    else if (counter_bad[id]) check_counter(id, rsp, 1'b1);
+    else begin
+      // a plain clear reports nothing the model can bound, it only moves the cut
+      check_counter(id, rsp, 1'b1);
+    end
+  endtask
+
+  function automatic descriptor_t random_desc();
+    logic [$bits(descriptor_t)+31:0] bits;
+    for (int i = 0; i < ($bits(descriptor_t) + 31) / 32; i++) bits[i*32+:32] = $urandom;
+    return descriptor_t'(bits[$bits(descriptor_t)-1:0]);
+  endfunction
+
+  function automatic act_req_t random_req();
+    logic [$bits(act_req_t)+31:0] bits;
+    for (int i = 0; i < ($bits(act_req_t) + 31) / 32; i++) bits[i*32+:32] = $urandom;
+    return act_req_t'(bits[$bits(act_req_t)-1:0]);
+  endfunction
+
+  task automatic op_desc_write(int unsigned id, descriptor_t d);
+    act_req_t req;
+    act_rsp_t rsp;
+    req      = '0;
+    req.op   = ACT_OP_DESC_WRITE;
+    req.id   = PolicyIdWidth'(id);
+    req.desc = d;
+    act_op(req, rsp);
+    model_desc[id]     = d;
+    model_desc_bad[id] = 1'b0;
+  endtask
+
+  task automatic op_desc_read(int unsigned id);
+    act_req_t req;
+    act_rsp_t rsp;
+    req    = '0;
+    req.op = ACT_OP_DESC_READ;
+    req.id = PolicyIdWidth'(id);
+    act_op(req, rsp);
+    if (rsp.uncorrectable !== model_desc_bad[id]) begin
+      fail($sformatf("DESC_READ %0d uncorrectable %b", id, rsp.uncorrectable));
+    end else if (!model_desc_bad[id] && rsp.desc !== model_desc[id]) begin
+      fail($sformatf("DESC_READ %0d mismatch", id));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Error injection into the RAM arrays
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ActionCodeWidth = $bits(
+      action_row_t
+  ) + sme_ecc_pkg::secded_parity_width(
+      $bits(action_row_t)
+  );
+  localparam int unsigned CounterCodeWidth = 128 + sme_ecc_pkg::secded_parity_width(128);
+  localparam int unsigned DescCodeWidth = $bits(
+      descriptor_t
+  ) + sme_ecc_pkg::secded_parity_width(
+      $bits(descriptor_t)
+  );
+
+  // table 0 action, 1 counter, 2 descriptor
+  task automatic flip_bits(int unsigned table_index, int unsigned row, int unsigned first,
+                           int unsigned second, bit two);
+    case (table_index)
+      0: begin
+        u_dut.u_action_ram.g_array.mem_q[row][first] = !u_dut.u_action_ram.g_array.mem_q[row][first];
+        if (two) begin
+          u_dut.u_action_ram.g_array.mem_q[row][second] =
+              !u_dut.u_action_ram.g_array.mem_q[row][second];
+        end
+      end
+      1: begin
+        u_dut.u_counter.u_ram.g_array.mem_q[row][first] =
+            !u_dut.u_counter.u_ram.g_array.mem_q[row][first];
+        if (two) begin
+          u_dut.u_counter.u_ram.g_array.mem_q[row][second] =
+              !u_dut.u_counter.u_ram.g_array.mem_q[row][second];
+        end
+      end
+      default: begin
+        u_dut.u_maint.u_desc_ram.g_array.mem_q[row][first] =
+            !u_dut.u_maint.u_desc_ram.g_array.mem_q[row][first];
+        if (two) begin
+          u_dut.u_maint.u_desc_ram.g_array.mem_q[row][second] =
+              !u_dut.u_maint.u_desc_ram.g_array.mem_q[row][second];
+        end
+      end
+    endcase
+  endtask
+
+  function automatic void two_positions(int unsigned width, output int unsigned first,
+                                        output int unsigned second);
+    first  = $urandom % width;
+    second = (first + 1 + $urandom % (width - 1)) % width;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencing helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    act_req_valid = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    model_reset();
+    clear_result_state();
+    rst_n = 1'b1;
+  endtask
+
+  // Requests an op from the first cycle after reset and checks that it waits for the sweep
+  task automatic wait_init_with_early_request();
+    longint unsigned start;
+    longint unsigned done_at;
+    act_req_t        req;
+    act_rsp_t        rsp;
+    start         = cycle;
+    req           = '0;
+    req.op        = ACT_OP_READ;
+    req.id        = PolicyIdWidth'($urandom % NumPolicies);
+    act_req_valid = 1'b1;
+    act_req       = req;
+    done_at       = 0;
+    forever begin
+      @(negedge clk);
+      if (init_done && done_at == 0) done_at = cycle;
+      if (act_req_ready) break;
+      if (cycle - start > NumPolicies + 100) begin
+        fail("sweep did not finish");
+        break;
+      end
+    end
+    if (!init_done) fail("request taken before init_done");
+    if (done_at - start < NumPolicies) fail($sformatf("sweep took %0d cycles", done_at - start));
+    op_accepted = cycle;
+    @(posedge clk);
+    #1;
+    act_req_valid = 1'b0;
+    while (!act_rsp_valid) @(negedge clk);
+    rsp = act_rsp;
+    if (rsp.uncorrectable !== 1'b0 || rsp.row !== '0) fail("row not empty after the sweep");
+  endtask
+
+  task automatic quiesce();
+    int unsigned saved_mode[2];
+    int unsigned waited;
+    traffic_on = 1'b0;
+    saved_mode = ready_mode;
+    ready_mode = '{0, 0};
+    waited = 0;
+    while (expected[0].size() != 0 || expected[1].size() != 0) begin
+      @(negedge clk);
+      if (++waited > DrainTimeout) begin
+        fail($sformatf("results stuck: %0d ob, %0d ib", expected[0].size(), expected[1].size()));
+        clear_result_state();
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    ready_mode = saved_mode;
+  endtask
+
+  task automatic set_traffic(int unsigned issue, int unsigned found, int unsigned ecc);
+    issue_percent = issue;
+    found_percent = found;
+    ecc_percent   = ecc;
+  endtask
+
+  task automatic pick_active(int unsigned count);
+    active_ids.delete();
+    active_ids.push_back(0);
+    active_ids.push_back(NumPolicies - 1);
+    while (active_ids.size() < count) begin
+      int unsigned id;
+      bit          taken;
+      id = $urandom % NumPolicies;
+      taken = 1'b0;
+      foreach (active_ids[i]) if (active_ids[i] == id) taken = 1'b1;
+      if (!taken) active_ids.push_back(id);
+    end
+  endtask
+
+  // Stage copies into the other epoch, flip, then retire once old lookups are gone
+  task automatic commit_staged();
+    repeat (2) @(posedge clk);
+    #1;
+    epoch_model = !epoch_model;
+    repeat (ActionReadStage + 4) @(posedge clk);
+    for (int i = 0; i < NumPolicies; i++) begin
+      if (journal[i]) begin
+        op_retire(i, epoch_model, 1'b0);
+        journal[i] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic abort_staged();
+    for (int i = 0; i < NumPolicies; i++) begin
+      if (journal[i]) begin
+        op_retire(i, !epoch_model, 1'b1);
+        journal[i] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic stage_random(int unsigned count);
+    repeat (count) begin
+      op_write_copy(active_ids[$urandom%active_ids.size()], !epoch_model, random_copy());
+    end
+  endtask
+
+  task automatic check_counters_exact();
+    foreach (active_ids[i]) op_counter(active_ids[i], 1'b0, 1'b0);
+  endtask
+
+  task automatic require(bit condition, string what);
+    if (!condition) fail(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_init();
+    pick_active(8);
+    foreach (active_ids[i]) begin
+      op_read(active_ids[i]);
+      op_desc_read(active_ids[i]);
+      op_counter(active_ids[i], 1'b0, 1'b0);
+    end
+    repeat (20) op_read($urandom % NumPolicies);
+  endtask
+
+  // Ready always high: every result exactly ResultLatency cycles after its best
+  task automatic test_latency();
+    clear_coverage();
+    pick_active(16);
+    foreach (active_ids[i]) op_write_copy(active_ids[i], !epoch_model, random_copy());
+    commit_staged();
+    ready_mode = '{0, 0};
+    set_traffic(100, 80, 5);
+    traffic_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    quiesce();
+    require(results_checked > 2000, $sformatf("only %0d results", results_checked));
+    require(exact_latency == results_checked, $sformatf(
+            "%0d of %0d results not at the fixed latency",
+            results_checked - exact_latency,
+            results_checked
+            ));
+  endtask
+
+  // Random traffic and backpressure with staging, commits, aborts and counter reads alongside
+  task automatic test_random_traffic();
+    clear_coverage();
+    counter_reads = 0;
+    pick_active(24);
+    for (int round = 0; round < 20; round++) begin
+      ready_mode = '{$urandom % 4, $urandom % 3};
+      set_traffic(40 + $urandom % 61, 60 + $urandom % 41, $urandom % 6);
+      traffic_on = 1'b1;
+      stage_random(4 + $urandom % 8);
+      op_read(active_ids[$urandom%active_ids.size()]);
+      op_counter(active_ids[$urandom%active_ids.size()], $urandom % 2, 1'b0);
+      if (round % 4 == 3) abort_staged();
+      else commit_staged();
+      op_read(active_ids[$urandom%active_ids.size()]);
+      repeat (300 + $urandom % 500) @(posedge clk);
+    end
+    quiesce();
+    check_counters_exact();
+    require(results_checked > 5000, $sformatf("only %0d results", results_checked));
+    require(
+        reason_seen[REASON_MATCH] > 100 && reason_seen[REASON_NO_MATCH] > 50 &&
+            reason_seen[REASON_ECC] > 50 && reason_seen[REASON_IB_MISMATCH] > 50 &&
+            reason_seen[REASON_IB_CLEAR] > 20,
+        "a result reason was hardly seen");
+    require(action_seen[ACTION_BYPASS] > 50 && action_seen[ACTION_PROTECT] > 50,
+            "an action was hardly seen");
+    require(full_seen > 100, $sformatf("result queues full in only %0d cycles", full_seen));
+  endtask
+
+  // Back-to-back lookups on one or two policies, every one a match
+  task automatic test_counter_back_to_back();
+    clear_coverage();
+    active_ids.delete();
+    active_ids.push_back(5);
+    for (int i = 0; i < 2; i++) begin
+      action_copy_t c;
+      c = '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'(i)};
+      op_write_copy(5 + i * 1000, !epoch_model, c);
+    end
+    commit_staged();
+    ready_mode = '{0, 0};
+    set_traffic(100, 100, 0);
+    traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    active_ids.push_back(1005);
+    ready_mode = '{1, 2};
+    repeat (2000) @(posedge clk);
+    quiesce();
+    check_counters_exact();
+    require(inc_cycle[5].size() > 1500, $sformatf("only %0d increments", inc_cycle[5].size()));
+  endtask
+
+  // Reads with clear, plain reads and clears on the policies the traffic is hitting
+  task automatic test_counter_clear_race();
+    clear_coverage();
+    counter_reads = 0;
+    pick_active(4);
+    foreach (active_ids[i]) begin
+      op_write_copy(active_ids[i], !epoch_model,
+                    '{present: 1'b1, action: ACTION_PROTECT, sa: sa_handle_t'(i), gen: 8'h11});
+    end
+    commit_staged();
+    ready_mode = '{1, 1};
+    set_traffic(100, 95, 0);
+    traffic_on = 1'b1;
+    repeat (400) begin
+      int unsigned kind;
+      kind = $urandom % 4;
+      op_counter(active_ids[$urandom%active_ids.size()], kind != 0, kind == 3);
+      repeat ($urandom % 6) @(posedge clk);
+    end
+    quiesce();
+    check_counters_exact();
+    require(counter_reads >= 400, "too few counter ops");
+  endtask
+
+  // Retire and revert on their own, and lookups of both epochs around them
+  task automatic test_retire_revert();
+    action_copy_t first;
+    action_copy_t second;
+    int unsigned  id;
+    clear_coverage();
+    id = 77;
+    active_ids.delete();
+    active_ids.push_back(id);
+    first  = '{present: 1'b1, action: ACTION_PROTECT, sa: '{index: 14'h123, gen: 8'h45}, gen: 8'h3};
+    second = '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h4};
+
+    // revert drops the staged copy
+    op_write_copy(id, !epoch_model, first);
+    op_read(id);
+    op_retire(id, !epoch_model, 1'b1);
+    op_read(id);
+    journal[id] = 1'b0;
+
+    // commit and retire make both copies equal
+    op_write_copy(id, !epoch_model, first);
+    commit_staged();
+    op_read(id);
+    op_write_copy(id, !epoch_model, second);
+    set_traffic(100, 100, 0);
+    ready_mode = '{2, 1};
+    traffic_on = 1'b1;
+    repeat (100) @(posedge clk);
+    commit_staged();
+    repeat (100) @(posedge clk);
+    op_write_copy(id, !epoch_model, '{present: 1'b0, action: ACTION_BYPASS, sa: '0, gen: 8'h5});
+    commit_staged();
+    repeat (100) @(posedge clk);
+    op_read(id);
+    quiesce();
+    require(reason_seen[REASON_MATCH] > 0 && reason_seen[REASON_ECC] > 0,
+            "retired copies never looked up");
+  endtask
+
+  // Uncorrectable and corrected words in every table, and the context error flag. Rows with a
+  // single-bit error are kept apart from those given a double one, since three flips in one
+  // word can alias to a correctable pattern.
+  task automatic test_ecc();
+    int unsigned first;
+    int unsigned second;
+    clear_coverage();
+    counter_reads = 0;
+    pick_active(8);
+    foreach (active_ids[i]) begin
+      op_write_copy(
+          active_ids[i], !epoch_model,
+          '{present: 1'b1, action: action_e'(i % 3), sa: sa_handle_t'(i), gen: 8'(i)});
+      op_desc_write(active_ids[i], random_desc());
+    end
+    commit_staged();
+    ready_mode = '{1, 1};
+    set_traffic(90, 90, 3);
+
+    // single-bit errors are corrected
+    for (int i = 0; i < 3; i++) begin
+      flip_bits(0, active_ids[i], $urandom % ActionCodeWidth, 0, 1'b0);
+      flip_bits(1, active_ids[i], $urandom % CounterCodeWidth, 0, 1'b0);
+      flip_bits(2, active_ids[i], $urandom % DescCodeWidth, 0, 1'b0);
+    end
+    traffic_on = 1'b1;
+    repeat (600) @(posedge clk);
+    for (int i = 0; i < 3; i++) op_desc_read(active_ids[i]);
+    quiesce();
+    check_counters_exact();
+    for (int i = 0; i < 3; i++) op_read(active_ids[i]);
+
+    // double-bit errors in two action rows, one counter row and one descriptor
+    two_positions(ActionCodeWidth, first, second);
+    flip_bits(0, active_ids[3], first, second, 1'b1);
+    model_row_bad[active_ids[3]] = 1'b1;
+    two_positions(ActionCodeWidth, first, second);
+    flip_bits(0, active_ids[4], first, second, 1'b1);
+    model_row_bad[active_ids[4]] = 1'b1;
+    two_positions(CounterCodeWidth, first, second);
+    flip_bits(1, active_ids[5], first, second, 1'b1);
+    counter_bad[active_ids[5]] = 1'b1;
+    two_positions(DescCodeWidth, first, second);
+    flip_bits(2, active_ids[6], first, second, 1'b1);
+    model_desc_bad[active_ids[6]] = 1'b1;
+    traffic_on = 1'b1;
+    repeat (1500) @(posedge clk);
+    quiesce();
+    op_read(active_ids[3]);
+    op_write_copy(active_ids[3], !epoch_model, random_copy());
+    op_retire(active_ids[4], !epoch_model, 1'b1);
+    op_desc_read(active_ids[6]);
+    check_counters_exact();
+
+    // a descriptor write rewrites the bad descriptor
+    op_desc_write(active_ids[6], random_desc());
+    op_desc_read(active_ids[6]);
+
+    // a clear rewrites the bad counter row, racing lookups of the same policy
+    repeat (4) active_ids.push_back(active_ids[5]);
+    for (int round = 0; round < 8; round++) begin
+      if (round > 0) begin
+        two_positions(CounterCodeWidth, first, second);
+        flip_bits(1, active_ids[5], first, second, 1'b1);
+        counter_bad[active_ids[5]] = 1'b1;
+      end
+      set_traffic(100, 100, 0);
+      traffic_on = 1'b1;
+      repeat ($urandom % 40) @(posedge clk);
+      op_counter(active_ids[5], 1'b0, 1'b1);
+      repeat (100) @(posedge clk);
+      quiesce();
+      check_counters_exact();
+    end
+    require(reason_seen[REASON_ECC] > 100, "too few ECC results");
+    require(inc_cycle[active_ids[5]].size() > 300, $sformatf(
+            "bad counter row looked up %0d times", inc_cycle[active_ids[5]].size()));
+  endtask
+
+  task automatic test_descriptors();
+    int unsigned ids[$];
+    repeat (40) begin
+      int unsigned id;
+      id = $urandom % NumPolicies;
+      ids.push_back(id);
+      op_desc_write(id, random_desc());
+    end
+    foreach (ids[i]) op_desc_read(ids[i]);
+    ids.shuffle();
+    foreach (ids[i]) op_desc_read(ids[i]);
+  endtask
+
+  // Reset with results queued, lookups in flight and a maintenance op open
+  task automatic test_reset_mid_traffic();
+    int unsigned id;
+    clear_coverage();
+    pick_active(8);
+    foreach (active_ids[i]) op_write_copy(active_ids[i], epoch_model, random_copy());
+    foreach (active_ids[i]) op_desc_write(active_ids[i], random_desc());
+    ready_mode = '{3, 2};
+    set_traffic(100, 90, 0);
+    traffic_on = 1'b1;
+    repeat (300) @(posedge clk);
+    #1;
+    id            = active_ids[2];
+    act_req       = '0;
+    act_req.op    = ACT_OP_WRITE_COPY;
+    act_req.id    = PolicyIdWidth'(id);
+    act_req.epoch = !epoch_model;
+    act_req.copy  = random_copy();
+    act_req_valid = 1'b1;
+    @(negedge clk);
+    require(act_req_ready, "op not taken before the reset");
+    @(posedge clk);
+    #1;
+    act_req_valid = 1'b0;
+    require(expected[0].size() > 0, "no results queued at the reset");
+    apply_reset(1 + $urandom % 3);
+    wait_init_with_early_request();
+    foreach (active_ids[i]) begin
+      op_read(active_ids[i]);
+      op_desc_read(active_ids[i]);
+      op_counter(active_ids[i], 1'b0, 1'b0);
+    end
+    foreach (active_ids[i]) op_write_copy(active_ids[i], epoch_model, random_copy());
+    ready_mode = '{1, 1};
+    set_traffic(100, 90, 2);
+    traffic_on = 1'b1;
+    repeat (1000) @(posedge clk);
+    quiesce();
+    check_counters_exact();
+    require(results_checked > 300, "too few results after the reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    test_errors   = 0;
+    traffic_on    = 1'b0;
+    act_req_valid = 1'b0;
+    act_req       = '0;
+    next_tag      = '0;
+    ready_mode    = '{0, 0};
+    ready_burst   = '{1'b1, 1'b0};
+    clear_coverage();
+    counter_reads = 0;
+    pick_active(4);
+    apply_reset(4);
+    wait_init_with_early_request();
+
+    test_init();
+    verdict("act_init");
+
+    test_latency();
+    verdict("act_latency");
+
+    test_random_traffic();
+    verdict("act_random_traffic");
+
+    test_counter_back_to_back();
+    verdict("act_counter_back_to_back");
+
+    test_counter_clear_race();
+    verdict("act_counter_clear_race");
+
+    test_retire_revert();
+    verdict("act_retire_revert");
+
+    test_ecc();
+    verdict("act_ecc");
+
+    test_descriptors();
+    verdict("act_descriptors");
+
+    test_reset_mid_traffic();
+    verdict("act_reset_mid_traffic");
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,387 @@
+// Policy actions, counters and result queues
+//
+// A best hit from sme_pri reads its policy's action row and counter row in the cycle after it
+// arrives, and the row is decoded and resolved against the lookup's own epoch three cycles
+// later. The result then waits in a delay line (where the SA update pipeline will go) and is
+// pushed into the result FIFO of its channel so that it is valid 24 cycles after the lookup was
+// accepted. Maintenance ops use the read stage in the cycles that carry no lookup.
+`include "sme_assert.svh"
+
+module sme_act
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_ecc_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    // best hit, at BestStage
+    input logic        best_valid_i,
+    input best_t       best_i,
+    input lookup_ctx_t best_ctx_i,
+
+    // results
+    output logic     ob_res_valid_o,
+    input  logic     ob_res_ready_i,
+    output sel_res_t ob_res_o,
+    output logic     ib_res_valid_o,
+    input  logic     ib_res_ready_i,
+    output sel_res_t ib_res_o,
+    output logic     ob_credit_o,
+    output logic     ib_credit_o,
+
+    // maintenance
+    input  logic     act_req_valid_i,
+    output logic     act_req_ready_o,
+    input  act_req_t act_req_i,
+    output logic     act_rsp_valid_o,
+    output act_rsp_t act_rsp_o
+);
+
+  localparam int unsigned RowWidth = $clog2(NumPolicies);
+  localparam int unsigned RowDataWidth = $bits(action_row_t);
+  localparam int unsigned RowCodeWidth = RowDataWidth + secded_parity_width(RowDataWidth);
+  localparam int unsigned ResolveStage = ActionReadStage + 3;
+  localparam int unsigned PushStage = LookupLatency - 1;
+  localparam int unsigned ResultDelay = PushStage - ResolveStage;
+  localparam int unsigned FifoCountWidth = $clog2(ResultFifoDepth + 1);
+
+  if (ActionReadStage != BestStage + 1 || ResultDelay < 1) begin : g_timing_check
+    $error("sme_act: stage plan does not fit the lookup latency");
+  end
+
+  typedef struct packed {
+    logic                     found;
+    logic [PolicyIdWidth-1:0] policy_id;
+    lookup_ctx_t              ctx;
+  } lookup_t;
+
+  typedef struct packed {
+    dir_e     dir;
+    sel_res_t res;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+
+  logic                init_busy_q;
+  logic [RowWidth-1:0] init_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == RowWidth'(NumPolicies - 1)) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookup pipeline up to the resolve stage
+  // ---------------------------------------------------------------------------
+
+  logic                           read_valid_q;
+  lookup_t                        read_q;
+  logic                           fetch_valid_q;
+  logic                           fetch_maint_q;
+  lookup_t                        fetch_q;
+  logic                           check_valid_q;
+  logic                           check_maint_q;
+  lookup_t                        check_q;
+  logic        [RowCodeWidth-1:0] check_code_q;
+  logic                           resolve_valid_q;
+  logic                           resolve_maint_q;
+  lookup_t                        resolve_q;
+  action_row_t                    resolve_row_q;
+  logic                           resolve_bad_q;
+
+  logic                           lookup_read;
+  logic                           fetch_loads;
+  action_row_t                    check_row;
+  logic                           check_single;
+  logic                           check_bad;
+
+  // maintenance slot
+  logic                           maint_read;
+  logic                           maint_write;
+  logic                           maint_counter;
+  logic                           maint_counter_clear;
+  logic        [    RowWidth-1:0] maint_row;
+  action_row_t                    maint_wdata;
+
+  // action RAM port
+  logic                           action_req;
+  logic                           action_we;
+  logic        [    RowWidth-1:0] action_addr;
+  action_row_t                    action_wdata;
+  logic        [RowCodeWidth-1:0] action_wcode;
+  logic        [RowCodeWidth-1:0] action_rcode;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q    <= 1'b0;
+      fetch_valid_q   <= 1'b0;
+      fetch_maint_q   <= 1'b0;
+      check_valid_q   <= 1'b0;
+      check_maint_q   <= 1'b0;
+      resolve_valid_q <= 1'b0;
+      resolve_maint_q <= 1'b0;
+    end else begin
+      read_valid_q    <= best_valid_i;
+      fetch_valid_q   <= read_valid_q;
+      fetch_maint_q   <= maint_read;
+      check_valid_q   <= fetch_valid_q;
+      check_maint_q   <= fetch_maint_q;
+      resolve_valid_q <= check_valid_q;
+      resolve_maint_q <= check_maint_q;
+    end
+  end
+
+  assign fetch_loads = (fetch_valid_q && fetch_q.found) || fetch_maint_q;
+
+  always_ff @(posedge clk_i) begin
+    if (best_valid_i) begin
+      read_q <= '{found: best_i.found, policy_id: best_i.policy_id, ctx: best_ctx_i};
+    end
+    if (read_valid_q) begin
+      fetch_q <= read_q;
+    end
+    if (fetch_valid_q) begin
+      check_q <= fetch_q;
+    end
+    if (fetch_loads) begin
+      check_code_q <= action_rcode;
+    end
+    if (check_valid_q) begin
+      resolve_q <= check_q;
+    end
+    if (check_valid_q || check_maint_q) begin
+      resolve_row_q <= check_row;
+      resolve_bad_q <= check_bad;
+    end
+  end
+
+  // Action RAM, shared by the sweep, lookups and the maintenance slot
+  assign lookup_read  = read_valid_q && read_q.found;
+  assign action_req   = init_busy_q || lookup_read || maint_read || maint_write;
+  assign action_we    = init_busy_q || maint_write;
+  assign action_wdata = init_busy_q ? '0 : maint_wdata;
+
+  always_comb begin
+    if (init_busy_q) begin
+      action_addr = init_row_q;
+    end else if (maint_read || maint_write) begin
+      action_addr = maint_row;
+    end else begin
+      action_addr = RowWidth'(read_q.policy_id);
+    end
+  end
+
+  sme_secded_enc #(
+      .DataWidth(RowDataWidth)
+  ) u_action_enc (
+      .data_i(action_wdata),
+      .code_o(action_wcode)
+  );
+
+  sme_ram_1rw #(
+      .Width(RowCodeWidth),
+      .Depth(NumPolicies)
+  ) u_action_ram (
+      .clk_i  (clk_i),
+      .req_i  (action_req),
+      .we_i   (action_we),
+      .addr_i (action_addr),
+      .wdata_i(action_wcode),
+      .rdata_o(action_rcode)
+  );
+
+  sme_secded_dec #(
+      .DataWidth(RowDataWidth)
+  ) u_action_dec (
+      .code_i  (check_code_q),
+      .data_o  (check_row),
+      .single_o(check_single),
+      .double_o(check_bad)
+  );
+
+  // Corrected single-bit errors are left for the scrubber
+  logic unused_check_single;
+  assign unused_check_single = check_single;
+
+  // ---------------------------------------------------------------------------
+  // Resolve and counters
+  // ---------------------------------------------------------------------------
+
+  sel_res_t resolve_res;
+  logic     resolve_matched;
+
+  sme_act_resolve u_resolve (
+      .found_i            (resolve_q.found),
+      .policy_id_i        (resolve_q.policy_id),
+      .ctx_i              (resolve_q.ctx),
+      .row_i              (resolve_row_q),
+      .row_uncorrectable_i(resolve_bad_q),
+      .res_o              (resolve_res),
+      .matched_o          (resolve_matched)
+  );
+
+  logic        counter_valid;
+  logic [63:0] counter_packets;
+  logic [63:0] counter_bytes;
+  logic        counter_uncorrectable;
+
+  sme_act_counter u_counter (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_write_i       (init_busy_q),
+      .init_row_i         (init_row_q),
+      .op_valid_i         (lookup_read || maint_counter),
+      .op_lookup_i        (!maint_counter),
+      .op_clear_i         (maint_counter && maint_counter_clear),
+      .op_row_i           (maint_counter ? maint_row : RowWidth'(read_q.policy_id)),
+      .count_i            (resolve_valid_q && resolve_matched),
+      .length_i           (resolve_q.ctx.length),
+      .rsp_valid_o        (counter_valid),
+      .rsp_packets_o      (counter_packets),
+      .rsp_bytes_o        (counter_bytes),
+      .rsp_uncorrectable_o(counter_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Maintenance
+  // ---------------------------------------------------------------------------
+
+  sme_act_maint u_maint (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .init_write_i           (init_busy_q),
+      .init_row_i             (init_row_q),
+      .init_done_i            (!init_busy_q),
+      .act_req_valid_i        (act_req_valid_i),
+      .act_req_ready_o        (act_req_ready_o),
+      .act_req_i              (act_req_i),
+      .act_rsp_valid_o        (act_rsp_valid_o),
+      .act_rsp_o              (act_rsp_o),
+      .slot_free_i            (!best_valid_i),
+      .row_o                  (maint_row),
+      .action_read_o          (maint_read),
+      .action_write_o         (maint_write),
+      .action_wdata_o         (maint_wdata),
+      .action_valid_i         (resolve_maint_q),
+      .action_rdata_i         (resolve_row_q),
+      .action_uncorrectable_i (resolve_bad_q),
+      .counter_op_o           (maint_counter),
+      .counter_clear_o        (maint_counter_clear),
+      .counter_valid_i        (counter_valid),
+      .counter_packets_i      (counter_packets),
+      .counter_bytes_i        (counter_bytes),
+      .counter_uncorrectable_i(counter_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Result delay line and FIFOs
+  // ---------------------------------------------------------------------------
+
+  logic    [ResultDelay-1:0] delay_valid_q;
+  result_t [ResultDelay-1:0] delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[ResultDelay-2:0], resolve_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resolve_valid_q) begin
+      delay_q[0] <= '{dir: resolve_q.ctx.dir, res: resolve_res};
+    end
+    for (int unsigned stage = 1; stage < ResultDelay; stage++) begin
+      if (delay_valid_q[stage-1]) begin
+        delay_q[stage] <= delay_q[stage-1];
+      end
+    end
+  end
+
+  logic                      ob_push;
+  logic                      ob_push_ready;
+  logic                      ib_push;
+  logic                      ib_push_ready;
+  logic [FifoCountWidth-1:0] ob_count;
+  logic [FifoCountWidth-1:0] ib_count;
+
+  assign ob_push = delay_valid_q[ResultDelay-1] && delay_q[ResultDelay-1].dir == DIR_OUT;
+  assign ib_push = delay_valid_q[ResultDelay-1] && delay_q[ResultDelay-1].dir == DIR_IN;
+
+  sme_fifo #(
+      .Width($bits(sel_res_t)),
+      .Depth(ResultFifoDepth)
+  ) u_ob_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ob_push),
+      .push_ready_o(ob_push_ready),
+      .push_data_i (delay_q[ResultDelay-1].res),
+      .pop_valid_o (ob_res_valid_o),
+      .pop_ready_i (ob_res_ready_i),
+      .pop_data_o  (ob_res_o),
+      .count_o     (ob_count)
+  );
+
+  sme_fifo #(
+      .Width($bits(sel_res_t)),
+      .Depth(ResultFifoDepth)
+  ) u_ib_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ib_push),
+      .push_ready_o(ib_push_ready),
+      .push_data_i (delay_q[ResultDelay-1].res),
+      .pop_valid_o (ib_res_valid_o),
+      .pop_ready_i (ib_res_ready_i),
+      .pop_data_o  (ib_res_o),
+      .count_o     (ib_count)
+  );
+
+  assign ob_credit_o = ob_res_valid_o && ob_res_ready_i;
+  assign ib_credit_o = ib_res_valid_o && ib_res_ready_i;
+
+  // Occupancy is only read by the assertions
+  logic unused_count;
+  assign unused_count = ^{ob_count, ib_count};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `SME_ASSERT_KNOWN(BestValidKnown, best_valid_i)
+  `SME_ASSERT_KNOWN(InitDoneKnown, init_done_o)
+  `SME_ASSERT_KNOWN(OutputValidsKnown, {ob_res_valid_o, ib_res_valid_o, act_req_ready_o,
+                                        act_rsp_valid_o})
+  `SME_ASSERT(RspKnown, act_rsp_valid_o |-> !$isunknown(act_rsp_o))
+  `SME_ASSERT_KNOWN(ReadyKnown, {ob_res_ready_i, ib_res_ready_i})
+  `SME_ASSERT(BestKnown, best_valid_i |-> !$isunknown({best_i, best_ctx_i}))
+  `SME_ASSERT(BestRowInRange, best_valid_i && best_i.found |-> 32'(best_i.policy_id) < NumPolicies)
+  `SME_ASSERT(NoLookupDuringInit, init_busy_q |-> !best_valid_i)
+  `SME_ASSERT(OneActionAccess, $onehot0({init_busy_q, read_valid_q, maint_read, maint_write}))
+  `SME_ASSERT(OneCounterOp, !(read_valid_q && maint_counter))
+  `SME_ASSERT(ObNoPushWhenFull, ob_push |-> ob_push_ready)
+  `SME_ASSERT(IbNoPushWhenFull, ib_push |-> ib_push_ready)
+  `SME_ASSERT(ObCountBound, 32'(ob_count) <= ResultFifoDepth)
+  `SME_ASSERT(IbCountBound, 32'(ib_count) <= ResultFifoDepth)
+  `SME_ASSERT(ResultLatency, best_valid_i |-> ##(PushStage-BestStage) (ob_push || ib_push))
+  `SME_ASSERT(ObResultHeld, ob_res_valid_o && !ob_res_ready_i |=> ob_res_valid_o && $stable
+                            (ob_res_o))
+  `SME_ASSERT(IbResultHeld, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable
+                            (ib_res_o))
+
+endmodule
