@@ -1,0 +1,211 @@
+// Completion and event queue
+//
+// Completions and datapath events share one SECDED coded RAM FIFO with a single push port. An
+// event is taken into a two-entry input stage and moves on to the FIFO in the next cycle that no
+// completion uses, so its entry is already reserved when evt_taken_o is high. Events may hold at
+// most EvqDatapathLimit entries, counting the stage, which keeps the last one for completions.
+// A completion goes ahead of the events staged with it or arriving in the same cycle.
+`include "sme_assert.svh"
+
+module sme_csr_evq
+  import sme_pkg::*;
+  import sme_ecc_pkg::*;
+#(
+    localparam int unsigned CountWidth = $clog2(EvqDepth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // completion from the sequencer
+    input  logic       cpl_valid_i,
+    input  evq_entry_t cpl_i,
+    output logic       cpl_taken_o,
+
+    // datapath events
+    input  logic evt_valid_i,
+    input  evt_t evt_i,
+    output logic evt_taken_o,
+    output logic evt_dropped_o,
+
+    // oldest entry
+    output logic                        head_valid_o,
+    output evq_entry_t                  head_o,
+    input  logic                        pop_i,
+    output logic       [CountWidth-1:0] count_o
+);
+
+  localparam int unsigned EvqEntryWidth = $bits(evq_entry_t);
+  localparam int unsigned CodeWidth = EvqEntryWidth + secded_parity_width(EvqEntryWidth);
+  localparam int unsigned OccupancyWidth = CountWidth + 1;
+  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+
+  logic [CountWidth-1:0] fifo_count;
+  logic [OccupancyWidth-1:0] occupancy;
+  logic [OccupancyWidth-1:0] occupancy_after_cpl;
+  logic stage_full;
+  logic stage_push;
+  logic [StageCountWidth-1:0] stage_slot;
+  logic push_valid;
+  logic push_ready;
+  evq_entry_t push_entry;
+  // a net, so that a testbench may force single bits of a stored word
+  wire [CodeWidth-1:0] push_code;
+  logic [CodeWidth-1:0] pop_code;
+  logic [EvqEntryWidth-1:0] pop_data;
+  logic pop_single;
+  logic pop_double;
+  evq_entry_t stored_entry;
+  evq_entry_t error_entry;
+  evq_entry_t event_entry;
+
+  logic [StageCountWidth-1:0] stage_count_q;
+  evq_entry_t [StageDepth-1:0] stage_q;
+
+  // Admission
+  // A completion only waits when the stage is full and another event arrives. The oldest staged
+  // event then drains in time for the new one, so an event is refused only for lack of room.
+  // Order is given up only when events come in every cycle across two completions.
+  assign stage_full = stage_count_q == StageCountWidth'(StageDepth);
+  assign occupancy = OccupancyWidth'(fifo_count) + OccupancyWidth'(stage_count_q);
+  assign cpl_taken_o = cpl_valid_i && occupancy < OccupancyWidth'(EvqDepth) &&
+                       !(stage_full && evt_valid_i);
+  assign occupancy_after_cpl = occupancy + OccupancyWidth'(cpl_taken_o);
+  assign evt_taken_o = rst_ni && evt_valid_i &&
+                       occupancy_after_cpl < OccupancyWidth'(EvqDatapathLimit);
+  assign evt_dropped_o = rst_ni && evt_valid_i && !evt_taken_o;
+  assign stage_push = stage_count_q != '0 && !cpl_taken_o;
+  assign stage_slot = stage_count_q - StageCountWidth'(stage_push);
+
+  always_comb begin
+    event_entry          = '0;
+    event_entry.is_event = 1'b1;
+    event_entry.kind     = evt_i.kind;
+    event_entry.data     = evt_i.data;
+  end
+
+  // Event stage, oldest in slot 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_count_q <= '0;
+    end else begin
+      stage_count_q <= stage_slot + StageCountWidth'(evt_taken_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_push) begin
+      stage_q[0] <= stage_q[1];
+    end
+    if (evt_taken_o) begin
+      stage_q[stage_slot[0]] <= event_entry;
+    end
+  end
+
+  // Push port
+  assign push_valid = cpl_taken_o || stage_push;
+  assign push_entry = cpl_taken_o ? cpl_i : stage_q[0];
+
+  sme_secded_enc #(
+      .DataWidth(EvqEntryWidth)
+  ) u_enc (
+      .data_i(push_entry),
+      .code_o(push_code)
+  );
+
+  sme_fifo_ram #(
+      .Width(CodeWidth),
+      .Depth(EvqDepth)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_code),
+      .pop_valid_o (head_valid_o),
+      .pop_ready_i (pop_i),
+      .pop_data_o  (pop_code),
+      .count_o     (fifo_count)
+  );
+
+  // Head
+  // An uncorrectable head is shown as an ECC event naming this queue, since its own fields
+  // can't be trusted.
+  sme_secded_dec #(
+      .DataWidth(EvqEntryWidth)
+  ) u_dec (
+      .code_i  (pop_code),
+      .data_o  (pop_data),
+      .single_o(pop_single),
+      .double_o(pop_double)
+  );
+
+  assign stored_entry = evq_entry_t'(pop_data);
+
+  always_comb begin
+    error_entry          = '0;
+    error_entry.is_event = 1'b1;
+    error_entry.kind     = EVENT_ECC_UNCORRECTABLE;
+    error_entry.data[0]  = 32'(TABLE_EVQ);
+  end
+
+  assign head_o  = pop_double ? error_entry : stored_entry;
+  assign count_o = fifo_count;
+
+  logic unused_single;
+  assign unused_single = pop_single;
+
+  // Assertions
+  `SME_ASSERT_KNOWN(CplValidKnown, cpl_valid_i)
+  `SME_ASSERT_KNOWN(EvtValidKnown, evt_valid_i)
+  `SME_ASSERT_KNOWN(PopKnown, pop_i)
+  `SME_ASSERT(CplHeld, cpl_valid_i && !cpl_taken_o |=> cpl_valid_i && $stable(cpl_i))
+  `SME_ASSERT(PushHasRoom, push_valid |-> push_ready)
+  `SME_ASSERT(StageNeverOverrun, evt_taken_o |-> 32'(stage_slot) < StageDepth)
+  `SME_ASSERT(QueueNeverOver, 32'(occupancy) <= EvqDepth)
+
+`ifndef SYNTHESIS
+  // Shadow of the entry kinds in queue order, to count the events held at any time
+  logic [EvqDepth-1:0] kind_q;
+  logic [$clog2(EvqDepth)-1:0] kind_write_q;
+  logic [$clog2(EvqDepth)-1:0] kind_read_q;
+  logic [CountWidth-1:0] events_q;
+  logic [CountWidth-1:0] events_d;
+  logic head_is_event;
+
+  assign head_is_event = kind_q[kind_read_q];
+
+  always_comb begin
+    events_d = events_q;
+    if (evt_taken_o) begin
+      events_d = events_d + 1'b1;
+    end
+    if (head_valid_o && pop_i && head_is_event) begin
+      events_d = events_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q       <= '0;
+      kind_write_q <= '0;
+      kind_read_q  <= '0;
+      events_q     <= '0;
+    end else begin
+      if (push_valid) begin
+        kind_q[kind_write_q] <= !cpl_taken_o;
+        kind_write_q         <= kind_write_q + 1'b1;
+      end
+      if (head_valid_o && pop_i) begin
+        kind_read_q <= kind_read_q + 1'b1;
+      end
+      events_q <= events_d;
+    end
+  end
+
+  `SME_ASSERT(EventsKeepLastEntry, 32'(events_q) <= EvqDatapathLimit)
+  `SME_ASSERT(HeadKindMatches,
+              head_valid_o && !pop_double |-> stored_entry.is_event == head_is_event)
+`endif
+
+endmodule
