@@ -46,6 +46,18 @@ elab-%:
 	@echo "elab $*: clean"
 
 # ---------------------------------------------------------------------------
+# synth: the gw4 top at the slow corner, arrays over 4,096 bits in macros;
+# synth-unit-NAME takes one unit as top under the same constraints
+# ---------------------------------------------------------------------------
+
+synth: synth-unit-$(TOP)
+
+synth-unit-%:
+	@mkdir -p $(SYNTH_DIR)
+	$(call SYNTH_RUN,$*,$(FILELIST_gw4),SME_ASAP7_MACROS,syn/sme_top.sdc,$(SYNTH_DIR))
+	@$(call SYNTH_CHECK,$(SYNTH_DIR)/$*)
+
+# ---------------------------------------------------------------------------
 # test: unit and top-level tests, each in the simulator and in Verilator
 # ---------------------------------------------------------------------------
 
