@@ -1,0 +1,607 @@
+// Unit testbench of the range-to-prefix expander
+
+module tb_r2p;
+  import sme_pkg::*;
+  import sme_cfg_pkg::AddrWidth;
+
+  localparam int unsigned MaxCycles = 2_000_000;
+  localparam int unsigned RandomCases = 400;
+
+  // count_valid_o must follow start_i within this many cycles
+  localparam int unsigned CountLatencyBound = 2 * AddrWidth + 8;
+
+  // wide enough for the largest address and one block past it
+  typedef logic [128:0] wide_t;
+
+  typedef struct {
+    wide_t       value;
+    int unsigned len;
+  } prefix_t;
+
+  typedef prefix_t prefix_list_t[$];
+  typedef prefix_entry_t entry_list_t[$];
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      start;
+  logic                                      ready;
+  selector_t                                 selector;
+  logic                                      count_valid;
+  logic            [ExpansionCountWidth-1:0] count;
+  logic                                      too_many;
+  logic                                      entry_valid;
+  logic                                      entry_ready;
+  prefix_entry_t                             entry;
+  logic                                      entry_last;
+
+  longint unsigned                           cycle;
+  longint unsigned                           worst_latency;
+  string                                     current_test;
+  int unsigned                               failures;
+
+  sme_r2p dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (start),
+      .ready_o      (ready),
+      .selector_i   (selector),
+      .count_valid_o(count_valid),
+      .count_o      (count),
+      .too_many_o   (too_many),
+      .entry_valid_o(entry_valid),
+      .entry_ready_i(entry_ready),
+      .entry_o      (entry),
+      .entry_last_o (entry_last)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $display("FAIL %s: watchdog after %0d cycles", current_test, MaxCycles);
+    $fatal(1, "watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model: greedy cover by the largest aligned block at the current address
+  // ---------------------------------------------------------------------------
+
+  function automatic prefix_list_t cover_model(wide_t lo, wide_t hi, int unsigned width);
+    prefix_list_t list;
+    wide_t current;
+    int unsigned size_log;
+    current = lo;
+    while (current <= hi) begin
+      size_log = 0;
+      while (size_log < width && current[size_log] == 1'b0) size_log++;
+      while (current + (wide_t'(1) << size_log) - 1 > hi) size_log--;
+      list.push_back('{value: current, len: width - size_log});
+      current = current + (wide_t'(1) << size_log);
+    end
+    return list;
+  endfunction
+
+  function automatic longint unsigned model_count(selector_t sel);
+    longint unsigned product;
+    product = cover_model(wide_t'(sel.src_lo), wide_t'(sel.src_hi), AddrWidth).size();
+    product *= cover_model(wide_t'(sel.dst_lo), wide_t'(sel.dst_hi), AddrWidth).size();
+    product *= cover_model(wide_t'(sel.src_port_lo), wide_t'(sel.src_port_hi), PortWidth).size();
+    product *= cover_model(wide_t'(sel.dst_port_lo), wide_t'(sel.dst_port_hi), PortWidth).size();
+    return product;
+  endfunction
+
+  function automatic entry_list_t model_entries(selector_t sel);
+    entry_list_t   list;
+    prefix_list_t  src;
+    prefix_list_t  dst;
+    prefix_list_t  src_port;
+    prefix_list_t  dst_port;
+    prefix_entry_t item;
+    src      = cover_model(wide_t'(sel.src_lo), wide_t'(sel.src_hi), AddrWidth);
+    dst      = cover_model(wide_t'(sel.dst_lo), wide_t'(sel.dst_hi), AddrWidth);
+    src_port = cover_model(wide_t'(sel.src_port_lo), wide_t'(sel.src_port_hi), PortWidth);
+    dst_port = cover_model(wide_t'(sel.dst_port_lo), wide_t'(sel.dst_port_hi), PortWidth);
+    foreach (src[s]) begin
+      foreach (dst[d]) begin
+        foreach (src_port[sp]) begin
+          foreach (dst_port[dp]) begin
+            item                   = '0;
+            item.key.dir           = sel.dir;
+            item.key.vrf           = sel.vrf;
+            item.key.family        = sel.family;
+            item.key.src_addr      = src[s].value[AddrWidth-1:0];
+            item.key.dst_addr      = dst[d].value[AddrWidth-1:0];
+            item.key.proto         = sel.proto_any ? 8'h00 : sel.proto;
+            item.key.src_port      = src_port[sp].value[PortWidth-1:0];
+            item.key.dst_port      = dst_port[dp].value[PortWidth-1:0];
+            item.lens.src_len      = AddrLenWidth'(src[s].len);
+            item.lens.dst_len      = AddrLenWidth'(dst[d].len);
+            item.lens.proto_exact  = !sel.proto_any;
+            item.lens.src_port_len = PortLenWidth'(src_port[sp].len);
+            item.lens.dst_port_len = PortLenWidth'(dst_port[dp].len);
+            list.push_back(item);
+          end
+        end
+      end
+    end
+    return list;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic wide_t random_wide(int unsigned width);
+    wide_t value;
+    for (int unsigned word = 0; word < 5; word++) value[32*word+:32] = $urandom();
+    return value & ((wide_t'(1) << width) - 1);
+  endfunction
+
+  // a mix of singles, prefixes, short spans, arbitrary ranges and the whole space
+  task automatic random_range(input int unsigned width, output wide_t lo, output wide_t hi);
+    wide_t       span;
+    wide_t       other;
+    int unsigned style;
+    int unsigned len;
+    style = $urandom_range(99);
+    lo    = random_wide(width);
+    if (style < 15) begin
+      hi = lo;
+    end else if (style < 35) begin
+      len = $urandom_range(width);
+      lo  = lo & ~((wide_t'(1) << (width - len)) - 1);
+      hi  = lo | ((wide_t'(1) << (width - len)) - 1);
+    end else if (style < 65) begin
+      span = random_wide($urandom_range(1, 12));
+      hi   = lo + span;
+      if (hi >= (wide_t'(1) << width)) hi = (wide_t'(1) << width) - 1;
+    end else if (style < 92) begin
+      other = random_wide(width);
+      if (other < lo) begin
+        hi = lo;
+        lo = other;
+      end else begin
+        hi = other;
+      end
+    end else begin
+      lo = '0;
+      hi = (wide_t'(1) << width) - 1;
+    end
+  endtask
+
+  function automatic selector_t base_selector();
+    selector_t sel;
+    sel           = '0;
+    sel.dir       = dir_e'($urandom_range(1));
+    sel.vrf       = VrfWidth'($urandom());
+    sel.family    = FAMILY_IPV4;
+    sel.proto_any = $urandom_range(1);
+    sel.proto     = ProtoWidth'($urandom());
+    return sel;
+  endfunction
+
+  task automatic random_selector(output selector_t sel);
+    wide_t lo;
+    wide_t hi;
+    sel = base_selector();
+    random_range(AddrWidth, lo, hi);
+    sel.src_lo = lo[AddrWidth-1:0];
+    sel.src_hi = hi[AddrWidth-1:0];
+    random_range(AddrWidth, lo, hi);
+    sel.dst_lo = lo[AddrWidth-1:0];
+    sel.dst_hi = hi[AddrWidth-1:0];
+    random_range(PortWidth, lo, hi);
+    sel.src_port_lo = lo[PortWidth-1:0];
+    sel.src_port_hi = hi[PortWidth-1:0];
+    random_range(PortWidth, lo, hi);
+    sel.dst_port_lo = lo[PortWidth-1:0];
+    sel.dst_port_hi = hi[PortWidth-1:0];
+  endtask
+
+  function automatic selector_t single_selector();
+    selector_t sel;
+    sel             = base_selector();
+    sel.src_lo      = AddrWidth'($urandom());
+    sel.src_hi      = sel.src_lo;
+    sel.dst_lo      = AddrWidth'($urandom());
+    sel.dst_hi      = sel.dst_lo;
+    sel.src_port_lo = PortWidth'($urandom());
+    sel.src_port_hi = sel.src_port_lo;
+    sel.dst_port_lo = PortWidth'($urandom());
+    sel.dst_port_hi = sel.dst_port_lo;
+    return sel;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver and checker of one expansion
+  // ---------------------------------------------------------------------------
+
+  int unsigned case_errors;
+
+  function automatic void error(string text);
+    if (case_errors < 8) $display("  %s: %s", current_test, text);
+    case_errors++;
+  endfunction
+
+  task automatic drive_start(input selector_t sel, output longint unsigned start_cycle);
+    @(negedge clk);
+    while (!ready) @(negedge clk);
+    start    = 1'b1;
+    selector = sel;
+    @(posedge clk);
+    start_cycle = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    selector = selector_t'({
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    });
+  endtask
+
+  // Follows one expansion, started in cycle start_cycle, with entry_ready high in ready_percent
+  // of the cycles, checks it against the model and returns the entries seen.
+  task automatic collect(input selector_t sel, input int unsigned ready_percent,
+                         input longint unsigned start_cycle, output entry_list_t got);
+    entry_list_t     expected;
+    longint unsigned product;
+    longint unsigned expected_count;
+    bit              counted;
+    bit              refused;
+    int unsigned     idle_after;
+
+    got.delete();
+    product = model_count(sel);
+    expected.delete();
+    if (product <= MaxExpansion) expected = model_entries(sel);
+    counted    = 1'b0;
+    refused    = 1'b0;
+    idle_after = 0;
+
+    forever begin
+      entry_ready = ($urandom_range(99) < ready_percent);
+      @(posedge clk);
+
+      if (cycle - start_cycle > CountLatencyBound + (MaxExpansion + 1) * 300 / ready_percent) begin
+        error("expansion did not finish");
+        break;
+      end
+
+      if (count_valid) begin
+        if (counted) error("second count_valid_o");
+        counted = 1'b1;
+        if (cycle - start_cycle > worst_latency) worst_latency = cycle - start_cycle;
+        if (cycle - start_cycle > CountLatencyBound) begin
+          error($sformatf("count after %0d cycles", cycle - start_cycle));
+        end
+        expected_count = (product > MaxExpansion) ? MaxExpansion + 1 : product;
+        if (count != expected_count) begin
+          error($sformatf("count %0d, expected %0d", count, expected_count));
+        end
+        if (too_many != (product > MaxExpansion)) begin
+          error($sformatf("too_many %0b for a product of %0d", too_many, product));
+        end
+        refused = (product > MaxExpansion);
+        if (refused && !ready) error("not ready after a refused count");
+      end else if (ready && !refused) begin
+        error("ready before the expansion ended");
+      end
+
+      if (entry_valid) begin
+        if (!counted || refused) error("entry without an accepted count");
+        if (entry_ready) begin
+          got.push_back(entry);
+          if (got.size() <= expected.size()) begin
+            if (entry !== expected[got.size()-1]) begin
+              error($sformatf(
+                    "entry %0d is %h, expected %h", got.size() - 1, entry, expected[got.size()-1]));
+            end
+          end
+          if (entry_last != (got.size() == expected.size())) begin
+            error(
+                $sformatf(
+                "entry_last_o %0b on entry %0d of %0d", entry_last, got.size() - 1, expected.size()
+                ));
+          end
+          if (entry_last) begin
+            @(negedge clk);
+            entry_ready = 1'b0;
+            @(posedge clk);
+            if (!ready) error("not ready after the last entry");
+            if (entry_valid) error("entry after the last one");
+            break;
+          end
+        end
+      end
+
+      if (refused) begin
+        if (ready) idle_after++;
+        if (idle_after == 4) break;
+      end
+      @(negedge clk);
+    end
+
+    @(negedge clk);
+    entry_ready = 1'b0;
+    if (got.size() != expected.size()) begin
+      error($sformatf("%0d entries, expected %0d", got.size(), expected.size()));
+    end
+  endtask
+
+  task automatic expand(input selector_t sel, input int unsigned ready_percent,
+                        output entry_list_t got);
+    longint unsigned start_cycle;
+    drive_start(sel, start_cycle);
+    collect(sel, ready_percent, start_cycle, got);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic begin_test(string name);
+    current_test = name;
+    case_errors  = 0;
+  endtask
+
+  task automatic end_test();
+    if (case_errors == 0) begin
+      $display("PASS %s", current_test);
+    end else begin
+      $display("FAIL %s: %0d mismatches", current_test, case_errors);
+      failures++;
+    end
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic expect_model_size(selector_t sel, longint unsigned size);
+    if (model_count(sel) != size) begin
+      error($sformatf("testbench case has %0d entries, meant %0d", model_count(sel), size));
+    end
+  endtask
+
+  task automatic test_port_full();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_port_full");
+    sel             = single_selector();
+    sel.src_port_lo = '0;
+    sel.src_port_hi = '1;
+    sel.dst_port_lo = '0;
+    sel.dst_port_hi = '1;
+    expect_model_size(sel, 1);
+    expand(sel, 100, got);
+    if (got.size() == 1 && (got[0].lens.src_port_len != 0 || got[0].lens.dst_port_len != 0)) begin
+      error("full port range is not a zero-length prefix");
+    end
+    end_test();
+  endtask
+
+  task automatic test_port_1_65534();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_port_1_65534");
+    sel             = single_selector();
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd65534;
+    expect_model_size(sel, 30);
+    expand(sel, 100, got);
+    sel             = single_selector();
+    sel.src_port_lo = 16'd1;
+    sel.src_port_hi = 16'd65534;
+    expand(sel, 60, got);
+    end_test();
+  endtask
+
+  task automatic test_single_ports();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_single_ports");
+    sel             = single_selector();
+    sel.src_port_lo = '0;
+    sel.src_port_hi = '0;
+    sel.dst_port_lo = '1;
+    sel.dst_port_hi = '1;
+    expect_model_size(sel, 1);
+    expand(sel, 100, got);
+    for (int unsigned round = 0; round < 8; round++) begin
+      expand(single_selector(), 50, got);
+    end
+    end_test();
+  endtask
+
+  task automatic test_addr_62();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_addr_62");
+    worst_latency = 0;
+    sel           = single_selector();
+    sel.src_lo    = AddrWidth'(1);
+    sel.src_hi    = '1 - AddrWidth'(1);
+    expect_model_size(sel, 2 * AddrWidth - 2);
+    expand(sel, 100, got);
+    sel        = single_selector();
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = '1 - AddrWidth'(1);
+    expand(sel, 40, got);
+    $display("  count %0d cycles after start, bound %0d", worst_latency, CountLatencyBound);
+    end_test();
+  endtask
+
+  task automatic test_addr_full();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_addr_full");
+    sel        = single_selector();
+    sel.src_lo = '0;
+    sel.src_hi = '1;
+    sel.dst_lo = '0;
+    sel.dst_hi = '1;
+    expect_model_size(sel, 1);
+    expand(sel, 100, got);
+    if (got.size() == 1 && (got[0].lens.src_len != 0 || got[0].key.src_addr != 0)) begin
+      error("full address range is not 0.0.0.0/0");
+    end
+    end_test();
+  endtask
+
+  // [1, 2^9 - 2] covers in 16 prefixes, so two such fields give exactly 256 entries. No product
+  // of the four covers can be 257, which is prime, so the smallest refused product is 258.
+  task automatic test_cross_limit();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_cross_limit");
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = AddrWidth'(510);
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = AddrWidth'(510);
+    expect_model_size(sel, 256);
+    expand(sel, 100, got);
+    expand(sel, 30, got);
+
+    // 43 x 6 = 258: [1, 2^31 + 0xffe] has 31 + 12 prefixes, [1, 2^5] has 5 + 1
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = (AddrWidth'(1) << (AddrWidth - 1)) | AddrWidth'(32'hffe);
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = AddrWidth'(32);
+    if (AddrWidth == 32) expect_model_size(sel, 258);
+    expand(sel, 100, got);
+
+    // the largest product of all
+    sel             = single_selector();
+    sel.src_lo      = AddrWidth'(1);
+    sel.src_hi      = '1 - AddrWidth'(1);
+    sel.dst_lo      = AddrWidth'(1);
+    sel.dst_hi      = '1 - AddrWidth'(1);
+    sel.src_port_lo = 16'd1;
+    sel.src_port_hi = 16'd65534;
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd65534;
+    expand(sel, 100, got);
+    end_test();
+  endtask
+
+  task automatic test_random();
+    selector_t   sel;
+    entry_list_t got;
+    int unsigned accepted;
+    int unsigned ready_percent;
+    begin_test("r2p_random");
+    accepted = 0;
+    for (int unsigned round = 0; round < RandomCases; round++) begin
+      random_selector(sel);
+      case ($urandom_range(
+          3
+      ))
+        0:       ready_percent = 100;
+        1:       ready_percent = 70;
+        2:       ready_percent = 30;
+        default: ready_percent = 5;
+      endcase
+      expand(sel, ready_percent, got);
+      if (model_count(sel) <= MaxExpansion) accepted++;
+    end
+    $display("  %0d of %0d random selectors accepted", accepted, RandomCases);
+    if (accepted < RandomCases / 4 || accepted > RandomCases * 3 / 4) begin
+      error("random mix is not balanced between accepted and refused selectors");
+    end
+    end_test();
+  endtask
+
+  task automatic test_repeat();
+    selector_t   sel;
+    entry_list_t first;
+    entry_list_t again;
+    begin_test("r2p_repeat");
+    for (int unsigned round = 0; round < 20; round++) begin
+      do random_selector(sel); while (model_count(sel) > MaxExpansion);
+      expand(sel, 100, first);
+      expand(sel, 25, again);
+      if (first != again) error("re-expansion gave another sequence");
+    end
+    end_test();
+  endtask
+
+  // reset while counting and while emitting, then start in the first cycle after reset
+  task automatic test_reset();
+    selector_t       sel;
+    entry_list_t     got;
+    longint unsigned start_cycle;
+    begin_test("r2p_reset");
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = AddrWidth'(510);
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = AddrWidth'(510);
+
+    for (int unsigned wait_cycles = 3; wait_cycles <= 60; wait_cycles += 57) begin
+      @(negedge clk);
+      while (!ready) @(negedge clk);
+      start       = 1'b1;
+      selector    = sel;
+      entry_ready = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      repeat (wait_cycles) @(negedge clk);
+      rst_n = 1'b0;
+      #1;
+      if (ready !== 1'b1 || count_valid !== 1'b0 || entry_valid !== 1'b0) begin
+        error("outputs not idle in reset");
+      end
+      repeat (2) @(negedge clk);
+      entry_ready = 1'b0;
+      rst_n       = 1'b1;
+      start       = 1'b1;
+      selector    = sel;
+      @(posedge clk);
+      start_cycle = cycle;
+      if (!ready) error("not ready in the first cycle after reset");
+      @(negedge clk);
+      start = 1'b0;
+      collect(sel, 100, start_cycle, got);
+    end
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    failures     = 0;
+    current_test = "r2p_reset_release";
+    rst_n        = 1'b0;
+    start        = 1'b0;
+    selector     = '0;
+    entry_ready  = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_port_full();
+    test_port_1_65534();
+    test_single_ports();
+    test_addr_62();
+    test_addr_full();
+    test_cross_limit();
+    test_repeat();
+    test_reset();
+    test_random();
+
+    if (failures != 0) $fatal(1, "%0d tests failed", failures);
+    $finish;
+  end
+
+endmodule
