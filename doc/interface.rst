@@ -474,6 +474,9 @@ Any other opcode completes with ``BAD_OPCODE``.
    * - 0x0E
      - ``ENGINE_NOT_SYNCED``
      - SA add before ENGINE_SYNC after a reset (*not built*).
+   * - 0x0F
+     - ``ENTRY_MISSING``
+     - DELETE or MODIFY did not find one of the policy's entries. The tables are left as they were.
 
 POLICY_ADD
 ----------
@@ -551,7 +554,9 @@ ARG0 bits 11:0 hold the id. POLICY_MODIFY also takes ARG0 bits 17:16 (action), b
 (priority) and ARG3 (SA handle).
 
 Checks, in order: ``BAD_ID``; for MODIFY an action above 2 or no change bit set
-(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``). A delete removes the
+(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``); every entry of the
+policy found in the tables (``ENTRY_MISSING``), which cannot happen unless the tables were
+damaged, since no command ever loses or duplicates another policy's entry. A delete removes the
 policy from the staging epoch. When its commit has retired, the id is free and its
 generation has been incremented, so a later add of the same id gets a new generation. A
 modify changes only the staging epoch's copy, and a priority change takes effect in every
@@ -716,6 +721,16 @@ and a passing commit sets the number's bit, moving T up to S when S > T (bits th
 the window are dropped). A commit of a number whose bit is set is answered ``DUPLICATE``,
 one below the window ``TOO_OLD``. Commits may arrive in any order and are answered in
 channel order.
+
+A commit is judged in this order: ``STALE`` (the handle's generation differs, or no
+ENGINE_SYNC since the reset), then ``STOPPED``, then ``ICV_FAIL``, then the window. A
+generation is 8 bits, so a commit must reach the block before its SA index has been
+deleted 256 times. A commit's response and its effect on checks happen in the same cycle,
+so a check accepted after the response sees the commit. A check whose inferred high half
+would be below 0 or above 2^32-1 is answered ``TOO_OLD``. A reset discards commits in
+flight without a response. ENGINE_SYNC is needed after every reset, power-on included.
+Any allocation or commit on a row that owes a limit event, including one answered
+``STOPPED``, posts that event again.
 
 
 Events
