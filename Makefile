@@ -64,6 +64,8 @@ synth-unit-%:
 TEST_TARGETS :=
 -include dv/unit/*/*.mk
 -include dv/tests/*/*.mk
+include model/model.mk
+-include dv/mutants/mutants.mk
 
 test: $(TEST_TARGETS)
 	@dv/summarize $(BUILD_DIR)/logs
@@ -100,3 +102,11 @@ define vl_test
 	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
+
+# A mutant run (dv/mutants/run, MUTANT=1) uses the simulator only. Verilator is replaced by
+# true so that fragments which call it directly still build nothing.
+ifdef MUTANT
+VERILATOR := true
+vl_build :=
+vl_test :=
+endif
