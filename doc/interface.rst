@@ -474,9 +474,6 @@ Any other opcode completes with ``BAD_OPCODE``.
    * - 0x0E
      - ``ENGINE_NOT_SYNCED``
      - SA add before ENGINE_SYNC after a reset (*not built*).
-   * - 0x0F
-     - ``ENTRY_MISSING``
-     - DELETE or MODIFY did not find one of the policy's entries. The tables are left as they were.
 
 POLICY_ADD
 ----------
@@ -554,9 +551,10 @@ ARG0 bits 11:0 hold the id. POLICY_MODIFY also takes ARG0 bits 17:16 (action), b
 (priority) and ARG3 (SA handle).
 
 Checks, in order: ``BAD_ID``; for MODIFY an action above 2 or no change bit set
-(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``); every entry of the
-policy found in the tables (``ENTRY_MISSING``), which cannot happen unless the tables were
-damaged, since no command ever loses or duplicates another policy's entry. A delete removes the
+(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``); no uncorrectable
+slot where one of the policy's entries could be (``ECC_ERROR``). An entry that is not
+found anywhere is skipped, because it can only be one that SLOT_CLEAR removed after it
+became uncorrectable. No command ever loses or duplicates another policy's entry. A delete removes the
 policy from the staging epoch. When its commit has retired, the id is free and its
 generation has been incremented, so a later add of the same id gets a new generation. A
 modify changes only the staging epoch's copy, and a priority change takes effect in every

@@ -141,8 +141,7 @@ package sme_pkg;
     CODE_NOT_BUILT         = 8'h0b,
     CODE_STALE_HANDLE      = 8'h0c,
     CODE_NOT_POISONED      = 8'h0d,
-    CODE_ENGINE_NOT_SYNCED = 8'h0e,
-    CODE_ENTRY_MISSING     = 8'h0f
+    CODE_ENGINE_NOT_SYNCED = 8'h0e
   } code_e;
 
   // event types
