@@ -20,6 +20,7 @@ rtl/csr/sme_csr_seq.sv
 rtl/csr/sme_csr.sv
 rtl/r2p/sme_r2p_field.sv
 rtl/r2p/sme_r2p.sv
+rtl/hash/sme_hash_way.sv
 rtl/hash/sme_hash.sv
 rtl/tss/sme_tss_wheel.sv
 rtl/tss/sme_tss_bank.sv
@@ -39,6 +40,7 @@ rtl/ins/sme_ins_path.sv
 rtl/ins/sme_ins_journal.sv
 rtl/ins/sme_ins_walk.sv
 rtl/ins/sme_ins_place.sv
+rtl/ins/sme_ins_retire.sv
 rtl/ins/sme_ins_cmd.sv
 rtl/ins/sme_ins.sv
 rtl/top/sme_top.sv

@@ -1,0 +1,18 @@
++incdir+rtl/common
+rtl/cfg/gw4/sme_cfg_pkg.sv
+rtl/pkg/sme_pkg.sv
+rtl/ins/sme_ins_pkg.sv
+rtl/ins/sme_ins_order.sv
+rtl/ins/sme_ins_journal.sv
+rtl/ins/sme_ins_path.sv
+rtl/ins/sme_ins_walk.sv
+rtl/ins/sme_ins_place.sv
+rtl/ins/sme_ins_retire.sv
+rtl/ins/sme_ins_cmd.sv
+rtl/ins/sme_ins.sv
+dv/unit/ins/tb_ins_pkg.sv
+dv/unit/ins/tb_ins_tss.sv
+dv/unit/ins/tb_ins_act.sv
+dv/unit/ins/tb_ins_r2p.sv
+dv/unit/ins/tb_ins_pri.sv
+dv/unit/ins/tb_ins.sv
