@@ -1,0 +1,11 @@
+# Mutant runs of the units whose own tests pass, rows and results in doc/mutants.rst
+
+MUTANT_UNITS := csr pri act common ecc
+MUTANT_TABLE ?= doc/mutants.rst
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 600
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) all
