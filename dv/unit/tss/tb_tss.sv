@@ -1,0 +1,1685 @@
+// Unit testbench of sme_tss
+`timescale 1ns / 1ps
+
+module tb_tss;
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import tb_tss_pkg::*;
+
+  localparam int unsigned TestCycleLimit = 400000;
+  localparam int unsigned InitExtraCycles = 37;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic                         clk;
+  logic                         rst_n;
+
+  logic                         init_done;
+  logic                         init_done_in;
+  logic                         ob_valid;
+  logic                         ob_ready;
+  sel_req_t                     ob_req;
+  logic                         ib_valid;
+  logic                         ib_ready;
+  sel_req_t                     ib_req;
+  logic                         ob_credit;
+  logic                         ib_credit;
+  logic                         epoch;
+  logic                         accept;
+  logic                         cand_valid;
+  cands_t                       cand;
+  lookup_ctx_t                  cand_ctx;
+
+  logic                         tuple_write;
+  logic        [TupleWidth-1:0] tuple_index;
+  tuple_t                       tuple_value;
+  tuple_t      [ NumTuples-1:0] tuples;
+
+  logic                         mnt_valid;
+  logic                         mnt_ready;
+  mnt_req_t                     mnt_req;
+  logic                         mnt_rsp_valid;
+  mnt_rsp_t                     mnt_rsp;
+
+  sme_tss u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .init_done_o    (init_done),
+      .ob_req_valid_i (ob_valid),
+      .ob_req_ready_o (ob_ready),
+      .ob_req_i       (ob_req),
+      .ib_req_valid_i (ib_valid),
+      .ib_req_ready_o (ib_ready),
+      .ib_req_i       (ib_req),
+      .ob_credit_i    (ob_credit),
+      .ib_credit_i    (ib_credit),
+      .init_done_i    (init_done_in),
+      .epoch_i        (epoch),
+      .accept_o       (accept),
+      .cand_valid_o   (cand_valid),
+      .cand_o         (cand),
+      .cand_ctx_o     (cand_ctx),
+      .tuple_write_i  (tuple_write),
+      .tuple_index_i  (tuple_index),
+      .tuple_i        (tuple_value),
+      .tuples_o       (tuples),
+      .mnt_req_valid_i(mnt_valid),
+      .mnt_req_ready_o(mnt_ready),
+      .mnt_req_i      (mnt_req),
+      .mnt_rsp_valid_o(mnt_rsp_valid),
+      .mnt_rsp_o      (mnt_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference hashes: the bucket rows of accepted lookups, and of keys to place
+  // ---------------------------------------------------------------------------
+
+  logic lookup_hash_valid;
+  key_t lookup_hash_key;
+  logic lookup_rows_valid;
+  rows_t lookup_rows;
+  logic fill_hash_valid;
+  key_t fill_hash_key;
+  logic fill_rows_valid;
+  rows_t fill_rows;
+  tuple_t [NumTuples-1:0] ref_tuples;
+
+  sme_hash u_lookup_hash (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .key_valid_i  (lookup_hash_valid),
+      .key_i        (lookup_hash_key),
+      .hash_valid_o (lookup_rows_valid),
+      .row_o        (lookup_rows),
+      .masked_key_o (),
+      .tuple_write_i(tuple_write),
+      .tuple_index_i(tuple_index),
+      .tuple_i      (tuple_value),
+      .tuples_o     ()
+  );
+
+  sme_hash u_fill_hash (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .key_valid_i  (fill_hash_valid),
+      .key_i        (fill_hash_key),
+      .hash_valid_o (fill_rows_valid),
+      .row_o        (fill_rows),
+      .masked_key_o (),
+      .tuple_write_i(tuple_write),
+      .tuple_index_i(tuple_index),
+      .tuple_i      (tuple_value),
+      .tuples_o     (ref_tuples)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, cycle count, wheel phase as the testbench expects it
+  // ---------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  int unsigned     tb_phase;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tb_phase <= 0;
+    else tb_phase <= (tb_phase + 1) % 4;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test bookkeeping
+  // ---------------------------------------------------------------------------
+
+  string           test_name;
+  int unsigned     test_errors;
+  int unsigned     total_failed;
+  longint unsigned test_start;
+
+  task automatic fail(string what);
+    if (test_errors < 10) $error("%s: %s (cycle %0d)", test_name, what, cycle);
+    test_errors++;
+  endtask
+
+  task automatic verdict();
+    if (test_errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, test_errors);
+      total_failed++;
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    test_start = 0;
+    test_name = "setup";
+    forever begin
+      @(posedge clk);
+      if (cycle - test_start > TestCycleLimit) begin
+        $display("FAIL %s: watchdog, no end after %0d cycles", test_name, TestCycleLimit);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table model
+  // ---------------------------------------------------------------------------
+
+  tb_code_t model_raw  [  NumBanks] [BankRows][BucketSlots];
+  entry_t   model_entry[  NumBanks] [BankRows][BucketSlots];
+  logic     model_bad  [  NumBanks] [BankRows][BucketSlots];
+  tb_code_t stash_raw  [StashSlots];
+  entry_t   stash_entry[StashSlots];
+  logic     stash_bad  [StashSlots];
+
+  task automatic set_bank_word(int unsigned bank, int unsigned row, int unsigned slot,
+                               tb_code_t raw);
+    model_raw[bank][row][slot] = raw;
+    tb_decode(raw, model_entry[bank][row][slot], model_bad[bank][row][slot]);
+  endtask
+
+  task automatic set_stash_word(int unsigned slot, tb_code_t raw);
+    stash_raw[slot] = raw;
+    tb_decode(raw, stash_entry[slot], stash_bad[slot]);
+  endtask
+
+  task automatic model_clear();
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned row = 0; row < BankRows; row++) begin
+        for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+          set_bank_word(bank, row, slot, tb_encode('0));
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < StashSlots; slot++) set_stash_word(slot, tb_encode('0));
+  endtask
+
+  // candidates of one lookup as the tables stand
+  function automatic void model_cands(input key_t key, input logic lookup_epoch, input rows_t rows,
+                                      output cands_t cands, output logic ecc_error);
+    cands     = '0;
+    ecc_error = 1'b0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+        entry_t entry;
+        int unsigned index;
+        index = bank * BucketSlots + slot;
+        entry = model_entry[bank][rows[bank]][slot];
+        if (model_bad[bank][rows[bank]][slot]) begin
+          ecc_error = 1'b1;
+        end else if (entry.valid[lookup_epoch] && tb_match(key, entry)) begin
+          cands[index].hit       = 1'b1;
+          cands[index].prio      = entry.prio[lookup_epoch];
+          cands[index].policy_id = entry.policy_id;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+      int unsigned index;
+      index = NumBanks * BucketSlots + slot;
+      if (stash_bad[slot]) begin
+        ecc_error = 1'b1;
+      end else if (stash_entry[slot].valid[lookup_epoch] && tb_match(key, stash_entry[slot])) begin
+        cands[index].hit       = 1'b1;
+        cands[index].prio      = stash_entry[slot].prio[lookup_epoch];
+        cands[index].policy_id = stash_entry[slot].policy_id;
+      end
+    end
+  endfunction
+
+  // response that the specification gives for a probe or read, before the operation
+  function automatic mnt_rsp_t model_response(mnt_req_t req, rows_t rows);
+    mnt_rsp_t rsp;
+    rsp = '0;
+    case (req.op)
+      MNT_PROBE: begin
+        rsp.probe_row = rows;
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          lens_t tuple_lens;
+          tuple_lens = ref_tuples[bank/2].lens;
+          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+            entry_t entry;
+            logic   bad;
+            logic   live;
+            entry = model_entry[bank][rows[bank]][slot];
+            bad = model_bad[bank][rows[bank]][slot];
+            live = !bad && entry.valid != 2'b00;
+            rsp.probe_occupied[bank][slot] = live || bad;
+            rsp.probe_uncorrectable[bank][slot] = bad;
+            rsp.probe_exact[bank][slot] = live && entry.key == req.entry.key &&
+                entry.lens == req.entry.lens && entry.policy_id == req.entry.policy_id;
+            rsp.probe_group[bank][slot] = live &&
+                tb_mask(entry.key, tuple_lens) == tb_mask(req.entry.key, tuple_lens);
+          end
+        end
+        for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+          logic live;
+          live = !stash_bad[slot] && stash_entry[slot].valid != 2'b00;
+          rsp.stash_occupied[slot] = live || stash_bad[slot];
+          rsp.stash_uncorrectable[slot] = stash_bad[slot];
+          rsp.stash_exact[slot] = live && stash_entry[slot].key == req.entry.key &&
+              stash_entry[slot].lens == req.entry.lens &&
+              stash_entry[slot].policy_id == req.entry.policy_id;
+        end
+      end
+      MNT_READ: begin
+        if (req.stash) begin
+          rsp.read_entry[0]         = stash_entry[req.slot];
+          rsp.read_uncorrectable[0] = stash_bad[req.slot];
+        end else begin
+          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+            rsp.read_entry[slot]         = model_entry[req.bank][req.row][slot];
+            rsp.read_uncorrectable[slot] = model_bad[req.bank][req.row][slot];
+          end
+        end
+      end
+      MNT_WRITE: begin
+        logic bad;
+        bad = req.stash ? stash_bad[req.slot] : model_bad[req.bank][req.row][req.slot%4];
+        rsp.write_refused = bad && req.write_mode inside {WRITE_FULL, WRITE_EPOCH};
+      end
+      default: ;
+    endcase
+    return rsp;
+  endfunction
+
+  function automatic entry_t retire_entry(entry_t entry, logic new_epoch, logic revert);
+    entry_t result;
+    result = entry;
+    if (!revert) begin
+      result.valid[!new_epoch] = entry.valid[new_epoch];
+      result.prio[!new_epoch]  = entry.prio[new_epoch];
+    end else begin
+      result.valid[new_epoch] = entry.valid[!new_epoch];
+      result.prio[new_epoch]  = entry.prio[!new_epoch];
+    end
+    return result;
+  endfunction
+
+  function automatic tb_code_t written_word(mnt_req_t req, entry_t old_entry);
+    entry_t entry;
+    case (req.write_mode)
+      WRITE_FULL: return tb_encode(req.entry);
+      WRITE_EPOCH: begin
+        entry = old_entry;
+        entry.valid[req.epoch] = req.epoch_valid;
+        entry.prio[req.epoch] = req.epoch_prio;
+        return tb_encode(entry);
+      end
+      WRITE_CLEAR: return tb_encode('0);
+      default: return Poison;
+    endcase
+  endfunction
+
+  // the effect of one operation on the tables
+  task automatic model_apply(mnt_req_t req);
+    case (req.op)
+      MNT_WRITE: begin
+        if (req.stash) begin
+          if (!(stash_bad[req.slot] && req.write_mode inside {WRITE_FULL, WRITE_EPOCH})) begin
+            set_stash_word(req.slot, written_word(req, stash_entry[req.slot]));
+          end
+        end else begin
+          int unsigned target;
+          target = req.slot % 4;
+          if (!(model_bad[req.bank][req.row][target] &&
+                req.write_mode inside {WRITE_FULL, WRITE_EPOCH})) begin
+            for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+              if (slot == target) begin
+                set_bank_word(req.bank, req.row, slot, written_word(
+                              req, model_entry[req.bank][req.row][slot]));
+              end else if (!model_bad[req.bank][req.row][slot]) begin
+                set_bank_word(req.bank, req.row, slot, tb_encode(
+                              model_entry[req.bank][req.row][slot]));
+              end
+            end
+          end
+        end
+      end
+      MNT_RETIRE: begin
+        if (req.stash) begin
+          for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+            if (!stash_bad[slot]) begin
+              set_stash_word(slot, tb_encode(retire_entry(stash_entry[slot], req.epoch, req.revert)
+                             ));
+            end
+          end
+        end else begin
+          for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+            for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+              if (!model_bad[bank][req.row][slot]) begin
+                set_bank_word(bank, req.row, slot, tb_encode(
+                              retire_entry(model_entry[bank][req.row][slot], req.epoch, req.revert)
+                              ));
+              end
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Backdoor: the behavioural RAM arrays and the stash flops, for tests only
+  // ---------------------------------------------------------------------------
+
+  `define TSS_RAM(bank) u_dut.g_bank[bank].u_bank.u_ram.g_array.mem_q
+
+  function automatic logic [RowBits-1:0] ram_peek(int unsigned bank, int unsigned row);
+    case (bank)
+      0: return `TSS_RAM(0) [row];
+      1: return `TSS_RAM(1) [row];
+      2: return `TSS_RAM(2) [row];
+      3: return `TSS_RAM(3) [row];
+      4: return `TSS_RAM(4) [row];
+      5: return `TSS_RAM(5) [row];
+      6: return `TSS_RAM(6) [row];
+      7: return `TSS_RAM(7) [row];
+      8: return `TSS_RAM(8) [row];
+      9: return `TSS_RAM(9) [row];
+      10: return `TSS_RAM(10) [row];
+      11: return `TSS_RAM(11) [row];
+      12: return `TSS_RAM(12) [row];
+      13: return `TSS_RAM(13) [row];
+      14: return `TSS_RAM(14) [row];
+      default: return `TSS_RAM(15) [row];
+    endcase
+  endfunction
+
+  task automatic ram_poke(int unsigned bank, int unsigned row, logic [RowBits-1:0] value);
+    case (bank)
+      0: `TSS_RAM(0) [row] = value;
+      1: `TSS_RAM(1) [row] = value;
+      2: `TSS_RAM(2) [row] = value;
+      3: `TSS_RAM(3) [row] = value;
+      4: `TSS_RAM(4) [row] = value;
+      5: `TSS_RAM(5) [row] = value;
+      6: `TSS_RAM(6) [row] = value;
+      7: `TSS_RAM(7) [row] = value;
+      8: `TSS_RAM(8) [row] = value;
+      9: `TSS_RAM(9) [row] = value;
+      10: `TSS_RAM(10) [row] = value;
+      11: `TSS_RAM(11) [row] = value;
+      12: `TSS_RAM(12) [row] = value;
+      13: `TSS_RAM(13) [row] = value;
+      14: `TSS_RAM(14) [row] = value;
+      default: `TSS_RAM(15) [row] = value;
+    endcase
+  endtask
+
+  // One process does every backdoor access, for the same reason as the maintenance process below.
+  // It works at the falling edge, because a write-back that lands on the rising edge would
+  // overwrite a flip and hide from a check.
+  typedef enum logic [1:0] {
+    BACKDOOR_CHECK,
+    BACKDOOR_FLIP_BANK,
+    BACKDOOR_FLIP_STASH
+  } backdoor_e;
+
+  backdoor_e   backdoor_op;
+  int unsigned backdoor_bank;
+  int unsigned backdoor_row;
+  int unsigned backdoor_slot;
+  int unsigned backdoor_bits;
+  logic        backdoor_valid;
+  logic        backdoor_done;
+
+  task automatic backdoor(backdoor_e op, int unsigned bank, int unsigned row, int unsigned slot,
+                          int unsigned bits);
+    backdoor_op    = op;
+    backdoor_bank  = bank;
+    backdoor_row   = row;
+    backdoor_slot  = slot;
+    backdoor_bits  = bits;
+    backdoor_done  = 1'b0;
+    backdoor_valid = 1'b1;
+    wait (backdoor_done);
+  endtask
+
+  // flip distinct bits of one stored word, in the RAM and in the model
+  task automatic flip_bank_word(int unsigned bank, int unsigned row, int unsigned slot,
+                                int unsigned bits);
+    backdoor(BACKDOOR_FLIP_BANK, bank, row, slot, bits);
+  endtask
+
+  task automatic flip_stash_word(int unsigned slot, int unsigned bits);
+    backdoor(BACKDOOR_FLIP_STASH, 0, 0, slot, bits);
+  endtask
+
+  // every stored word equal, bit for bit, to the model's
+  task automatic check_tables();
+    backdoor(BACKDOOR_CHECK, 0, 0, 0, 0);
+  endtask
+
+  initial begin : backdoor_server
+    logic        [RowBits-1:0] value;
+    tb_code_t                  mask;
+    int unsigned               mismatches;
+    backdoor_valid = 1'b0;
+    backdoor_done  = 1'b0;
+    forever begin
+      wait (backdoor_valid);
+      backdoor_valid = 1'b0;
+      @(negedge clk);
+      mask = '0;
+      while ($countones(mask) < backdoor_bits) mask[pick(CodeBits)] = 1'b1;
+      case (backdoor_op)
+        BACKDOOR_FLIP_BANK: begin
+          value = ram_peek(backdoor_bank, backdoor_row);
+          value[backdoor_slot*CodeBits+:CodeBits] ^= mask;
+          ram_poke(backdoor_bank, backdoor_row, value);
+          set_bank_word(backdoor_bank, backdoor_row, backdoor_slot,
+                        model_raw[backdoor_bank][backdoor_row][backdoor_slot] ^ mask);
+        end
+        BACKDOOR_FLIP_STASH: begin
+          u_dut.u_stash.stash_q[backdoor_slot] = u_dut.u_stash.stash_q[backdoor_slot] ^ mask;
+          set_stash_word(backdoor_slot, stash_raw[backdoor_slot] ^ mask);
+        end
+        default: begin
+          mismatches = 0;
+          for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+            for (int unsigned row = 0; row < BankRows; row++) begin
+              value = ram_peek(bank, row);
+              for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+                if (value[slot*CodeBits+:CodeBits] !== model_raw[bank][row][slot]) begin
+                  if (mismatches < 4) begin
+                    fail($sformatf(
+                         "bank %0d row %0d slot %0d stored %h, model %h",
+                         bank,
+                         row,
+                         slot,
+                         value[slot*CodeBits+:CodeBits],
+                         model_raw[bank][row][slot]
+                         ));
+                  end
+                  mismatches++;
+                end
+              end
+            end
+          end
+          for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+            if (u_dut.u_stash.stash_q[slot] !== stash_raw[slot]) begin
+              if (mismatches < 8) begin
+                fail($sformatf(
+                     "stash %0d stored %h, model %h",
+                     slot,
+                     u_dut.u_stash.stash_q[slot],
+                     stash_raw[slot]
+                     ));
+              end
+              mismatches++;
+            end
+          end
+          if (mismatches > 0) fail($sformatf("%0d stored words differ from the model", mismatches));
+        end
+      endcase
+      backdoor_done = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup channels: stimulus
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    key_t  key;
+    lens_t lens;
+  } target_t;
+
+  typedef struct packed {
+    logic        stash;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+  } position_t;
+
+  target_t     targets         [$];
+  position_t   placed          [$];
+
+  logic        traffic_on;
+  int unsigned valid_rate;
+  int unsigned credit_rate     [2];
+  int unsigned epoch_flip_rate;
+  int unsigned held            [2];
+  logic        ob_fired;
+  logic        ib_fired;
+
+  function automatic sel_req_t random_request(dir_e dir);
+    sel_req_t req;
+    key_t     key;
+    req = '0;
+    key = random_key();
+    if (targets.size() > 0 && chance(80)) begin
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        target_t target;
+        target = targets[pick(targets.size())];
+        if (target.key.dir == dir) begin
+          key = key_within(target.key, target.lens);
+          break;
+        end
+      end
+      if (chance(10)) begin
+        int unsigned position;
+        position = pick(AddrWidth);
+        key.dst_addr[position] = !key.dst_addr[position];
+      end
+    end
+    req.tag         = TagWidth'($urandom());
+    req.vrf         = key.vrf;
+    req.family      = key.family;
+    req.src_addr    = key.src_addr;
+    req.dst_addr    = key.dst_addr;
+    req.proto       = key.proto;
+    req.src_port    = key.src_port;
+    req.dst_port    = key.dst_port;
+    req.length      = LengthWidth'($urandom());
+    req.owner_valid = chance(50);
+    req.owner       = policy_ref_t'($urandom());
+    return req;
+  endfunction
+
+  // Requests change only after a transfer, and never while valid waits.
+  always @(negedge clk) begin
+    if (!(ob_valid && !ob_fired)) begin
+      ob_valid = traffic_on && chance(valid_rate);
+      if (ob_valid) ob_req = random_request(DIR_OUT);
+    end
+    if (!(ib_valid && !ib_fired)) begin
+      ib_valid = traffic_on && chance(valid_rate);
+      if (ib_valid) ib_req = random_request(DIR_IN);
+    end
+    ob_credit = held[0] > 0 && chance(credit_rate[0]);
+    ib_credit = held[1] > 0 && chance(credit_rate[1]);
+    if (ob_credit) held[0]--;
+    if (ib_credit) held[1]--;
+    if (chance(epoch_flip_rate)) epoch = !epoch;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup channels: checking
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    longint unsigned cycle;
+    key_t            key;
+    lookup_ctx_t     ctx;
+    rows_t           rows;
+    cands_t          prior;
+    logic            prior_ecc;
+  } lookup_t;
+
+  lookup_t     hashing    [$];
+  lookup_t     pending    [$];
+  int unsigned accepted   [2];
+  int unsigned checked;
+  int unsigned seen_after;
+  int unsigned raced;
+  int unsigned hits_seen;
+  int unsigned ecc_seen;
+
+  function automatic key_t request_key(sel_req_t req, dir_e dir);
+    key_t key;
+    key.dir      = dir;
+    key.vrf      = req.vrf;
+    key.family   = req.family;
+    key.src_addr = req.src_addr;
+    key.dst_addr = req.dst_addr;
+    key.proto    = req.proto;
+    key.src_port = req.src_port;
+    key.dst_port = req.dst_port;
+    return key;
+  endfunction
+
+  assign lookup_hash_valid = (ob_valid && ob_ready) || (ib_valid && ib_ready);
+  assign lookup_hash_key = ib_valid && ib_ready ? request_key(
+      ib_req, DIR_IN
+  ) : request_key(
+      ob_req, DIR_OUT
+  );
+
+  longint unsigned first_accept;
+
+  always @(posedge clk) begin
+    logic [1:0] has_credit;
+    ob_fired = ob_valid && ob_ready;
+    ib_fired = ib_valid && ib_ready;
+    // a credit pulse in this cycle counts only from the next one on
+    has_credit[0] = held[0] + int'(ob_credit) < ResultFifoDepth;
+    has_credit[1] = held[1] + int'(ib_credit) < ResultFifoDepth;
+    if (!rst_n) begin
+      hashing.delete();
+      pending.delete();
+      held = '{0, 0};
+      if (ob_ready || ib_ready || mnt_ready) fail("ready during reset");
+      if (cand_valid || mnt_rsp_valid) fail("output valid during reset");
+    end else begin
+      // acceptance
+      if (mnt_ready && !init_done) fail("maintenance ready before the sweep ended");
+      if (ob_fired && ib_fired) fail("both channels accepted in one cycle");
+      if (accept !== (ob_fired || ib_fired)) fail("accept_o differs from the transfers");
+      if ((ob_ready || ib_ready) && (tb_phase == 3 || !init_done_in)) begin
+        fail($sformatf("ready in phase %0d, init_done_i %0b", tb_phase, init_done_in));
+      end
+      if (ob_ready && !has_credit[0]) fail("ob ready without a credit");
+      if (ib_ready && !has_credit[1]) fail("ib ready without a credit");
+      if (init_done_in && tb_phase != 3 && !(ob_fired || ib_fired) &&
+          ((ob_valid && has_credit[0]) || (ib_valid && has_credit[1]))) begin
+        fail("a lookup slot was left idle");
+      end
+      if ((ob_fired || ib_fired) && accepted[0] + accepted[1] == 0) first_accept = cycle;
+      if (ob_fired || ib_fired) begin
+        lookup_t lookup;
+        sel_req_t req;
+        dir_e dir;
+        dir = ib_fired ? DIR_IN : DIR_OUT;
+        req = ib_fired ? ib_req : ob_req;
+        lookup = '0;
+        lookup.cycle = cycle;
+        lookup.key = request_key(req, dir);
+        lookup.ctx.dir = dir;
+        lookup.ctx.tag = req.tag;
+        lookup.ctx.epoch = epoch;
+        lookup.ctx.length = req.length;
+        lookup.ctx.owner_valid = ib_fired && req.owner_valid;
+        lookup.ctx.owner = ib_fired ? req.owner : '0;
+        hashing.push_back(lookup);
+        held[ib_fired]++;
+        accepted[ib_fired]++;
+      end
+
+      // bucket rows, two cycles on
+      if (lookup_rows_valid) begin
+        if (hashing.size() == 0) begin
+          fail("reference hash without a lookup");
+        end else begin
+          lookup_t lookup;
+          lookup = hashing.pop_front();
+          lookup.rows = lookup_rows;
+          model_cands(lookup.key, lookup.ctx.epoch, lookup.rows, lookup.prior, lookup.prior_ecc);
+          pending.push_back(lookup);
+        end
+      end
+
+      // candidates in exactly c+8
+      if (cand_valid) begin
+        if (pending.size() == 0) begin
+          fail("candidates without a lookup");
+        end else begin
+          lookup_t     lookup;
+          cands_t      after;
+          logic        after_ecc;
+          lookup_ctx_t expected;
+          cands_t      got;
+          lookup = pending.pop_front();
+          model_cands(lookup.key, lookup.ctx.epoch, lookup.rows, after, after_ecc);
+          got = normalize(cand);
+          if (after != lookup.prior || after_ecc != lookup.prior_ecc) raced++;
+          if (cycle != lookup.cycle + TssLatency) begin
+            fail($sformatf(
+                 "candidates of the lookup from cycle %0d came %0d cycles late",
+                 lookup.cycle,
+                 cycle - lookup.cycle
+                 ));
+          end
+          expected = lookup.ctx;
+          if (got == lookup.prior && cand_ctx.ecc_error == lookup.prior_ecc) begin
+            expected.ecc_error = lookup.prior_ecc;
+          end else if (got == after && cand_ctx.ecc_error == after_ecc) begin
+            expected.ecc_error = after_ecc;
+            seen_after++;
+          end else begin
+            for (int unsigned index = 0; index < NumCandidates; index++) begin
+              if (got[index] != lookup.prior[index]) begin
+                fail($sformatf(
+                     "lookup from cycle %0d candidate %0d: got %h, expected %h",
+                     lookup.cycle,
+                     index,
+                     got[index],
+                     lookup.prior[index]
+                     ));
+                break;
+              end
+            end
+            fail($sformatf(
+                 "lookup from cycle %0d: ecc_error %0b, expected %0b",
+                 lookup.cycle,
+                 cand_ctx.ecc_error,
+                 lookup.prior_ecc
+                 ));
+          end
+          if (cand_ctx !== expected) begin
+            fail($sformatf(
+                 "lookup from cycle %0d: context %h, expected %h", lookup.cycle, cand_ctx, expected
+                 ));
+          end
+          for (int unsigned index = 0; index < NumCandidates; index++) begin
+            if (got[index].hit) hits_seen++;
+          end
+          if (cand_ctx.ecc_error) ecc_seen++;
+          checked++;
+        end
+      end else if (pending.size() > 0 && pending[0].cycle + TssLatency <= cycle) begin
+        void'(pending.pop_front());
+        fail("lookup without candidates");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance port
+  // ---------------------------------------------------------------------------
+
+  int unsigned mnt_count;
+  logic        mnt_aborted;
+
+  // the first phase-3 cycle after acceptance, then the eight stages
+  function automatic int unsigned mnt_latency(int unsigned phase);
+    int unsigned wait_cycles;
+    wait_cycles = (3 + 4 - phase) % 4;
+    if (wait_cycles == 0) wait_cycles = 4;
+    return wait_cycles + TssLatency;
+  endfunction
+
+  // One process drives the port and checks every response, and the tasks below hand it their
+  // operations. This keeps a single copy of the model code in Verilator, which would otherwise
+  // inline it into every call.
+  mnt_req_t job_req;
+  rows_t    job_rows;
+  mnt_rsp_t job_rsp;
+  logic     job_valid;
+  logic     job_done;
+
+  task automatic mnt(input mnt_req_t req, input rows_t rows, output mnt_rsp_t rsp);
+    job_req   = req;
+    job_rows  = rows;
+    job_done  = 1'b0;
+    job_valid = 1'b1;
+    wait (job_done);
+    rsp = job_rsp;
+  endtask
+
+  initial begin : mnt_server
+    longint unsigned start;
+    int unsigned     phase;
+    mnt_req_t        req;
+    mnt_rsp_t        rsp;
+    mnt_rsp_t        expected;
+    job_valid = 1'b0;
+    job_done  = 1'b0;
+    forever begin
+      wait (job_valid);
+      job_valid   = 1'b0;
+      req         = job_req;
+      mnt_aborted = 1'b0;
+      rsp         = '0;
+      @(negedge clk);
+      mnt_valid = 1'b1;
+      mnt_req   = req;
+      do begin
+        @(posedge clk);
+      end while (rst_n && !mnt_ready);
+      if (!rst_n) begin
+        mnt_valid   = 1'b0;
+        mnt_aborted = 1'b1;
+      end else begin
+        start = cycle;
+        phase = tb_phase;
+        @(negedge clk);
+        mnt_valid = 1'b0;
+        mnt_req = mnt_req_t'({
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        });
+        do begin
+          @(posedge clk);
+        end while (rst_n && !mnt_rsp_valid);
+        if (!rst_n) begin
+          mnt_aborted = 1'b1;
+        end else begin
+          if (cycle - start != mnt_latency(phase)) begin
+            fail($sformatf(
+                 "maintenance response after %0d cycles, expected %0d",
+                 cycle - start,
+                 mnt_latency(
+                     phase
+                 )
+                 ));
+          end
+          rsp = mnt_rsp;
+          expected = model_response(req, job_rows);
+          case (req.op)
+            MNT_PROBE: begin
+              if (rsp !== expected)
+                fail($sformatf("probe response %h, expected %h", rsp, expected));
+            end
+            MNT_READ: begin
+              for (int unsigned slot = 0; slot < (req.stash ? 1 : BucketSlots); slot++) begin
+                if (rsp.read_uncorrectable[slot] !== expected.read_uncorrectable[slot] ||
+                    (!expected.read_uncorrectable[slot] &&
+                     rsp.read_entry[slot] !== expected.read_entry[slot])) begin
+                  fail($sformatf(
+                       "read slot %0d: %h (uncorrectable %0b), expected %h (%0b)",
+                       slot,
+                       rsp.read_entry[slot],
+                       rsp.read_uncorrectable[slot],
+                       expected.read_entry[slot],
+                       expected.read_uncorrectable[slot]
+                       ));
+                end
+              end
+            end
+            MNT_WRITE: begin
+              if (rsp.write_refused !== expected.write_refused) begin
+                fail($sformatf(
+                     "write_refused %0b, expected %0b", rsp.write_refused, expected.write_refused));
+              end
+            end
+            default: ;
+          endcase
+          model_apply(req);
+          mnt_count++;
+        end
+      end
+      job_rsp  = rsp;
+      job_done = 1'b1;
+    end
+  end
+
+  // bucket rows of a key, from the reference hash
+  task automatic rows_of(input key_t key, output rows_t rows);
+    @(negedge clk);
+    fill_hash_valid = 1'b1;
+    fill_hash_key   = key;
+    @(negedge clk);
+    fill_hash_valid = 1'b0;
+    repeat (2) @(posedge clk);
+    if (!fill_rows_valid) fail("reference hash gave no rows");
+    rows = fill_rows;
+  endtask
+
+  function automatic mnt_req_t base_request(mnt_op_e op);
+    mnt_req_t req;
+    req = '0;
+    req.op = op;
+    return req;
+  endfunction
+
+  task automatic write_bank(int unsigned bank, int unsigned row, int unsigned slot, entry_t entry,
+                            mnt_write_e mode = WRITE_FULL);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req            = base_request(MNT_WRITE);
+    req.write_mode = mode;
+    req.bank       = BankWidth'(bank);
+    req.row        = BankRowWidth'(row);
+    req.slot       = StashSlotWidth'(slot);
+    req.entry      = entry;
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic write_stash(int unsigned slot, entry_t entry, mnt_write_e mode = WRITE_FULL);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req            = base_request(MNT_WRITE);
+    req.write_mode = mode;
+    req.stash      = 1'b1;
+    req.slot       = StashSlotWidth'(slot);
+    req.entry      = entry;
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic write_epoch(logic stash, int unsigned bank, int unsigned row, int unsigned slot,
+                             logic which, logic valid, logic [PrioWidth-1:0] prio);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req             = base_request(MNT_WRITE);
+    req.write_mode  = WRITE_EPOCH;
+    req.stash       = stash;
+    req.bank        = BankWidth'(bank);
+    req.row         = BankRowWidth'(row);
+    req.slot        = StashSlotWidth'(slot);
+    req.epoch       = which;
+    req.epoch_valid = valid;
+    req.epoch_prio  = prio;
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic read_bank(int unsigned bank, int unsigned row);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req      = base_request(MNT_READ);
+    req.bank = BankWidth'(bank);
+    req.row  = BankRowWidth'(row);
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic read_stash(int unsigned slot);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req       = base_request(MNT_READ);
+    req.stash = 1'b1;
+    req.slot  = StashSlotWidth'(slot);
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic retire(logic stash, int unsigned row, logic new_epoch, logic revert);
+    mnt_req_t req;
+    mnt_rsp_t rsp;
+    req        = base_request(MNT_RETIRE);
+    req.stash  = stash;
+    req.row    = BankRowWidth'(row);
+    req.epoch  = new_epoch;
+    req.revert = revert;
+    mnt(req, '0, rsp);
+  endtask
+
+  task automatic probe(entry_t entry, output mnt_rsp_t rsp);
+    mnt_req_t req;
+    rows_t    rows;
+    req       = base_request(MNT_PROBE);
+    req.entry = entry;
+    rows_of(entry.key, rows);
+    mnt(req, rows, rsp);
+  endtask
+
+  // place a new entry under tuple t in one of its two buckets
+  task automatic place(int unsigned tuple, output int unsigned bank, output int unsigned row,
+                       output int unsigned slot, output entry_t entry);
+    rows_t rows;
+    lens_t lens;
+    key_t  key;
+    lens  = covering_lens(ref_tuples[tuple].lens);
+    key   = random_key();
+    entry = random_entry(key, lens);
+    rows_of(entry.key, rows);
+    bank = 2 * tuple + pick(2);
+    row  = rows[bank];
+    slot = pick(BucketSlots);
+    for (int unsigned free_slot = 0; free_slot < BucketSlots; free_slot++) begin
+      if (model_entry[bank][row][free_slot].valid == 2'b00 && !model_bad[bank][row][free_slot]) begin
+        slot = free_slot;
+        break;
+      end
+    end
+    write_bank(bank, row, slot, entry);
+    targets.push_back('{key: entry.key, lens: lens});
+    placed.push_back('{stash: 1'b0, bank: bank, row: row, slot: slot});
+  endtask
+
+  task automatic place_random(int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned bank;
+      int unsigned row;
+      int unsigned slot;
+      entry_t      entry;
+      place(pick(NumTuples), bank, row, slot, entry);
+    end
+  endtask
+
+  task automatic stash_random(int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      lens_t lens;
+      entry_t entry;
+      int unsigned slot;
+      lens  = random_lens();
+      entry = random_entry(random_key(), lens);
+      slot  = pick(StashSlots);
+      write_stash(slot, entry);
+      targets.push_back('{key: entry.key, lens: lens});
+      placed.push_back('{stash: 1'b1, bank: 0, row: 0, slot: slot});
+    end
+  endtask
+
+  // one random operation of any kind, as sme_ins and the scrubber would send
+  task automatic random_operation();
+    int unsigned kind;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    mnt_rsp_t    rsp;
+    kind = pick(100);
+    if (kind < 35) begin
+      place_random(1);
+    end else if (kind < 45) begin
+      stash_random(1);
+    end else if (kind < 55) begin
+      // mostly on entries that lookups are aimed at, so that writes meet lookups in flight
+      position_t position;
+      if (placed.size() > 0 && chance(80)) begin
+        position = placed[pick(placed.size())];
+      end else begin
+        position.stash = chance(20);
+        position.bank  = pick(NumBanks);
+        position.row   = pick(BankRows);
+        position.slot  = position.stash ? pick(StashSlots) : pick(BucketSlots);
+      end
+      write_epoch(position.stash, position.bank, position.row, position.slot, $urandom(),
+                  $urandom(), $urandom());
+    end else if (kind < 62) begin
+      if (placed.size() > 0 && chance(50)) begin
+        position_t position;
+        position = placed[pick(placed.size())];
+        if (position.stash) write_stash(position.slot, '0, WRITE_CLEAR);
+        else write_bank(position.bank, position.row, position.slot, '0, WRITE_CLEAR);
+      end else if (chance(50)) begin
+        write_bank(pick(NumBanks), pick(BankRows), pick(BucketSlots), '0, WRITE_CLEAR);
+      end else begin
+        write_stash(pick(StashSlots), '0, WRITE_CLEAR);
+      end
+    end else if (kind < 75) begin
+      if (targets.size() > 0 && chance(70)) begin
+        target_t target;
+        target = targets[pick(targets.size())];
+        entry = '0;
+        entry.key = target.key;
+        entry.lens = target.lens;
+        entry.policy_id = PolicyIdWidth'($urandom());
+      end else begin
+        entry = random_entry(random_key(), random_lens());
+      end
+      probe(entry, rsp);
+    end else if (kind < 88) begin
+      if (chance(80)) read_bank(pick(NumBanks), pick(BankRows));
+      else read_stash(pick(StashSlots));
+    end else if (placed.size() > 0 && chance(60)) begin
+      position_t position;
+      position = placed[pick(placed.size())];
+      retire(position.stash, position.row, $urandom(), $urandom());
+    end else begin
+      retire(chance(20), pick(BankRows), $urandom(), $urandom());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+
+  logic        init_delay_on;
+  int unsigned init_seen;
+
+  // init_done_i is the AND of every unit's init; the action unit's sweep may end later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_seen <= 0;
+    else if (init_done && init_seen < InitExtraCycles) init_seen <= init_seen + 1;
+  end
+  assign init_done_in = init_done && (!init_delay_on || init_seen >= InitExtraCycles);
+
+  task automatic idle_inputs();
+    traffic_on      = 1'b0;
+    valid_rate      = 0;
+    credit_rate     = '{60, 60};
+    epoch_flip_rate = 0;
+    mnt_valid       = 1'b0;
+    mnt_req         = '0;
+    tuple_write     = 1'b0;
+    tuple_index     = '0;
+    tuple_value     = '0;
+    fill_hash_valid = 1'b0;
+    fill_hash_key   = '0;
+  endtask
+
+  task automatic start_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    test_start  = cycle;
+    accepted    = '{0, 0};
+    checked     = 0;
+    seen_after  = 0;
+    raced       = 0;
+    hits_seen   = 0;
+    ecc_seen    = 0;
+    mnt_count   = 0;
+  endtask
+
+  task automatic reset_dut(int unsigned cycles = 3);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    targets.delete();
+    placed.delete();
+    model_clear();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!init_done_in) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // stop new requests and wait until every accepted lookup has been checked
+  task automatic drain();
+    traffic_on = 1'b0;
+    while (ob_valid || ib_valid || hashing.size() > 0 || pending.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic program_tuples();
+    for (int unsigned tuple = 0; tuple < NumTuples; tuple++) begin
+      @(negedge clk);
+      tuple_write       = 1'b1;
+      tuple_index       = TupleWidth'(tuple);
+      tuple_value.lens  = random_lens();
+      tuple_value.seed0 = {$urandom(), $urandom()};
+      tuple_value.seed1 = {$urandom(), $urandom()};
+    end
+    @(negedge clk);
+    tuple_write = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // ready stays low through reset and the sweep, every word is rewritten empty
+  task automatic test_init();
+    longint unsigned released;
+    longint unsigned done_cycle;
+    start_test("tss_init");
+    init_delay_on = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    model_clear();
+    traffic_on = 1'b1;
+    valid_rate = 100;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    released = cycle;
+    while (!init_done) @(posedge clk);
+    done_cycle = cycle;
+    if (done_cycle - released != BankRows) begin
+      fail($sformatf("init_done_o after %0d cycles, expected %0d", done_cycle - released, BankRows
+           ));
+    end
+    while (accepted[0] + accepted[1] == 0) @(negedge clk);
+    if (first_accept < done_cycle + InitExtraCycles) fail("accepted before init_done_i");
+    if (first_accept > done_cycle + InitExtraCycles + 1) fail("first acceptance came late");
+    drain();
+    init_delay_on = 1'b0;
+    check_tables();
+    for (int unsigned index = 0; index < 8; index++) read_bank(pick(NumBanks), pick(BankRows));
+    read_stash(pick(StashSlots));
+    if (checked == 0) fail("no lookup checked");
+    verdict();
+  endtask
+
+  // random lookups on both channels against random maintenance traffic
+  task automatic test_random(string name, logic custom_tuples, int unsigned operations);
+    start_test(name);
+    reset_dut();
+    wait_init();
+    if (custom_tuples) program_tuples();
+    place_random(120);
+    stash_random(12);
+    traffic_on      = 1'b1;
+    valid_rate      = 70;
+    credit_rate     = '{40, 25};
+    epoch_flip_rate = 3;
+    for (int unsigned index = 0; index < operations; index++) random_operation();
+    drain();
+    check_tables();
+    $display(
+        "%s: %0d lookups checked (%0d ob, %0d ib), %0d hits, %0d saw a write in flight, %0d operations",
+        name, checked, accepted[0], accepted[1], hits_seen, seen_after, mnt_count);
+    if (checked < 1000 || hits_seen < 200) fail("too little traffic or too few hits");
+    verdict();
+  endtask
+
+  // entries valid in one epoch only, with the epoch flipping under traffic
+  task automatic test_epoch();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    int unsigned hits_before;
+    start_test("tss_epoch");
+    reset_dut();
+    wait_init();
+    for (int unsigned index = 0; index < 60; index++) begin
+      place(pick(NumTuples), bank, row, slot, entry);
+      write_epoch(1'b0, bank, row, slot, index % 2, 1'b0, $urandom());
+      write_epoch(1'b0, bank, row, slot, !(index % 2), 1'b1, $urandom());
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      lens_t lens;
+      lens = random_lens();
+      entry = random_entry(random_key(), lens);
+      entry.valid = index % 2 ? 2'b10 : 2'b01;
+      write_stash(index, entry);
+      targets.push_back('{key: entry.key, lens: lens});
+    end
+    traffic_on      = 1'b1;
+    valid_rate      = 80;
+    credit_rate     = '{70, 70};
+    epoch_flip_rate = 10;
+    repeat (3000) @(posedge clk);
+    hits_before = hits_seen;
+    epoch_flip_rate = 0;
+    epoch = 1'b0;
+    repeat (500) @(posedge clk);
+    epoch = 1'b1;
+    repeat (500) @(posedge clk);
+    drain();
+    if (hits_seen == hits_before || hits_before == 0) fail("no hits in one of the epochs");
+    verdict();
+  endtask
+
+  // exactly 3 of 4 cycles with both channels busy, candidates exactly c+8
+  task automatic test_throughput();
+    longint unsigned first;
+    int unsigned     total;
+    int unsigned     last_dir;
+    int unsigned     alternations;
+    mnt_rsp_t        rsp;
+    start_test("tss_throughput");
+    reset_dut();
+    wait_init();
+    place_random(40);
+    traffic_on  = 1'b1;
+    valid_rate  = 100;
+    credit_rate = '{100, 100};
+    repeat (20) @(posedge clk);
+    first = cycle;
+    total = accepted[0] + accepted[1];
+    alternations = 0;
+    last_dir = 2;
+    fork
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (ob_fired || ib_fired) begin
+            if (last_dir != 2 && last_dir != int'(ib_fired)) alternations++;
+            last_dir = ib_fired;
+          end
+        end
+      end
+      begin
+        while (cycle < first + 380) probe(random_entry(random_key(), random_lens()), rsp);
+      end
+    join
+    total = accepted[0] + accepted[1] - total;
+    if (total != 300) fail($sformatf("%0d lookups accepted in 400 cycles, expected 300", total));
+    if (alternations != total - 1)
+      fail($sformatf("channels alternated %0d times of %0d", alternations, total - 1));
+    drain();
+    verdict();
+  endtask
+
+  // a channel without credits stops, the other goes on
+  task automatic test_credit();
+    int unsigned ob_before;
+    start_test("tss_credit");
+    reset_dut();
+    wait_init();
+    traffic_on  = 1'b1;
+    valid_rate  = 100;
+    credit_rate = '{0, 100};
+    repeat (200) @(posedge clk);
+    if (accepted[0] != ResultFifoDepth) begin
+      fail($sformatf(
+           "ob accepted %0d without credits back, expected %0d", accepted[0], ResultFifoDepth));
+    end
+    if (accepted[1] < 100) fail("ib starved while ob had no credit");
+    ob_before   = accepted[0];
+    credit_rate = '{100, 100};
+    repeat (100) @(posedge clk);
+    if (accepted[0] == ob_before) fail("ob did not resume with credits");
+    drain();
+    verdict();
+  endtask
+
+  // single-bit errors are corrected, double-bit errors set ecc_error and read as uncorrectable
+  task automatic test_ecc();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    mnt_rsp_t    rsp;
+    int unsigned checked_before;
+    int unsigned ecc_before;
+    start_test("tss_ecc");
+    reset_dut();
+    wait_init();
+    place_random(60);
+    for (int unsigned index = 0; index < 20; index++) begin
+      place(pick(NumTuples), bank, row, slot, entry);
+      flip_bank_word(bank, row, slot, 1);
+    end
+    for (int unsigned index = 0; index < 4; index++) begin
+      stash_random(1);
+      flip_stash_word(placed[$].slot, 1);
+    end
+    traffic_on  = 1'b1;
+    valid_rate  = 80;
+    credit_rate = '{70, 70};
+    repeat (1500) @(posedge clk);
+    drain();
+    if (ecc_seen != 0) fail("single-bit errors raised ecc_error");
+    for (int unsigned index = 0; index < 6; index++) read_bank(pick(NumBanks), pick(BankRows));
+
+    // double-bit errors in banks, then in the stash
+    for (int unsigned index = 0; index < 6; index++) begin
+      place(pick(NumTuples), bank, row, slot, entry);
+      flip_bank_word(bank, row, slot, 2);
+      read_bank(bank, row);
+      probe(entry, rsp);
+      if (!rsp.probe_uncorrectable[bank][slot]) fail("probe missed an uncorrectable word");
+    end
+    traffic_on = 1'b1;
+    repeat (1500) @(posedge clk);
+    drain();
+    if (ecc_seen == 0) fail("no lookup saw the uncorrectable words");
+    flip_stash_word(pick(StashSlots), 2);
+    read_stash(0);
+    checked_before = checked;
+    ecc_before = ecc_seen;
+    traffic_on = 1'b1;
+    repeat (200) @(posedge clk);
+    drain();
+    if (checked == checked_before || ecc_seen - ecc_before != checked - checked_before) begin
+      fail("a lookup missed the stash's double error");
+    end
+    check_tables();
+    verdict();
+  endtask
+
+  // refused writes on an uncorrectable slot leave the row alone, neighbours are written raw
+  task automatic test_refuse();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    entry_t      other;
+    mnt_req_t    req;
+    mnt_rsp_t    rsp;
+    start_test("tss_refuse");
+    reset_dut();
+    wait_init();
+    place(3, bank, row, slot, entry);
+    for (int unsigned neighbour = 0; neighbour < BucketSlots; neighbour++) begin
+      other = random_entry(random_key(), covering_lens(ref_tuples[3].lens));
+      if (neighbour != slot) write_bank(bank, row, neighbour, other);
+    end
+    flip_bank_word(bank, row, slot, 2);
+    flip_bank_word(bank, row, (slot + 1) % 4, 1);
+    flip_bank_word(bank, row, (slot + 2) % 4, 2);
+
+    req = base_request(MNT_WRITE);
+    req.write_mode = WRITE_FULL;
+    req.bank = BankWidth'(bank);
+    req.row = BankRowWidth'(row);
+    req.slot = StashSlotWidth'(slot);
+    req.entry = random_entry(random_key(), random_lens());
+    mnt(req, '0, rsp);
+    if (!rsp.write_refused) fail("full write over an uncorrectable slot not refused");
+    check_tables();
+    req.write_mode  = WRITE_EPOCH;
+    req.epoch_valid = 1'b1;
+    mnt(req, '0, rsp);
+    if (!rsp.write_refused) fail("epoch write over an uncorrectable slot not refused");
+    check_tables();
+
+    // a neighbour's write corrects the single-bit word and keeps both bad ones bit for bit
+    write_bank(bank, row, (slot + 3) % 4, random_entry(random_key(), random_lens()));
+    check_tables();
+    write_bank(bank, row, slot, '0, WRITE_CLEAR);
+    check_tables();
+    write_bank(bank, row, (slot + 3) % 4, '0, WRITE_POISON);
+    read_bank(bank, row);
+    check_tables();
+
+    // the same in the stash
+    write_stash(5, random_entry(random_key(), random_lens()));
+    write_stash(6, random_entry(random_key(), random_lens()));
+    flip_stash_word(5, 2);
+    flip_stash_word(6, 1);
+    req = base_request(MNT_WRITE);
+    req.stash = 1'b1;
+    req.slot = 6'd5;
+    req.write_mode = WRITE_FULL;
+    req.entry = random_entry(random_key(), random_lens());
+    mnt(req, '0, rsp);
+    if (!rsp.write_refused) fail("stash write over an uncorrectable slot not refused");
+    write_stash(7, random_entry(random_key(), random_lens()));
+    check_tables();
+    write_stash(5, '0, WRITE_POISON);
+    read_stash(5);
+    write_stash(5, '0, WRITE_CLEAR);
+    read_stash(5);
+    check_tables();
+    verdict();
+  endtask
+
+  // retire copies the new epoch over the old, revert the other way; bad words are skipped
+  task automatic test_retire();
+    int unsigned row;
+    entry_t      entry;
+    start_test("tss_retire");
+    reset_dut();
+    wait_init();
+    row = pick(BankRows);
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+        entry = random_entry(random_key(), random_lens());
+        entry.valid = 2'(pick(4));
+        write_bank(bank, row, slot, entry);
+      end
+    end
+    flip_bank_word(3, row, 1, 2);
+    flip_bank_word(7, row, 2, 1);
+    for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+      entry = random_entry(random_key(), random_lens());
+      entry.valid = 2'(pick(4));
+      write_stash(slot, entry);
+    end
+    flip_stash_word(9, 2);
+    flip_stash_word(10, 1);
+    traffic_on  = 1'b1;
+    valid_rate  = 60;
+    credit_rate = '{70, 70};
+    retire(1'b0, row, 1'b1, 1'b0);
+    check_tables();
+    for (int unsigned bank = 0; bank < NumBanks; bank++) read_bank(bank, row);
+    retire(1'b1, 0, 1'b1, 1'b0);
+    read_stash(9);
+    read_stash(11);
+    check_tables();
+    for (int unsigned bank = 0; bank < NumBanks; bank++)
+      write_epoch(1'b0, bank, row, 0, 1'b0, 1'b1, 24'h123);
+    retire(1'b0, row, 1'b0, 1'b1);
+    retire(1'b1, 0, 1'b0, 1'b1);
+    check_tables();
+    for (int unsigned bank = 0; bank < NumBanks; bank++) read_bank(bank, row);
+    drain();
+    check_tables();
+    verdict();
+  endtask
+
+  // group and exact flags of probes, against hand-placed entries of one group
+  task automatic test_probe();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    entry_t      sibling;
+    mnt_rsp_t    rsp;
+    int unsigned exact_seen;
+    int unsigned group_seen;
+    start_test("tss_probe");
+    reset_dut();
+    wait_init();
+    exact_seen = 0;
+    group_seen = 0;
+    for (int unsigned round = 0; round < 12; round++) begin
+      int unsigned tuple;
+      rows_t       rows;
+      tuple = 2 + pick(6);
+      place(tuple, bank, row, slot, entry);
+      // a longer entry of the same group in the other way of the tuple
+      sibling = entry;
+      sibling.lens.dst_port_len = PortLenWidth'(PortWidth);
+      sibling.key.dst_port = PortWidth'($urandom());
+      sibling.key = tb_mask(sibling.key, sibling.lens);
+      sibling.policy_id = entry.policy_id + 1'b1;
+      sibling.valid = 2'b01;
+      rows_of(sibling.key, rows);
+      write_bank(bank ^ 1, rows[bank^1], pick(BucketSlots), sibling);
+      if (round % 3 == 0) write_stash(pick(StashSlots), entry);
+      probe(entry, rsp);
+      if (rsp.probe_exact != '0) exact_seen++;
+      if ($countones(rsp.probe_group) > 1) group_seen++;
+      entry.policy_id = entry.policy_id + 2'd2;
+      probe(entry, rsp);
+      probe(sibling, rsp);
+    end
+    if (exact_seen == 0 || group_seen == 0) fail("no exact or no group flag seen");
+    verdict();
+  endtask
+
+  // writes meeting lookups in flight: a lookup sees each write whole, before it or after it
+  task automatic test_race();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    start_test("tss_race");
+    reset_dut();
+    wait_init();
+    for (int unsigned index = 0; index < 3; index++) place(pick(NumTuples), bank, row, slot, entry);
+    stash_random(2);
+    traffic_on      = 1'b1;
+    valid_rate      = 100;
+    credit_rate     = '{100, 100};
+    epoch_flip_rate = 5;
+    for (int unsigned index = 0; index < 300; index++) begin
+      position_t position;
+      position = placed[pick(placed.size())];
+      if (chance(85)) begin
+        write_epoch(position.stash, position.bank, position.row, position.slot, $urandom(),
+                    $urandom(), $urandom());
+      end else begin
+        retire(position.stash, position.row, $urandom(), $urandom());
+      end
+    end
+    drain();
+    check_tables();
+    $display("tss_race: %0d lookups checked, %0d met a write that changed them, %0d saw it",
+             checked, raced, seen_after);
+    if (seen_after == 0 || seen_after == raced) fail("writes never met lookups on both sides");
+    verdict();
+  endtask
+
+  // reset in mid-traffic: lookups and the operation in flight vanish, tables come back empty
+  task automatic test_reset();
+    mnt_rsp_t rsp;
+    mnt_req_t req;
+    int unsigned hits_before;
+    start_test("tss_reset");
+    reset_dut();
+    wait_init();
+    place_random(80);
+    stash_random(8);
+    traffic_on  = 1'b1;
+    valid_rate  = 90;
+    credit_rate = '{80, 80};
+    repeat (300) @(posedge clk);
+    fork
+      begin
+        req = base_request(MNT_RETIRE);
+        req.row = '0;
+        mnt(req, '0, rsp);
+      end
+      begin
+        repeat (3 + pick(6)) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    if (!mnt_aborted) fail("operation completed across the reset");
+    model_clear();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    if (pending.size() != 0 || hashing.size() != 0) fail("lookups survived the reset");
+    hits_before = hits_seen;
+    // requests wait through the sweep and go in the first cycle after it
+    begin
+      mnt_req_t first;
+      first = base_request(MNT_READ);
+      first.stash = 1'b1;
+      first.slot = 6'd3;
+      fork
+        mnt(first, '0, rsp);
+        begin
+          while (!init_done) @(posedge clk);
+          if (!mnt_ready) fail("maintenance not ready in the first cycle after the sweep");
+        end
+      join
+    end
+    repeat (600) @(posedge clk);
+    drain();
+    check_tables();
+    if (hits_seen != hits_before) fail("hits after the tables were swept");
+    if (checked < 100) fail("too few lookups after the reset");
+    verdict();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_tss: seed %0d", seed);
+    rst_n         = 1'b0;
+    epoch         = 1'b0;
+    ob_valid      = 1'b0;
+    ib_valid      = 1'b0;
+    ob_req        = '0;
+    ib_req        = '0;
+    ob_credit     = 1'b0;
+    ib_credit     = 1'b0;
+    ob_fired      = 1'b0;
+    ib_fired      = 1'b0;
+    held          = '{0, 0};
+    init_delay_on = 1'b0;
+    total_failed  = 0;
+    idle_inputs();
+    repeat (2) @(negedge clk);
+
+    test_init();
+    test_random("tss_random", 1'b0, 300);
+    test_random("tss_random_tuples", 1'b1, 200);
+    test_epoch();
+    test_throughput();
+    test_credit();
+    test_ecc();
+    test_refuse();
+    test_retire();
+    test_probe();
+    test_race();
+    test_reset();
+
+    if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
+    $finish;
+  end
+
+endmodule

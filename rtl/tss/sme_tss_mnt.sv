@@ -1,0 +1,207 @@
+// Maintenance port: one probe, read, write or retire at a time, in phase-3 slots
+//
+// An accepted operation waits for the next phase-3 slot and travels down the lookup pipeline in
+// it, so it reads the banks and the stash exactly as a lookup would. In the match stage we build
+// the response, and a write or retire computes its write-back, which the RAM takes in the next
+// phase-3 slot and the stash flops take at the end of the match stage.
+//
+// Every operation has the same latency: the response is valid 8 cycles after the phase-3 cycle
+// in which the operation enters, which is 9 to 12 cycles after the accepting cycle. A bank write
+// reaches the RAM in the response cycle, and the next request is accepted in that cycle at the
+// earliest.
+`include "sme_assert.svh"
+
+module sme_tss_mnt
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_tss_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    input  logic     mnt_req_valid_i,
+    output logic     mnt_req_ready_o,
+    input  mnt_req_t mnt_req_i,
+    output logic     mnt_rsp_valid_o,
+    output mnt_rsp_t mnt_rsp_o,
+
+    // pipeline slot
+    input  logic     [         1:0]                   phase_i,
+    output logic                                      inject_o,
+    output mnt_req_t                                  op_o,
+    input  logic                                      address_stage_i,
+    input  logic     [NumBanks-1:0][BankRowWidth-1:0] row_i,
+    input  logic                                      match_stage_i,
+
+    // match stage
+    input word_t [BankEntries-1:0] bank_word_i,
+    input word_t [StashSlots-1:0] stash_word_i,
+    input logic [NumCandidates-1:0] key_match_i,
+    input tuple_t [NumTuples-1:0] tuples_i,
+
+    // write-back
+    output logic                    bank_write_o,
+    output logic  [   NumBanks-1:0] bank_enable_o,
+    output code_t [BankEntries-1:0] word_o,
+    output logic  [ StashSlots-1:0] stash_write_o
+);
+
+  mnt_req_t                                    op_q;
+  logic                                        busy_q;
+  logic                                        pending_q;
+  logic                                        accept;
+
+  logic     [  NumBanks-1:0][BankRowWidth-1:0] probe_row_q;
+
+  logic                                        refused;
+  logic     [  NumBanks-1:0]                   update_bank;
+  logic     [StashSlots-1:0]                   update_stash;
+
+  mnt_rsp_t                                    rsp;
+
+  // handshake and slot request
+  assign mnt_req_ready_o = init_done_i && !busy_q;
+  assign accept          = mnt_req_valid_i && mnt_req_ready_o;
+  assign inject_o        = pending_q && phase_i == 2'd3;
+  assign op_o            = op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        busy_q    <= 1'b1;
+        pending_q <= 1'b1;
+      end else begin
+        if (inject_o) begin
+          pending_q <= 1'b0;
+        end
+        if (match_stage_i) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      op_q <= mnt_req_i;
+    end
+    if (address_stage_i) begin
+      probe_row_q <= row_i;
+    end
+  end
+
+  // write-back
+  sme_tss_update u_update (
+      .op_i         (op_q),
+      .bank_word_i  (bank_word_i),
+      .stash_word_i (stash_word_i),
+      .refused_o    (refused),
+      .word_o       (word_o),
+      .bank_write_o (update_bank),
+      .stash_write_o(update_stash)
+  );
+
+  assign bank_enable_o = update_bank;
+  assign bank_write_o  = match_stage_i && |update_bank;
+  assign stash_write_o = match_stage_i ? update_stash : '0;
+
+  // response
+  always_comb begin
+    rsp = '0;
+    unique case (op_q.op)
+      MNT_PROBE: begin
+        rsp.probe_row = probe_row_q;
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+            int unsigned index;
+            logic        uncorrectable;
+            lens_t       tuple_lens;
+            logic        live;
+            logic        same_entry;
+            logic        same_group;
+
+            index = bank * BucketSlots + slot;
+            uncorrectable = bank_word_i[index].uncorrectable;
+            tuple_lens = tuples_i[bank/2].lens;
+            live = !uncorrectable && |bank_word_i[index].entry.valid;
+            same_entry    = key_match_i[index] &&
+                            bank_word_i[index].entry.lens == op_q.entry.lens &&
+                            bank_word_i[index].entry.policy_id == op_q.entry.policy_id;
+            same_group = mask_key(bank_word_i[index].entry.key, tuple_lens) ==
+                mask_key(op_q.entry.key, tuple_lens);
+
+            rsp.probe_occupied[bank][slot] = live || uncorrectable;
+            rsp.probe_uncorrectable[bank][slot] = uncorrectable;
+            rsp.probe_exact[bank][slot] = live && same_entry;
+            rsp.probe_group[bank][slot] = live && same_group;
+          end
+        end
+        for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+          logic uncorrectable;
+          logic live;
+          logic same_entry;
+
+          uncorrectable = stash_word_i[slot].uncorrectable;
+          live = !uncorrectable && |stash_word_i[slot].entry.valid;
+          same_entry    = key_match_i[BankEntries+slot] &&
+                          stash_word_i[slot].entry.lens == op_q.entry.lens &&
+                          stash_word_i[slot].entry.policy_id == op_q.entry.policy_id;
+
+          rsp.stash_occupied[slot] = live || uncorrectable;
+          rsp.stash_uncorrectable[slot] = uncorrectable;
+          rsp.stash_exact[slot] = live && same_entry;
+        end
+      end
+      MNT_READ: begin
+        if (op_q.stash) begin
+          rsp.read_entry[0]         = stash_word_i[op_q.slot].entry;
+          rsp.read_uncorrectable[0] = stash_word_i[op_q.slot].uncorrectable;
+        end else begin
+          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+            rsp.read_entry[slot] = bank_word_i[op_q.bank*BucketSlots+slot].entry;
+            rsp.read_uncorrectable[slot] = bank_word_i[op_q.bank*BucketSlots+slot].uncorrectable;
+          end
+        end
+      end
+      MNT_WRITE: rsp.write_refused = refused;
+      default:   ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mnt_rsp_valid_o <= 1'b0;
+    end else begin
+      mnt_rsp_valid_o <= match_stage_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (match_stage_i) begin
+      mnt_rsp_o <= rsp;
+    end
+  end
+
+  // The probe's exact flags reuse the lookup key comparison, which equals a plain comparison
+  // only for a key already masked by its own prefix lengths.
+  `SME_ASSERT(ProbeKeyMasked, accept && mnt_req_i.op == MNT_PROBE |-> mask_key(
+                              mnt_req_i.entry.key, mnt_req_i.entry.lens) == mnt_req_i.entry.key)
+  `SME_ASSERT(ReqOpKnown,
+              accept |-> mnt_req_i.op inside {MNT_PROBE, MNT_READ, MNT_WRITE, MNT_RETIRE})
+  `SME_ASSERT(ReqRowInRange, accept |-> 32'(mnt_req_i.row) < BankRows)
+  `SME_ASSERT_KNOWN(ReqValidKnown, mnt_req_valid_i)
+  `SME_ASSERT_KNOWN(ReqKnown, accept ? mnt_req_i : '0)
+  `SME_ASSERT(ReqHeld, mnt_req_valid_i && !mnt_req_ready_o |=> mnt_req_valid_i && $stable(mnt_req_i
+                                                                                             ))
+  `SME_ASSERT(InjectInPhase3, inject_o |-> phase_i == 2'd3)
+  `SME_ASSERT(MatchWhileBusy, match_stage_i |-> busy_q && !pending_q)
+  `SME_ASSERT(AddressWhileBusy, address_stage_i |-> busy_q && !pending_q)
+  `SME_ASSERT(RspOnePulse, mnt_rsp_valid_o |=> !mnt_rsp_valid_o)
+  `SME_ASSERT(RspAfterMatch, mnt_rsp_valid_o |-> $past(match_stage_i))
+  `SME_ASSERT_KNOWN(RspKnown, mnt_rsp_valid_o ? mnt_rsp_o : '0)
+
+endmodule
