@@ -1,0 +1,340 @@
+// Smelter-SPD top level, gw4 build.
+// The classifier runs from the selector channels through sme_tss (wheel, hash, banks, stash),
+// sme_pri (minimum tree, epoch) and sme_act (actions, counters, result queues). Policy
+// commands arrive over AXI4-Lite in sme_csr and are executed by sme_ins, which expands
+// ranges in sme_r2p and maintains the tables through their maintenance ports.
+
+`include "sme_assert.svh"
+
+module sme_top
+  import sme_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite control
+    input  logic        s_axi_awvalid_i,
+    output logic        s_axi_awready_o,
+    input  logic [11:0] s_axi_awaddr_i,
+    input  logic [ 2:0] s_axi_awprot_i,
+    input  logic        s_axi_wvalid_i,
+    output logic        s_axi_wready_o,
+    input  logic [31:0] s_axi_wdata_i,
+    input  logic [ 3:0] s_axi_wstrb_i,
+    output logic        s_axi_bvalid_o,
+    input  logic        s_axi_bready_i,
+    output logic [ 1:0] s_axi_bresp_o,
+    input  logic        s_axi_arvalid_i,
+    output logic        s_axi_arready_o,
+    input  logic [11:0] s_axi_araddr_i,
+    input  logic [ 2:0] s_axi_arprot_i,
+    output logic        s_axi_rvalid_o,
+    input  logic        s_axi_rready_i,
+    output logic [31:0] s_axi_rdata_o,
+    output logic [ 1:0] s_axi_rresp_o,
+
+    // outbound selectors
+    input  logic     ob_req_valid_i,
+    output logic     ob_req_ready_o,
+    input  sel_req_t ob_req_i,
+    output logic     ob_res_valid_o,
+    input  logic     ob_res_ready_i,
+    output sel_res_t ob_res_o,
+
+    // inbound inner selectors
+    input  logic     ib_req_valid_i,
+    output logic     ib_req_ready_o,
+    input  sel_req_t ib_req_i,
+    output logic     ib_res_valid_o,
+    input  logic     ib_res_ready_i,
+    output sel_res_t ib_res_o,
+
+    // inbound SA lookups
+    input  logic    sa_req_valid_i,
+    output logic    sa_req_ready_o,
+    input  sa_req_t sa_req_i,
+    output logic    sa_res_valid_o,
+    input  logic    sa_res_ready_i,
+    output sa_res_t sa_res_o,
+
+    // anti-replay commits
+    input  logic        commit_req_valid_i,
+    output logic        commit_req_ready_o,
+    input  commit_req_t commit_req_i,
+    output logic        commit_rsp_valid_o,
+    input  logic        commit_rsp_ready_i,
+    output commit_rsp_t commit_rsp_o,
+
+    output logic irq_o
+);
+
+  logic rst_sync_n;
+
+  // commands
+  logic cmd_valid;
+  logic cmd_ready;
+  cmd_t cmd;
+  logic cpl_valid;
+  cpl_t cpl;
+  logic stage_refused;
+  logic unused_evt_taken;
+
+  // range expansion
+  logic                                 r2p_start;
+  logic                                 r2p_ready;
+  selector_t                            r2p_selector;
+  logic                                 r2p_count_valid;
+  logic          [ExpansionCountWidth-1:0] r2p_count;
+  logic                                 r2p_too_many;
+  logic                                 r2p_entry_valid;
+  logic                                 r2p_entry_ready;
+  prefix_entry_t                        r2p_entry;
+  logic                                 r2p_entry_last;
+
+  // tuples
+  logic                          tuple_write;
+  logic   [TupleWidth-1:0]       tuple_index;
+  tuple_t                        tuple_value;
+  tuple_t [NumTuples-1:0]        tuples;
+
+  // table maintenance
+  logic     mnt_req_valid;
+  logic     mnt_req_ready;
+  mnt_req_t mnt_req;
+  logic     mnt_rsp_valid;
+  mnt_rsp_t mnt_rsp;
+  logic     act_req_valid;
+  logic     act_req_ready;
+  act_req_t act_req;
+  logic     act_rsp_valid;
+  act_rsp_t act_rsp;
+
+  // epoch
+  logic epoch;
+  logic flip;
+  logic drained;
+  logic batch_failed;
+  logic ins_busy;
+
+  // classifier pipeline
+  logic                              accept;
+  logic                              cand_valid;
+  cand_t       [NumCandidates-1:0]   cand;
+  lookup_ctx_t                       cand_ctx;
+  logic                              best_valid;
+  best_t                             best;
+  lookup_ctx_t                       best_ctx;
+  logic                              ob_credit;
+  logic                              ib_credit;
+
+  // initialization
+  logic tss_init_done;
+  logic act_init_done;
+  logic init_done;
+
+  assign init_done = tss_init_done & act_init_done;
+
+  sme_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+
+  sme_csr u_csr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awprot_i (s_axi_awprot_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arprot_i (s_axi_arprot_i),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_i    (cmd_ready),
+      .cmd_o          (cmd),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_i          (cpl),
+      .stage_refused_o(stage_refused),
+      .evt_valid_i    (1'b0),
+      .evt_i          ('0),
+      .evt_taken_o    (unused_evt_taken),
+      .init_done_i    (init_done),
+      .epoch_i        (epoch),
+      .batch_failed_i (batch_failed),
+      .busy_i         (ins_busy),
+      .irq_o          (irq_o)
+  );
+
+  sme_ins u_ins (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .init_done_i      (init_done),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_o      (cmd_ready),
+      .cmd_i            (cmd),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_o            (cpl),
+      .stage_refused_i  (stage_refused),
+      .r2p_start_o      (r2p_start),
+      .r2p_ready_i      (r2p_ready),
+      .r2p_selector_o   (r2p_selector),
+      .r2p_count_valid_i(r2p_count_valid),
+      .r2p_count_i      (r2p_count),
+      .r2p_too_many_i   (r2p_too_many),
+      .r2p_entry_valid_i(r2p_entry_valid),
+      .r2p_entry_ready_o(r2p_entry_ready),
+      .r2p_entry_i      (r2p_entry),
+      .r2p_entry_last_i (r2p_entry_last),
+      .tuple_write_o    (tuple_write),
+      .tuple_index_o    (tuple_index),
+      .tuple_o          (tuple_value),
+      .tuples_i         (tuples),
+      .mnt_req_valid_o  (mnt_req_valid),
+      .mnt_req_ready_i  (mnt_req_ready),
+      .mnt_req_o        (mnt_req),
+      .mnt_rsp_valid_i  (mnt_rsp_valid),
+      .mnt_rsp_i        (mnt_rsp),
+      .act_req_valid_o  (act_req_valid),
+      .act_req_ready_i  (act_req_ready),
+      .act_req_o        (act_req),
+      .act_rsp_valid_i  (act_rsp_valid),
+      .act_rsp_i        (act_rsp),
+      .epoch_i          (epoch),
+      .flip_o           (flip),
+      .drained_i        (drained),
+      .batch_failed_o   (batch_failed),
+      .busy_o           (ins_busy)
+  );
+
+  sme_r2p u_r2p (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .start_i      (r2p_start),
+      .ready_o      (r2p_ready),
+      .selector_i   (r2p_selector),
+      .count_valid_o(r2p_count_valid),
+      .count_o      (r2p_count),
+      .too_many_o   (r2p_too_many),
+      .entry_valid_o(r2p_entry_valid),
+      .entry_ready_i(r2p_entry_ready),
+      .entry_o      (r2p_entry),
+      .entry_last_o (r2p_entry_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Classifier
+  // ---------------------------------------------------------------------------
+
+  sme_tss u_tss (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .init_done_o    (tss_init_done),
+      .ob_req_valid_i (ob_req_valid_i),
+      .ob_req_ready_o (ob_req_ready_o),
+      .ob_req_i       (ob_req_i),
+      .ib_req_valid_i (ib_req_valid_i),
+      .ib_req_ready_o (ib_req_ready_o),
+      .ib_req_i       (ib_req_i),
+      .ob_credit_i    (ob_credit),
+      .ib_credit_i    (ib_credit),
+      .init_done_i    (init_done),
+      .epoch_i        (epoch),
+      .accept_o       (accept),
+      .cand_valid_o   (cand_valid),
+      .cand_o         (cand),
+      .cand_ctx_o     (cand_ctx),
+      .tuple_write_i  (tuple_write),
+      .tuple_index_i  (tuple_index),
+      .tuple_i        (tuple_value),
+      .tuples_o       (tuples),
+      .mnt_req_valid_i(mnt_req_valid),
+      .mnt_req_ready_o(mnt_req_ready),
+      .mnt_req_i      (mnt_req),
+      .mnt_rsp_valid_o(mnt_rsp_valid),
+      .mnt_rsp_o      (mnt_rsp)
+  );
+
+  sme_pri u_pri (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .cand_valid_i(cand_valid),
+      .cand_i      (cand),
+      .cand_ctx_i  (cand_ctx),
+      .best_valid_o(best_valid),
+      .best_o      (best),
+      .best_ctx_o  (best_ctx),
+      .accept_i    (accept),
+      .epoch_o     (epoch),
+      .flip_i      (flip),
+      .drained_o   (drained)
+  );
+
+  sme_act u_act (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .init_done_o    (act_init_done),
+      .best_valid_i   (best_valid),
+      .best_i         (best),
+      .best_ctx_i     (best_ctx),
+      .ob_res_valid_o (ob_res_valid_o),
+      .ob_res_ready_i (ob_res_ready_i),
+      .ob_res_o       (ob_res_o),
+      .ib_res_valid_o (ib_res_valid_o),
+      .ib_res_ready_i (ib_res_ready_i),
+      .ib_res_o       (ib_res_o),
+      .ob_credit_o    (ob_credit),
+      .ib_credit_o    (ib_credit),
+      .act_req_valid_i(act_req_valid),
+      .act_req_ready_o(act_req_ready),
+      .act_req_i      (act_req),
+      .act_rsp_valid_o(act_rsp_valid),
+      .act_rsp_o      (act_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SA side, not built in this release: the channels never accept
+  // ---------------------------------------------------------------------------
+
+  assign sa_req_ready_o = 1'b0;
+  assign sa_res_valid_o = 1'b0;
+  assign sa_res_o = '0;
+  assign commit_req_ready_o = 1'b0;
+  assign commit_rsp_valid_o = 1'b0;
+  assign commit_rsp_o = '0;
+
+  logic unused_sa_inputs;
+  assign unused_sa_inputs = ^{
+    sa_req_valid_i,
+    sa_req_i,
+    sa_res_ready_i,
+    commit_req_valid_i,
+    commit_req_i,
+    commit_rsp_ready_i
+  };
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `SME_ASSERT_CLK(ObReqHeld, ob_req_valid_i && !ob_req_ready_o |=> ob_req_valid_i, clk_i, rst_sync_n)
+  `SME_ASSERT_CLK(ObResStable, ob_res_valid_o && !ob_res_ready_i |=> ob_res_valid_o && $stable(ob_res_o), clk_i, rst_sync_n)
+  `SME_ASSERT_CLK(IbResStable, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable(ib_res_o), clk_i, rst_sync_n)
+
+endmodule
