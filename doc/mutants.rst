@@ -1,0 +1,295 @@
+Mutation testing
+================
+
+Every row of the table below is a deliberate test bug. It changes one line of the RTL, and
+``dv/mutants/run`` applies it to a copy of the repository's tracked files under
+``build/mutants/`` and runs the row's test there with the simulator only. The product sources
+never carry a mutant.
+
+The lines are drawn by ``dv/mutants/draw`` with ``shuf`` and a fixed seed, half from control
+logic (conditions, state, handshakes, counters and compares) and half from data paths. The
+same seed picks each row's operator from the fixed list in the draw script. Comments,
+declarations, port lists, assertion macros, verification-only code, elaboration checks,
+reset tests and ``unused_`` lint sinks are never drawn.
+
+A row is killed when its test prints a ``FAIL`` line, an assertion fails or the testbench's
+cycle watchdog expires. A compile error (no build) or a wall-clock time-out is not a kill.
+Before the rows, each test is run once unmutated and must pass.
+
+A surviving row gets a new test or a proof of equivalence with eqy or mcy. The result cell of
+a proved row reads ``equivalent:`` followed by the path of its committed proof script, and the
+cell of a waived row reads ``waived:`` followed by the reason. At most two rows may be waived.
+``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` and fails on every other
+survivor, and on every row that did not build, timed out or whose line is gone.
+
+Later draws only add rows. A row leaves the table only when it does not build or its line is
+gone.
+
+Draws
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rows
+     - Units
+   * - 7919
+     - m001 to m030
+     - csr r2p hash tss pri act ins common ecc top
+
+Mutants
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 24 7 25 25 8 10
+
+   * - Id
+     - Unit
+     - File:line
+     - Class
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - m001
+     - common
+     - ``rtl/common/sme_fifo_ram.sv:64``
+     - control
+     - ``if (push && !read) begin``
+     - ``if (push || !read) begin``
+     - ``test-common``
+     -
+   * - m002
+     - tss
+     - ``rtl/tss/sme_tss.sv:218``
+     - control
+     - ``bank_req[bank]  = mnt_bank[bank];``
+     - ``bank_req[bank-1]  = mnt_bank[bank];``
+     - ``test-tss``
+     -
+   * - m003
+     - r2p
+     - ``rtl/r2p/sme_r2p.sv:197``
+     - control
+     - ``field_start_q <= (state_q == StateIdle) && start_i;``
+     - ``field_start_q <= (state_q == StateIdle) || start_i;``
+     - ``test-r2p``
+     -
+   * - m004
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:540``
+     - control
+     - ``if (state_q == PL_STASH_WRITE) begin``
+     - ``if (state_q != PL_STASH_WRITE) begin``
+     - ``test-ins``
+     -
+   * - m005
+     - csr
+     - ``rtl/csr/sme_csr_regs.sv:120``
+     - control
+     - ``for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write``
+     - ``for (genvar a = 0; a <= CmdArgWords; a++) begin : g_arg_write``
+     - ``test-csr``
+     -
+   * - m006
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:551``
+     - control
+     - ``end else if (mnt_req_valid_o && mnt_req_ready_i) begin``
+     - ``end else if (mnt_req_valid_o || mnt_req_ready_i) begin``
+     - ``test-ins``
+     -
+   * - m007
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:218``
+     - control
+     - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s]);``
+     - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s+1]);``
+     - ``test-ins``
+     -
+   * - m008
+     - csr
+     - ``rtl/csr/sme_csr_regs.sv:177``
+     - control
+     - ``status_overflow_q <= 1'b1;``
+     - ``status_overflow_q <= 1'b0;``
+     - ``test-csr``
+     -
+   * - m009
+     - ins
+     - ``rtl/ins/sme_ins_retire.sv:243``
+     - control
+     - ``if (state_q == R_IDLE) begin``
+     - ``if (state_q != R_IDLE) begin``
+     - ``test-ins``
+     -
+   * - m010
+     - csr
+     - ``rtl/csr/sme_csr_regs.sv:145``
+     - control
+     - ``if (write_arg[a]) begin``
+     - ``if (write_arg[a-1]) begin``
+     - ``test-csr``
+     -
+   * - m011
+     - csr
+     - ``rtl/csr/sme_csr_regs.sv:144``
+     - control
+     - ``for (int unsigned a = 0; a < CmdArgWords; a++) begin``
+     - ``for (int unsigned a = 0; a <= CmdArgWords; a++) begin``
+     - ``test-csr``
+     -
+   * - m012
+     - common
+     - ``rtl/common/sme_ram_1rw.sv:63``
+     - control
+     - ``if (Rows > 1) begin : g_rows``
+     - ``if (Rows >= 1) begin : g_rows``
+     - ``test-common``
+     -
+   * - m013
+     - ins
+     - ``rtl/ins/sme_ins_walk.sv:202``
+     - control
+     - ``fail    = mode_q == WALK_EPOCH && suspect_q;``
+     - ``fail    = mode_q != WALK_EPOCH && suspect_q;``
+     - ``test-ins``
+     -
+   * - m014
+     - act
+     - ``rtl/act/sme_act_maint.sv:160``
+     - control
+     - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
+     - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
+     - ``test-act``
+     -
+   * - m015
+     - csr
+     - ``rtl/csr/sme_csr_regs.sv:132``
+     - control
+     - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] & write_mask[7:0]);``
+     - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
+     - ``test-csr``
+     -
+   * - m016
+     - r2p
+     - ``rtl/r2p/sme_r2p.sv:290``
+     - data
+     - ``src_port_index_q <= src_port_wrap ? '0 : src_port_index_q + 1'b1;``
+     - ``src_port_index_q <= src_port_wrap ? src_port_index_q + 1'b1 : '0;``
+     - ``test-r2p``
+     -
+   * - m017
+     - ins
+     - ``rtl/ins/sme_ins.sv:285``
+     - data
+     - ``entries_open_q     <= 1'b0;``
+     - ``entries_open_q     <= 1'b1;``
+     - ``test-ins``
+     -
+   * - m018
+     - hash
+     - ``rtl/hash/sme_hash.sv:69``
+     - data
+     - ``6:       tuple.lens = make_lens(0, 0, 1'b0, 0, 6);``
+     - ``6:       tuple.lens = make_lens(0, 0, 1'b1, 0, 6);``
+     - ``test-hash``
+     -
+   * - m019
+     - csr
+     - ``rtl/csr/sme_csr_check.sv:74``
+     - data
+     - ``assign family = args[ArgFlags][21];``
+     - ``assign family = args[ArgFlags-1][21];``
+     - ``test-csr``
+     -
+   * - m020
+     - common
+     - ``rtl/common/sme_fifo.sv:129``
+     - data
+     - ``assign body_data = body_q[read_ptr_q];``
+     - ``assign body_data = body_q[read_ptr_q+1];``
+     - ``test-common``
+     -
+   * - m021
+     - tss
+     - ``rtl/tss/sme_tss_update.sv:72``
+     - data
+     - ``entry.prio[old_epoch]  = source.entry.prio[new_epoch];``
+     - ``entry.prio[old_epoch-1]  = source.entry.prio[new_epoch];``
+     - ``test-tss``
+     -
+   * - m022
+     - csr
+     - ``rtl/csr/sme_csr_evq.sv:147``
+     - data
+     - ``error_entry.is_event = 1'b1;``
+     - ``error_entry.is_event = 1'b0;``
+     - ``test-csr``
+     -
+   * - m023
+     - act
+     - ``rtl/act/sme_act_counter.sv:204``
+     - data
+     - ``assign write_data   = init_write_i ? '0 : update_value_q[0];``
+     - ``assign write_data   = init_write_i ? update_value_q[0] : '0;``
+     - ``test-act``
+     -
+   * - m024
+     - ins
+     - ``rtl/ins/sme_ins_cmd.sv:579``
+     - data
+     - ``finish      = 1'b1;``
+     - ``finish      = 1'b0;``
+     - ``test-ins``
+     -
+   * - m025
+     - r2p
+     - ``rtl/r2p/sme_r2p.sv:277``
+     - data
+     - ``issued_all_q     <= 1'b0;``
+     - ``issued_all_q     <= 1'b1;``
+     - ``test-r2p``
+     -
+   * - m026
+     - tss
+     - ``rtl/tss/sme_tss_stash.sv:50``
+     - data
+     - ``word_o[slot].entry         <= data;``
+     - ``word_o[slot-1].entry         <= data;``
+     - ``test-tss``
+     -
+   * - m027
+     - tss
+     - ``rtl/tss/sme_tss_update.sv:101``
+     - data
+     - ``word_o[index] = code;``
+     - ``word_o[index+1] = code;``
+     - ``test-tss``
+     -
+   * - m028
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:230``
+     - data
+     - ``tuple = order_i[r];``
+     - ``tuple = order_i[r+1];``
+     - ``test-ins``
+     -
+   * - m029
+     - csr
+     - ``rtl/csr/sme_csr_check.sv:106``
+     - data
+     - ``assign slot_index = args[ArgSlotIndex];``
+     - ``assign slot_index = args[ArgSlotIndex-1];``
+     - ``test-csr``
+     -
+   * - m030
+     - ins
+     - ``rtl/ins/sme_ins_path.sv:36``
+     - data
+     - ``depth_q <= depth_q + 1'b1;``
+     - ``depth_q <= depth_q + 1'b0;``
+     - ``test-ins``
+     -
