@@ -1,0 +1,780 @@
+// Register map, commands, lookups and stimulus shared by the classifier tests
+
+localparam logic [11:0] AddrStatus = 12'h008;
+localparam logic [11:0] AddrEvqLevel = 12'h01c;
+localparam logic [11:0] AddrCmdArg0 = 12'h040;
+localparam logic [11:0] AddrCmdPush = 12'h0a0;
+localparam logic [11:0] AddrEvqHead0 = 12'h0c0;
+localparam logic [11:0] AddrEvqPop = 12'h0e0;
+
+localparam int unsigned StatusInitDone = 0;
+localparam int unsigned StatusBusy = 1;
+localparam int unsigned StatusEpoch = 3;
+localparam int unsigned StatusBatchFailed = 4;
+
+localparam logic [1:0] RespOkay = 2'b00;
+
+// Commands wait for the sweep and for a retire, and the sweep is at most as long as
+// the SA table, so allow for that plus a margin.
+localparam int unsigned SweepLimit = NumSas + 1024;
+int unsigned command_timeout = SweepLimit + 4096;
+localparam int unsigned LookupTimeout = 4000;
+
+typedef logic [CmdArgWords-1:0][31:0] args_t;
+
+string test_name = "";
+int unsigned seed = 1;
+int unsigned error_count = 0;
+string first_error = "";
+bit test_done = 1'b0;
+
+// -----------------------------------------------------------------------------
+// Verdicts
+// -----------------------------------------------------------------------------
+
+function automatic void note_error(input string message);
+  if (test_done) return;
+  if (error_count == 0) first_error = message;
+  error_count++;
+  if (error_count <= 20) $display("[%0t] ERROR %s: %s", $time, test_name, message);
+endfunction
+
+function automatic void check(input bit condition, input string message);
+  if (!condition) note_error(message);
+endfunction
+
+function automatic void figure(input string name, input string value);
+  $display("FIGURE %s %s", name, value);
+endfunction
+
+task automatic finish_test();
+  if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
+  if (ob_sink.errors != 0) note_error({"outbound result channel: ", ob_sink.first_error});
+  if (ib_sink.errors != 0) note_error({"inbound result channel: ", ib_sink.first_error});
+  $display("lookups accepted %0d %0d, results %0d %0d, checked %0d %0d (%0d matched, %0d no match, %0d during a commit), %0d dropped by resets",
+           accepted[0], accepted[1], results[0], results[1], checked[0], checked[1],
+           matched_results, no_match_results, during_commit, dropped_at_reset);
+  foreach (mismatch_kinds[kind]) $display("%0d mismatches: %s", mismatch_kinds[kind], kind);
+  test_done = 1'b1;
+  if (error_count == 0) begin
+    $display("PASS %s", test_name);
+    $finish;
+  end else begin
+    $display("FAIL %s: %s", test_name, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, error_count);
+  end
+endtask
+
+// Stops the test from one place, because a task call is inlined wherever it is made.
+bit stop_requested = 1'b0;
+
+task automatic fail_now(input string message);
+  note_error(message);
+  stop_requested = 1'b1;
+  wait (test_done);
+endtask
+
+initial begin : stopper
+  wait (stop_requested);
+  finish_test();
+end
+
+// -----------------------------------------------------------------------------
+// Randomness
+// -----------------------------------------------------------------------------
+
+// xorshift32, so both simulators see the same stimulus for a seed
+logic [31:0] random_state = 32'h1;
+
+function automatic logic [31:0] random_word();
+  if (random_state == 0) random_state = 32'h2545_f491;
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 17;
+  random_state ^= random_state << 5;
+  return random_state;
+endfunction
+
+function automatic int unsigned random_below(input int unsigned limit);
+  return limit == 0 ? 0 : random_word() % limit;
+endfunction
+
+function automatic bit chance(input int unsigned percent);
+  return random_below(100) < percent;
+endfunction
+
+// a value in [low, high], often one of the bounds
+function automatic logic [63:0] random_between(input logic [63:0] low, input logic [63:0] high);
+  logic [63:0] span = high - low;
+  case (random_below(6))
+    0: return low;
+    1: return high;
+    default: return span == '1 ? {random_word(), random_word()} :
+        low + ({random_word(), random_word()} % (span + 1));
+  endcase
+endfunction
+
+// -----------------------------------------------------------------------------
+// Command bookkeeping
+// -----------------------------------------------------------------------------
+
+logic [CmdArgWords-1:0][31:0] staged_words = '0;
+
+typedef struct packed {
+  cmd_t               cmd;
+  ref_counter_bound_t bound;
+} issued_t;
+
+issued_t commands[$];
+logic [15:0] next_command_tag = 16'h1000;
+bit allow_table_full = 1'b0;
+int unsigned table_full_count = 0;
+bit trace_commands = 1'b0;
+
+
+// -----------------------------------------------------------------------------
+// Bus server
+// -----------------------------------------------------------------------------
+
+// Every register access and command goes through one server process, so the host
+// model's tasks have a single call site. Verilator inlines a task into every caller,
+// and with the calls spread over the tests the testbench grew past 100 MB of C++.
+typedef enum int {
+  BusRead,
+  BusWrite,
+  BusPush,
+  BusCollect
+} bus_op_e;
+
+typedef struct {
+  bus_op_e     op;
+  int unsigned ticket;
+  logic [11:0] addr;
+  logic [31:0] data;
+  logic [7:0]  opcode;
+  args_t       args;
+} bus_request_t;
+
+bus_request_t bus_requests[$];
+int unsigned bus_tickets = 0;
+int unsigned bus_served = 0;
+logic [31:0] bus_read_data[int unsigned];
+cpl_t bus_completions[int unsigned];
+
+task automatic bus_call(input bus_request_t request, output int unsigned ticket);
+  ticket = ++bus_tickets;
+  request.ticket = ticket;
+  bus_requests.push_back(request);
+  wait (bus_served >= ticket);
+endtask
+
+task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+  bus_request_t request;
+  int unsigned ticket;
+  request.op = BusRead;
+  request.addr = addr;
+  bus_call(request, ticket);
+  data = bus_read_data[ticket];
+  bus_read_data.delete(ticket);
+endtask
+
+task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+  bus_request_t request;
+  int unsigned ticket;
+  request.op = BusWrite;
+  request.addr = addr;
+  request.data = data;
+  bus_call(request, ticket);
+endtask
+
+task automatic cmd_push(input logic [7:0] opcode, input args_t args);
+  bus_request_t request;
+  int unsigned ticket;
+  request.op = BusPush;
+  request.opcode = opcode;
+  request.args = args;
+  bus_call(request, ticket);
+endtask
+
+// takes the oldest completion, checked against the model and popped
+task automatic cmd_collect(output cpl_t cpl);
+  bus_request_t request;
+  int unsigned ticket;
+  request.op = BusCollect;
+  bus_call(request, ticket);
+  cpl = bus_completions[ticket];
+  bus_completions.delete(ticket);
+endtask
+
+task automatic serve_read(input logic [11:0] addr, output logic [31:0] data);
+  logic [1:0] resp;
+  host.read(addr, data, resp);
+  if (resp !== RespOkay) note_error($sformatf("read of 0x%03x answered %b", addr, resp));
+endtask
+
+task automatic serve_write(input logic [11:0] addr, input logic [31:0] data);
+  logic [1:0] resp;
+  host.write(addr, data, 4'hf, resp);
+  if (resp !== RespOkay) note_error($sformatf("write of 0x%03x answered %b", addr, resp));
+endtask
+
+// -----------------------------------------------------------------------------
+// Commands
+// -----------------------------------------------------------------------------
+
+// Only the words that differ from the last ones written go over the bus, because
+// the staging words keep their values after a push.
+task automatic stage_args(input args_t args);
+  for (int unsigned word = 0; word < CmdArgWords; word++) begin
+    if (args[word] !== staged_words[word]) begin
+      serve_write(AddrCmdArg0 + 12'(4 * word), args[word]);
+      staged_words[word] = args[word];
+    end
+  end
+endtask
+
+task automatic serve_push(input logic [7:0] opcode, input args_t args);
+  issued_t issued;
+
+  stage_args(args);
+  issued.cmd.opcode = opcode_e'(opcode);
+  issued.cmd.tag = next_command_tag++;
+  issued.cmd.args = args;
+  issued.bound = ref_counter_floor(args[0][PolicyIdWidth-1:0]);
+  if (opcode == OP_COMMIT) ref_note_commit_push();
+  commands.push_back(issued);
+  if (trace_commands) $display("cycle %0d: push %s", cycle, op_text(issued.cmd));
+  serve_write(AddrCmdPush, {issued.cmd.tag, 8'h00, opcode});
+endtask
+
+// Lookups accepted after the completion was read must have used the new list.
+function automatic void tighten_versions(input longint unsigned seen_cycle);
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
+      if (in_flight[channel][k].accept_cycle > seen_cycle) in_flight[channel][k].oldest = ref_version;
+    end
+    for (int unsigned k = 0; k < unverified[channel].size(); k++) begin
+      if (unverified[channel][k].accept_cycle > seen_cycle) begin
+        unverified[channel][k].oldest = ref_version;
+      end
+    end
+  end
+endfunction
+
+task automatic serve_collect(output cpl_t cpl);
+  logic [5:0][31:0] entry;
+  longint unsigned deadline = cycle + command_timeout;
+  longint unsigned seen_cycle;
+  issued_t issued;
+  string message;
+
+  if (commands.size() == 0) fail_now("collect without a command pushed");
+  forever begin
+    serve_read(AddrEvqHead0, entry[0]);
+    seen_cycle = cycle;
+    if (entry[0][31] && entry[0][30]) begin
+      note_error($sformatf("unexpected event 0x%08x", entry[0]));
+      serve_write(AddrEvqPop, 0);
+      continue;
+    end
+    if (entry[0][31]) break;
+    if (cycle > deadline) fail_now($sformatf("no completion in %0d cycles", command_timeout));
+  end
+  for (int unsigned word = 1; word < 6; word++) serve_read(AddrEvqHead0 + 12'(4 * word), entry[word]);
+  serve_write(AddrEvqPop, 0);
+
+  issued = commands.pop_front();
+  cpl.code = code_e'(entry[0][23:16]);
+  for (int unsigned word = 0; word < CplDataWords; word++) cpl.data[word] = entry[2+word];
+  if (entry[0][7:0] !== issued.cmd.opcode || entry[1] !== {16'h0, issued.cmd.tag} ||
+      entry[0][30:24] !== 0 || entry[0][15:8] !== 0) begin
+    note_error($sformatf("completion head 0x%08x 0x%08x for %s", entry[0], entry[1],
+                         op_text(issued.cmd)));
+  end
+
+  // lookups still in flight may add to any counter
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
+      issued.bound.packets_slack += 1;
+      issued.bound.bytes_slack += 64'(in_flight[channel][k].req.length);
+    end
+  end
+  if (trace_commands) begin
+    $display("cycle %0d: %s completed %s (head read in cycle %0d)", cycle, op_text(issued.cmd),
+             code_text(cpl.code), seen_cycle);
+  end
+  if (!ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
+  if (issued.cmd.opcode == OP_COMMIT) tighten_versions(seen_cycle);
+  if (cpl.code == CODE_TABLE_FULL) begin
+    table_full_count++;
+    if (!allow_table_full) note_error({"TABLE_FULL far below capacity: ", op_text(issued.cmd)});
+  end
+endtask
+
+initial begin : bus_server
+  bus_request_t request;
+  logic [31:0] data;
+  cpl_t cpl;
+  forever begin
+    wait (bus_requests.size() != 0);
+    request = bus_requests.pop_front();
+    case (request.op)
+      BusRead: begin
+        serve_read(request.addr, data);
+        bus_read_data[request.ticket] = data;
+      end
+      BusWrite: serve_write(request.addr, request.data);
+      BusPush: serve_push(request.opcode, request.args);
+      default: begin
+        serve_collect(cpl);
+        bus_completions[request.ticket] = cpl;
+      end
+    endcase
+    bus_served = request.ticket;
+  end
+end
+
+// -----------------------------------------------------------------------------
+// Reset and command helpers
+// -----------------------------------------------------------------------------
+
+task automatic wait_init_done();
+  logic [31:0] status;
+  longint unsigned deadline = cycle + SweepLimit;
+  longint unsigned started;
+  forever begin
+    started = cycle;
+    reg_read(AddrStatus, status);
+    if (status[StatusInitDone]) break;
+    sweep_running_until = started;
+    if (cycle > deadline) fail_now($sformatf("INIT_DONE not set within %0d cycles", SweepLimit));
+  end
+endtask
+
+// Asserts the reset between clock edges, because it is asynchronous, and clears
+// everything the testbench keeps about the block.
+task automatic reset_dut(input int unsigned cycles = 8);
+  @(posedge clk);
+  #0.4 rst_n = 1'b0;
+  scoreboard_reset();
+  commands.delete();
+  ref_reset();
+  staged_words = '0;
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic start_dut();
+  reset_dut();
+  wait_init_done();
+endtask
+
+task automatic read_status(output logic [31:0] status);
+  reg_read(AddrStatus, status);
+endtask
+
+task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t cpl);
+  cmd_push(opcode, args);
+  cmd_collect(cpl);
+endtask
+
+// the model checks everything, the test states the code it means to reach
+task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
+                          input string what);
+  cpl_t cpl;
+  cmd_run(opcode, args, cpl);
+  if (cpl.code !== code) begin
+    note_error($sformatf("%s: completion %s, expected %s", what, code_text(cpl.code),
+                         code_text(code)));
+  end
+endtask
+
+task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
+                               input string what, output cpl_t cpl);
+  cmd_run(opcode, args, cpl);
+  if (cpl.code !== code) begin
+    note_error($sformatf("%s: completion %s, expected %s", what, code_text(cpl.code),
+                         code_text(code)));
+  end
+endtask
+
+function automatic args_t id_args(input int unsigned id, input logic [31:0] upper = 0);
+  args_t args = '0;
+  args[0] = upper | 32'(id);
+  return args;
+endfunction
+
+function automatic args_t modify_args(input int unsigned id, input bit set_action,
+                                      input action_e action, input bit set_sa,
+                                      input sa_handle_t sa, input bit set_prio,
+                                      input int unsigned prio);
+  args_t args = '0;
+  args[0] = {1'b0, set_prio, set_sa, set_action, 10'h0, action, 4'h0, 12'(id)};
+  args[1] = 32'(prio);
+  args[3] = 32'(sa);
+  return args;
+endfunction
+
+task automatic add_policy(input ref_policy_t policy, input string what);
+  cmd_expect(OP_POLICY_ADD, ref_encode_add(policy), CODE_OK, what);
+endtask
+
+task automatic commit(input string what);
+  cmd_expect(OP_COMMIT, '0, CODE_OK, what);
+endtask
+
+task automatic abort(input string what);
+  cmd_expect(OP_ABORT, '0, CODE_OK, what);
+endtask
+
+// -----------------------------------------------------------------------------
+// Policies
+// -----------------------------------------------------------------------------
+
+// a policy that matches every IPv4 packet of its direction and VRF
+function automatic ref_policy_t wide_policy(input int unsigned id, input dir_e dir,
+                                            input int unsigned vrf, input action_e action,
+                                            input int unsigned prio);
+  ref_policy_t policy = '0;
+  policy.present = 1'b1;
+  policy.id = PolicyIdWidth'(id);
+  policy.action = action;
+  policy.prio = PrioWidth'(prio);
+  policy.sa = '{index: SaIndexWidth'(id * 3 + 1), gen: SaGenWidth'(id + 5)};
+  policy.selector.dir = dir;
+  policy.selector.vrf = VrfWidth'(vrf);
+  policy.selector.proto_any = 1'b1;
+  policy.selector.src_hi = '1;
+  policy.selector.dst_hi = '1;
+  policy.selector.src_port_hi = '1;
+  policy.selector.dst_port_hi = '1;
+  return policy;
+endfunction
+
+// A range of exactly count prefixes, [2^(w-1) - x, 2^(w-1) + y] with popcount(x) and
+// popcount(y + 1) adding up to count, or one value for a count of 1.
+function automatic void range_of(input int unsigned width, input int unsigned count,
+                                 output logic [63:0] low, output logic [63:0] high);
+  logic [63:0] middle = 64'(1) << (width - 1);
+  int unsigned below;
+  if (count <= 1) begin
+    low = middle;
+    high = middle;
+    return;
+  end
+  below = (count + 1) / 2;
+  if (below > width - 1) below = width - 1;
+  low = middle - ((64'(1) << below) - 1);
+  high = middle + ((64'(1) << (count - below)) - 2);
+endfunction
+
+// A random policy that expands to at most budget entries. Small VRF, protocol and
+// address pools make policies overlap so that order matters.
+//
+// With spread set, every entry has a tuple of the reset set whose key tells policies
+// apart: either both addresses stay inside a /16 from a pool of 32 (tuple 3 and up)
+// or the protocol is exact and the destination port a single value (tuple 4). Without
+// it, wildcards and short prefixes are common, and such entries of one VRF and
+// direction share a key in every tuple that can hold them.
+function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
+                                             input bit spread = 1'b1);
+  ref_policy_t policy = '0;
+  logic [63:0] low;
+  logic [63:0] high;
+  int unsigned length;
+  logic [AddrWidth-1:0] base;
+
+  policy.present = 1'b1;
+  policy.id = PolicyIdWidth'(id);
+  policy.action = action_e'(random_below(3));
+  policy.prio = PrioWidth'(random_below(4) == 0 ? random_word() : random_below(16));
+  policy.sa = '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())};
+  policy.selector.dir = dir_e'(random_below(2));
+  policy.selector.vrf = VrfWidth'(random_below(3));
+  policy.selector.proto_any = chance(40);
+  policy.selector.proto = chance(50) ? 8'd6 : (chance(50) ? 8'd17 : 8'(random_word()));
+
+  for (int attempt = 0; attempt < 16; attempt++) begin
+    if (spread && chance(30)) begin
+      // any source to a server port
+      policy.selector.proto_any = 1'b0;
+      policy.selector.src_lo = '0;
+      policy.selector.src_hi = '1;
+      if (chance(50)) begin
+        policy.selector.dst_lo = '0;
+        policy.selector.dst_hi = '1;
+      end else begin
+        length = 8 + random_below(AddrWidth - 7);
+        base = AddrWidth'({8'd11, 8'(random_below(4)), 16'(random_word())});
+        policy.selector.dst_lo = base & addr_mask(AddrLenWidth'(length));
+        policy.selector.dst_hi = policy.selector.dst_lo | ~addr_mask(AddrLenWidth'(length));
+      end
+      policy.selector.src_port_lo = 0;
+      policy.selector.src_port_hi = '1;
+      policy.selector.dst_port_lo = 16'(chance(50) ? random_below(64) : random_word());
+      policy.selector.dst_port_hi = policy.selector.dst_port_lo;
+    end else begin
+      base = AddrWidth'({8'd10, 8'(random_below(spread ? 32 : 4)), 16'(random_word())});
+      case (random_below(spread ? 3 : 4))
+        0: begin
+          length = spread ? 16 + random_below(AddrWidth - 15) : random_below(AddrWidth + 1);
+          policy.selector.src_lo = base & addr_mask(AddrLenWidth'(length));
+          policy.selector.src_hi = policy.selector.src_lo | ~addr_mask(AddrLenWidth'(length));
+        end
+        1: begin
+          policy.selector.src_lo = base;
+          policy.selector.src_hi = base + AddrWidth'(random_below(1000));
+          if (spread && policy.selector.src_hi[AddrWidth-1:16] != base[AddrWidth-1:16]) begin
+            policy.selector.src_hi = base | AddrWidth'(16'hffff);
+          end
+        end
+        2: begin
+          policy.selector.src_lo = base;
+          policy.selector.src_hi = base;
+        end
+        default: begin
+          policy.selector.src_lo = '0;
+          policy.selector.src_hi = '1;
+        end
+      endcase
+      base = AddrWidth'({8'd11, 8'(random_below(spread ? 32 : 4)), 16'(random_word())});
+      case (random_below(spread ? 3 : 4))
+        0: begin
+          length = spread ? 16 + random_below(AddrWidth - 15) : 8 + random_below(AddrWidth - 7);
+          policy.selector.dst_lo = base & addr_mask(AddrLenWidth'(length));
+          policy.selector.dst_hi = policy.selector.dst_lo | ~addr_mask(AddrLenWidth'(length));
+        end
+        1: begin
+          policy.selector.dst_lo = base;
+          policy.selector.dst_hi = base + AddrWidth'(random_below(spread ? 5000 : 100000));
+          if (spread && policy.selector.dst_hi[AddrWidth-1:16] != base[AddrWidth-1:16]) begin
+            policy.selector.dst_hi = base | AddrWidth'(16'hffff);
+          end
+        end
+        2: begin
+          policy.selector.dst_lo = base;
+          policy.selector.dst_hi = base;
+        end
+        default: begin
+          policy.selector.dst_lo = '0;
+          policy.selector.dst_hi = '1;
+        end
+      endcase
+      case (random_below(4))
+        0: begin
+          policy.selector.src_port_lo = 0;
+          policy.selector.src_port_hi = '1;
+        end
+        1: begin
+          policy.selector.src_port_lo = 16'(random_word());
+          policy.selector.src_port_hi = policy.selector.src_port_lo;
+        end
+        default: begin
+          low = 64'(random_below(2000));
+          policy.selector.src_port_lo = 16'(low);
+          policy.selector.src_port_hi = 16'(low + random_below(3000));
+        end
+      endcase
+      case (random_below(4))
+        0: begin
+          policy.selector.dst_port_lo = 0;
+          policy.selector.dst_port_hi = '1;
+        end
+        1: begin
+          policy.selector.dst_port_lo = 16'(random_below(1024));
+          policy.selector.dst_port_hi = policy.selector.dst_port_lo;
+        end
+        default: begin
+          range_of(PortWidth, 1 + random_below(8), low, high);
+          policy.selector.dst_port_lo = 16'(low);
+          policy.selector.dst_port_hi = 16'(high);
+        end
+      endcase
+    end
+    if (ref_entry_count(policy.selector) <= budget) break;
+  end
+  if (ref_entry_count(policy.selector) > budget) begin
+    policy.selector.src_lo = policy.selector.src_hi;
+    policy.selector.dst_lo = policy.selector.dst_hi;
+    policy.selector.src_port_lo = policy.selector.src_port_hi;
+    policy.selector.dst_port_lo = policy.selector.dst_port_hi;
+  end
+  return policy;
+endfunction
+
+// a free id, or NumPolicies when none was found quickly
+function automatic int unsigned random_free_id(input int unsigned limit = NumPolicies);
+  int unsigned id;
+  for (int attempt = 0; attempt < 64; attempt++) begin
+    id = random_below(limit);
+    if (!ref_committed(id).present && !ref_staged(id).present) return id;
+  end
+  return NumPolicies;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Lookups
+// -----------------------------------------------------------------------------
+
+logic [TagWidth-1:0] next_lookup_tag[2] = '{16'h0000, 16'h8000};
+
+function automatic sel_req_t base_request(input int unsigned vrf, input logic [31:0] src,
+                                          input logic [31:0] dst, input int unsigned proto,
+                                          input int unsigned src_port,
+                                          input int unsigned dst_port);
+  sel_req_t req = '0;
+  req.vrf = VrfWidth'(vrf);
+  req.family = FAMILY_IPV4;
+  req.src_addr = AddrWidth'(src);
+  req.dst_addr = AddrWidth'(dst);
+  req.proto = 8'(proto);
+  req.src_port = 16'(src_port);
+  req.dst_port = 16'(dst_port);
+  req.length = 16'd64;
+  return req;
+endfunction
+
+// A lookup aimed at a live policy, often on its bounds and sometimes just outside,
+// or a random one.
+function automatic sel_req_t random_request(input int unsigned channel);
+  sel_req_t req = '0;
+  ref_policy_t policy;
+  selector_t sel;
+  int unsigned id;
+
+  req.length = 16'(random_word());
+  req.family = chance(3) ? FAMILY_IPV6 : FAMILY_IPV4;
+  if (ref_live_ids.size() == 0 || chance(10)) begin
+    req.vrf = VrfWidth'(random_below(4));
+    req.src_addr = AddrWidth'({8'd10, 8'(random_below(4)), 16'(random_word())});
+    req.dst_addr = AddrWidth'({8'd11, 8'(random_below(4)), 16'(random_word())});
+    req.proto = chance(50) ? 8'd6 : 8'(random_word());
+    req.src_port = 16'(random_word());
+    req.dst_port = 16'(random_below(2048));
+    return req;
+  end
+  id = ref_live_ids[random_below(ref_live_ids.size())];
+  policy = ref_staged(id).present ? ref_staged(id) : ref_committed(id);
+  sel = policy.selector;
+  req.vrf = chance(95) ? sel.vrf : VrfWidth'(random_below(4));
+  req.src_addr = AddrWidth'(random_between(64'(sel.src_lo), 64'(sel.src_hi)));
+  req.dst_addr = AddrWidth'(random_between(64'(sel.dst_lo), 64'(sel.dst_hi)));
+  req.proto = sel.proto_any || chance(5) ? 8'(random_word()) : sel.proto;
+  req.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
+  req.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
+  case (random_below(12))
+    0: req.src_addr = sel.src_lo - 1;
+    1: req.src_addr = sel.src_hi + 1;
+    2: req.dst_port = sel.dst_port_hi + 1;
+    3: req.src_port = sel.src_port_lo - 1;
+    default: ;
+  endcase
+  if (channel == ChannelIn || chance(20)) begin
+    req.owner_valid = chance(60);
+    req.owner = '{id: policy.id, gen: policy.gen};
+    if (chance(25)) req.owner.gen = req.owner.gen + PolicyGenWidth'(1 + random_below(2));
+    if (chance(15)) req.owner.id = PolicyIdWidth'(random_word());
+  end
+  return req;
+endfunction
+
+task automatic send_lookup(input int unsigned channel, input sel_req_t req,
+                           output logic [TagWidth-1:0] tag);
+  tag = next_lookup_tag[channel]++;
+  req.tag = tag;
+  if (channel == ChannelOut) ob_driver.send(req);
+  else ib_driver.send(req);
+endtask
+
+function automatic int unsigned backlog(input int unsigned channel);
+  return channel == ChannelOut ? ob_driver.backlog() : ib_driver.backlog();
+endfunction
+
+// one lookup and its checked result
+task automatic lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
+  logic [TagWidth-1:0] tag;
+  longint unsigned deadline = cycle + LookupTimeout;
+  tag = next_lookup_tag[channel];
+  watched[channel][tag] = 1'b1;
+  send_lookup(channel, req, tag);
+  while (!verified[channel].exists(tag)) begin
+    @(posedge clk);
+    if (cycle > deadline) begin
+      fail_now($sformatf("%s lookup tag 0x%04x: no checked result in %0d cycles",
+                         channel == ChannelOut ? "outbound" : "inbound", tag, LookupTimeout));
+    end
+  end
+  res = verified[channel][tag];
+  verified[channel].delete(tag);
+endtask
+
+// a lookup whose outcome the test states itself, on top of the model's check
+task automatic expect_lookup(input int unsigned channel, input sel_req_t req,
+                             input reason_e reason, input int unsigned id, input string what);
+  sel_res_t res;
+  lookup(channel, req, res);
+  if (reason == REASON_NO_MATCH) begin
+    check(!res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD,
+          $sformatf("%s: %s, expected NO_MATCH", what, result_text(res)));
+  end else begin
+    check(res.matched && res.reason == reason && res.policy.id == id, $sformatf(
+          "%s: %s, expected %s with policy %0d", what, result_text(res), reason.name(), id));
+  end
+endtask
+
+// background lookups and commands, each stopped by its flag
+bit feed_stop = 1'b0;
+bit commands_stop = 1'b0;
+
+// keeps a channel fed with random lookups until feed_stop is set
+task automatic feed(input int unsigned channel, input int unsigned depth = 4);
+  logic [TagWidth-1:0] tag;
+  while (!feed_stop) begin
+    if (backlog(channel) < depth) send_lookup(channel, random_request(channel), tag);
+    else @(posedge clk);
+  end
+endtask
+
+task automatic send_random_lookups(input int unsigned channel, input int unsigned count);
+  logic [TagWidth-1:0] tag;
+  for (int unsigned index = 0; index < count; index++) begin
+    while (backlog(channel) >= 4) @(posedge clk);
+    send_lookup(channel, random_request(channel), tag);
+  end
+endtask
+
+// waits until every lookup sent has a checked result
+task automatic drain(input string what);
+  longint unsigned deadline = cycle + 20000;
+  while (backlog(ChannelOut) != 0 || backlog(ChannelIn) != 0 || in_flight[0].size() != 0 ||
+         in_flight[1].size() != 0 || unverified[0].size() != 0 || unverified[1].size() != 0) begin
+    @(posedge clk);
+    if (cycle > deadline) begin
+      fail_now($sformatf("%s: lookups not drained, backlog %0d %0d, in flight %0d %0d, unchecked %0d %0d",
+                         what, backlog(ChannelOut), backlog(ChannelIn), in_flight[0].size(),
+                         in_flight[1].size(), unverified[0].size(), unverified[1].size()));
+    end
+  end
+endtask
+
+function automatic void set_traffic(input int unsigned valid_percent,
+                                    input int unsigned ready_percent);
+  ob_driver.valid_percent = valid_percent;
+  ib_driver.valid_percent = valid_percent;
+  ob_sink.ready_percent = ready_percent;
+  ib_sink.ready_percent = ready_percent;
+endfunction
+
+// POLICY_READ of every id that was used, checked by the model
+task automatic read_back_policies(input int unsigned limit);
+  cpl_t cpl;
+  for (int unsigned id = 0; id < limit; id++) cmd_run(OP_POLICY_READ, id_args(id), cpl);
+endtask
+
+// counters of every id once traffic stopped, so the model must match exactly
+task automatic read_back_counters(input int unsigned limit, input bit clear = 1'b0);
+  cpl_t cpl;
+  for (int unsigned id = 0; id < limit; id++) begin
+    cmd_run(OP_COUNTER_READ, id_args(id, clear ? 32'h8000_0000 : 0), cpl);
+  end
+endtask
