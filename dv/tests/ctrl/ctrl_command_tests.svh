@@ -1,0 +1,340 @@
+// Opcode decoding, field checks and the batch-failed rule
+
+localparam logic [31:0] StatusIdle = 32'h1 << StatusInitDone;
+localparam logic [31:0] StatusFailed = (32'h1 << StatusInitDone) | (32'h1 << StatusBatchFailed);
+
+function automatic cmd_args_t modify_args(input logic [11:0] id, input logic [1:0] action,
+                                          input logic [2:0] change);
+  cmd_args_t args = '0;
+  args[0] = 32'(id) | (32'(action) << 16) | (32'(change) << 28);
+  args[1] = 32'h0000_0040;
+  args[3] = {10'h0, 14'h0042, 8'h03};
+  return args;
+endfunction
+
+localparam logic [2:0] ChangeAction = 3'b001;
+localparam logic [2:0] ChangeSa = 3'b010;
+localparam logic [2:0] ChangePriority = 3'b100;
+
+function automatic cmd_args_t tuple_args(
+    input logic [2:0] tuple, input int unsigned src_len, input int unsigned dst_len,
+    input int unsigned src_port_len, input int unsigned dst_port_len, input bit proto_exact);
+  cmd_args_t args = '0;
+  args[0] = 32'(tuple);
+  args[1] = {
+    proto_exact, 2'b00, 5'(dst_port_len), 3'b000, 5'(src_port_len), 8'(dst_len), 8'(src_len)
+  };
+  for (int unsigned word = 2; word <= 5; word++) args[word] = random_word();
+  return args;
+endfunction
+
+function automatic cmd_args_t slot_args(input bit stash, input logic [31:0] bank,
+                                        input logic [31:0] row, input logic [31:0] slot);
+  cmd_args_t args = '0;
+  args[0] = 32'(stash);
+  args[1] = bank;
+  args[2] = row;
+  args[3] = slot;
+  return args;
+endfunction
+
+task automatic test_bad_opcode();
+  logic [7:0] opcodes[$];
+  evq_words_t entry;
+
+  start_dut();
+  for (int opcode = 0; opcode < 256; opcode++) begin
+    if (!opcode_defined(8'(opcode))) opcodes.push_back(8'(opcode));
+  end
+
+  // in bursts that fit the completion queue
+  while (opcodes.size() > 0) begin
+    logic [7:0] burst[$];
+    while (opcodes.size() > 0 && burst.size() < 32) burst.push_back(opcodes.pop_front());
+    foreach (burst[index]) push_expect(burst[index], {8'hb0, burst[index]});
+    foreach (burst[index]) begin
+      expect_completion(burst[index], {8'hb0, burst[index]}, CODE_BAD_OPCODE, $sformatf(
+                        "opcode 0x%02x", burst[index]), entry);
+    end
+  end
+  expect_status(StatusIdle, "STATUS after the undefined opcodes");
+endtask
+
+task automatic test_not_built();
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+  for (int round = 0; round < 3; round++) begin
+    foreach (args[word])
+    args[word] = round == 0 ? 32'h0 : round == 1 ? 32'hffff_ffff : random_word();
+    for (int opcode = int'(OP_SA_ADD); opcode <= int'(OP_ENGINE_SYNC); opcode++) begin
+      run_command(8'(opcode), 16'('h5a00 + 16 * round + opcode), args, CODE_NOT_BUILT, $sformatf(
+                  "opcode 0x%02x, argument set %0d", opcode, round), entry);
+    end
+  end
+  expect_status(StatusIdle, "STATUS after the SA opcodes");
+endtask
+
+// The policy id field is 12 bits and gw4 has 4,096 policies, so BAD_ID cannot be
+// reached there. The bits above the id are set in some cases to show they are ignored.
+task automatic test_check_policy_add();
+  localparam logic [11:0] Id = 12'd7;
+  cmd_args_t  base;
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+  base = policy_args(Id, ACTION_PROTECT);
+
+  args = base;
+  args[0][17:16] = 2'd3;
+  run_command(OP_POLICY_ADD, 16'h0a01, args, CODE_BAD_FIELD, "POLICY_ADD action 3", entry);
+
+  args = base;
+  args[0][21] = 1'b1;
+  run_command(OP_POLICY_ADD, 16'h0a02, args, CODE_BAD_FIELD, "POLICY_ADD IPv6 in gw4", entry);
+
+  args = base;
+  args[6] = 32'h0a00_0002;
+  args[10] = 32'h0a00_0001;
+  run_command(OP_POLICY_ADD, 16'h0a03, args, CODE_BAD_FIELD,
+              "POLICY_ADD source address low above high", entry);
+
+  args = base;
+  args[14] = 32'h0b00_0002;
+  args[18] = 32'h0b00_0001;
+  run_command(OP_POLICY_ADD, 16'h0a04, args, CODE_BAD_FIELD,
+              "POLICY_ADD destination address low above high", entry);
+
+  args = base;
+  args[4] = {16'd10, 16'd11};
+  run_command(OP_POLICY_ADD, 16'h0a05, args, CODE_BAD_FIELD,
+              "POLICY_ADD source port low above high", entry);
+
+  args = base;
+  args[5] = {16'd0, 16'd1};
+  run_command(OP_POLICY_ADD, 16'h0a06, args, CODE_BAD_FIELD,
+              "POLICY_ADD destination port low above high", entry);
+
+  args = base;
+  args[0][15:12] = 4'hf;
+  args[0][17:16] = 2'd3;
+  run_command(OP_POLICY_ADD, 16'h0a07, args, CODE_BAD_FIELD,
+              "POLICY_ADD action 3 with bits 15:12 set", entry);
+
+  args = base;
+  args[0][17:16] = 2'd3;
+  args[0][21] = 1'b1;
+  args[4] = {16'd0, 16'hffff};
+  args[6] = 32'hffff_ffff;
+  run_command(OP_POLICY_ADD, 16'h0a08, args, CODE_BAD_FIELD, "POLICY_ADD every field bad", entry);
+
+  expect_policy_absent(Id, "after the refused adds");
+  expect_status(StatusFailed, "STATUS after the refused adds");
+
+  // Equal bounds are in range, and gw4 ignores the second address words, which
+  // would put low above high if they were compared.
+  run_command(OP_POLICY_ADD, 16'h0a10, base, CODE_OK, "POLICY_ADD equal bounds", entry);
+
+  // order of the checks, field before id in use
+  args = base;
+  args[0][17:16] = 2'd3;
+  run_command(OP_POLICY_ADD, 16'h0a11, args, CODE_BAD_FIELD, "POLICY_ADD bad field, id in use",
+              entry);
+  run_command(OP_POLICY_ADD, 16'h0a12, base, CODE_ID_IN_USE, "POLICY_ADD id in use", entry);
+  args = base;
+  args[0][15:12] = 4'ha;
+  run_command(OP_POLICY_ADD, 16'h0a13, args, CODE_ID_IN_USE, "POLICY_ADD id in use, bits 15:12 set",
+              entry);
+
+  run_command(OP_ABORT, 16'h0a1f, '0, CODE_OK, "ABORT", entry);
+  expect_policy_absent(Id, "after ABORT");
+  expect_status(StatusIdle, "STATUS after ABORT");
+endtask
+
+task automatic test_check_policy_modify();
+  localparam logic [11:0] Id = 12'd9;
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+  run_command(OP_POLICY_MODIFY, 16'h0b01, modify_args(Id, 2'd3, ChangeAction), CODE_BAD_FIELD,
+              "POLICY_MODIFY action 3", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b02, modify_args(Id, 2'd3, ChangePriority), CODE_BAD_FIELD,
+              "POLICY_MODIFY action 3 without the action change bit", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b03, modify_args(Id, 2'd1, 3'b000), CODE_BAD_FIELD,
+              "POLICY_MODIFY without a change bit", entry);
+  args = modify_args(Id, 2'd1, 3'b000);
+  args[0][15:12] = 4'hf;
+  run_command(OP_POLICY_MODIFY, 16'h0b04, args, CODE_BAD_FIELD,
+              "POLICY_MODIFY without a change bit, bits 15:12 set", entry);
+
+  // fields before presence
+  run_command(OP_POLICY_MODIFY, 16'h0b05, modify_args(Id, 2'd1, ChangeAction), CODE_NO_POLICY,
+              "POLICY_MODIFY of an absent id", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b06, modify_args(Id, 2'd0, ChangeSa | ChangePriority),
+              CODE_NO_POLICY, "POLICY_MODIFY SA and priority of an absent id", entry);
+  run_command(OP_POLICY_DELETE, 16'h0b07, id_args(Id), CODE_NO_POLICY,
+              "POLICY_DELETE of an absent id", entry);
+  expect_policy_absent(Id, "after the refused modifies");
+
+  run_command(OP_POLICY_ADD, 16'h0b10, policy_args(Id, ACTION_PROTECT), CODE_OK, "POLICY_ADD",
+              entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b11, modify_args(Id, 2'd3, ChangeAction), CODE_BAD_FIELD,
+              "POLICY_MODIFY action 3 of a staged policy", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b12, modify_args(Id, ACTION_DISCARD, ChangeAction), CODE_OK,
+              "POLICY_MODIFY action of a staged policy", entry);
+
+  // epoch 0 is committed after reset, so the staged copy is epoch 1
+  run_command(OP_POLICY_READ, 16'h0b13, id_args(Id), CODE_OK, "POLICY_READ", entry);
+  check(!entry[2][31], $sformatf("staged policy present in the committed epoch: 0x%08x", entry[2]));
+  check(entry[4][31] && entry[4][25:24] == ACTION_DISCARD, $sformatf(
+        "staged copy 0x%08x, expected present with action discard", entry[4]));
+
+  run_command(OP_ABORT, 16'h0b1f, '0, CODE_OK, "ABORT", entry);
+  expect_policy_absent(Id, "after ABORT");
+  expect_status(StatusIdle, "STATUS after ABORT");
+endtask
+
+task automatic test_check_tuple_set();
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+  run_command(OP_TUPLE_SET, 16'h0c01, tuple_args(3'(random_below(8)), 33, 32, 16, 16, 1),
+              CODE_BAD_FIELD, "TUPLE_SET source length 33", entry);
+  run_command(OP_TUPLE_SET, 16'h0c02, tuple_args(3'(random_below(8)), 255, 0, 0, 0, 0),
+              CODE_BAD_FIELD, "TUPLE_SET source length 255", entry);
+  run_command(OP_TUPLE_SET, 16'h0c03, tuple_args(3'(random_below(8)), 32, 33, 16, 16, 1),
+              CODE_BAD_FIELD, "TUPLE_SET destination length 33", entry);
+  run_command(OP_TUPLE_SET, 16'h0c04, tuple_args(3'(random_below(8)), 0, 200, 0, 0, 0),
+              CODE_BAD_FIELD, "TUPLE_SET destination length 200", entry);
+  run_command(OP_TUPLE_SET, 16'h0c05, tuple_args(3'(random_below(8)), 32, 32, 17, 16, 1),
+              CODE_BAD_FIELD, "TUPLE_SET source port length 17", entry);
+  run_command(OP_TUPLE_SET, 16'h0c06, tuple_args(3'(random_below(8)), 32, 32, 16, 17, 1),
+              CODE_BAD_FIELD, "TUPLE_SET destination port length 17", entry);
+  run_command(OP_TUPLE_SET, 16'h0c07, tuple_args(3'(random_below(8)), 0, 0, 31, 31, 0),
+              CODE_BAD_FIELD, "TUPLE_SET port lengths 31", entry);
+  expect_status(StatusIdle, "STATUS after refused TUPLE_SETs");
+
+  // widest lengths, and the reset lengths of tuples 0 and 7 with new seeds
+  run_command(OP_TUPLE_SET, 16'h0c10, tuple_args(3'd0, 32, 32, 16, 16, 1), CODE_OK,
+              "TUPLE_SET tuple 0 at full length", entry);
+  args = tuple_args(3'd7, 0, 0, 0, 0, 0);
+  args[0] = 32'hffff_fff8 | 32'd7;
+  run_command(OP_TUPLE_SET, 16'h0c11, args, CODE_OK, "TUPLE_SET tuple 7, bits above 2:0 set",
+              entry);
+  args = tuple_args(3'd3, 16, 16, 0, 0, 0);
+  args[1] |= 32'h60e0_0000;
+  run_command(OP_TUPLE_SET, 16'h0c12, args, CODE_OK, "TUPLE_SET with the unused bits of ARG1 set",
+              entry);
+
+  // while a policy is staged, fields are still checked first
+  run_command(OP_POLICY_ADD, 16'h0c20, policy_args(12'd3, ACTION_BYPASS), CODE_OK, "POLICY_ADD",
+              entry);
+  run_command(OP_TUPLE_SET, 16'h0c21, tuple_args(3'd1, 32, 32, 0, 0, 1), CODE_TABLES_NOT_EMPTY,
+              "TUPLE_SET with a staged policy", entry);
+  run_command(OP_TUPLE_SET, 16'h0c22, tuple_args(3'd1, 40, 32, 0, 0, 1), CODE_BAD_FIELD,
+              "TUPLE_SET bad length with a staged policy", entry);
+  run_command(OP_ABORT, 16'h0c23, '0, CODE_OK, "ABORT", entry);
+  run_command(OP_TUPLE_SET, 16'h0c24, tuple_args(3'd1, 32, 32, 0, 0, 1), CODE_OK,
+              "TUPLE_SET after ABORT", entry);
+  expect_status(StatusIdle, "STATUS at the end");
+endtask
+
+// the tables are empty after the sweep, so every in-range slot holds a good word
+task automatic test_check_slot_clear();
+  evq_words_t entry;
+  cmd_args_t  args;
+
+  start_dut();
+  run_command(OP_SLOT_CLEAR, 16'h0d01, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD,
+              "SLOT_CLEAR row 256", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d02, slot_args(0, 3, 32'hffff_ffff, 1), CODE_BAD_FIELD,
+              "SLOT_CLEAR row 0xffffffff", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d03, slot_args(0, 5, 10, BucketSlots), CODE_BAD_FIELD,
+              "SLOT_CLEAR bucket slot 4", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d04, slot_args(0, 5, 10, 32'h0001_0000), CODE_BAD_FIELD,
+              "SLOT_CLEAR bucket slot 0x10000", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d05, slot_args(1, 0, 0, StashSlots), CODE_BAD_FIELD,
+              "SLOT_CLEAR stash slot 64", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d06, slot_args(1, 0, 0, 32'h8000_0000), CODE_BAD_FIELD,
+              "SLOT_CLEAR stash slot 0x80000000", entry);
+
+  run_command(OP_SLOT_CLEAR, 16'h0d10, slot_args(0, NumBanks - 1, BankRows - 1, BucketSlots - 1),
+              CODE_NOT_POISONED, "SLOT_CLEAR last bucket slot", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d11, slot_args(0, 0, 0, 0), CODE_NOT_POISONED,
+              "SLOT_CLEAR first bucket slot", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d12, slot_args(0, 32'hffff_fff2, 17, 1), CODE_NOT_POISONED,
+              "SLOT_CLEAR bank with bits above 3:0 set", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d13, slot_args(1, 0, 0, StashSlots - 1), CODE_NOT_POISONED,
+              "SLOT_CLEAR last stash slot", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d14, slot_args(1, 0, 0, 0), CODE_NOT_POISONED,
+              "SLOT_CLEAR first stash slot", entry);
+  args = slot_args(0, 2, 1, 2);
+  args[0] = 32'hffff_fffe;
+  run_command(OP_SLOT_CLEAR, 16'h0d15, args, CODE_NOT_POISONED,
+              "SLOT_CLEAR with ARG0 bits above 0 set", entry);
+  expect_status(StatusIdle, "STATUS after SLOT_CLEAR");
+endtask
+
+task automatic test_batch_failed();
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+
+  // a refused add fails the batch until ABORT
+  args = policy_args(12'd11, ACTION_BYPASS);
+  args[0][17:16] = 2'd3;
+  run_command(OP_POLICY_ADD, 16'h0e01, args, CODE_BAD_FIELD, "POLICY_ADD action 3", entry);
+  expect_status(StatusFailed, "STATUS after the refused add");
+  run_command(OP_COMMIT, 16'h0e02, '0, CODE_BATCH_FAILED, "COMMIT of the failed batch", entry);
+  expect_status(StatusFailed, "STATUS after the refused COMMIT");
+  run_command(OP_COMMIT, 16'h0e03, '0, CODE_BATCH_FAILED, "second COMMIT of the failed batch",
+              entry);
+  run_command(OP_ABORT, 16'h0e04, '0, CODE_OK, "ABORT", entry);
+  expect_status(StatusIdle, "STATUS after ABORT");
+  run_command(OP_COMMIT, 16'h0e05, '0, CODE_OK, "empty COMMIT", entry);
+  expect_status(StatusIdle, "STATUS after the empty COMMIT, epoch unchanged");
+
+  // a refused delete or modify fails it too
+  run_command(OP_POLICY_DELETE, 16'h0e10, id_args(12'd12), CODE_NO_POLICY,
+              "POLICY_DELETE of an absent id", entry);
+  expect_status(StatusFailed, "STATUS after the refused delete");
+  run_command(OP_COMMIT, 16'h0e11, '0, CODE_BATCH_FAILED, "COMMIT after the refused delete", entry);
+  run_command(OP_ABORT, 16'h0e12, '0, CODE_OK, "ABORT after the refused delete", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0e13, modify_args(12'd13, 2'd0, ChangeAction), CODE_NO_POLICY,
+              "POLICY_MODIFY of an absent id", entry);
+  expect_status(StatusFailed, "STATUS after the refused modify");
+  run_command(OP_COMMIT, 16'h0e14, '0, CODE_BATCH_FAILED, "COMMIT after the refused modify", entry);
+  run_command(OP_ABORT, 16'h0e15, '0, CODE_OK, "ABORT after the refused modify", entry);
+  expect_status(StatusIdle, "STATUS after the second ABORT");
+
+  // refusals of commands that stage nothing leave the batch alone
+  push_expect(8'h0a, 16'h0e20);
+  expect_completion(8'h0a, 16'h0e20, CODE_BAD_OPCODE, "undefined opcode", entry);
+  push_expect(OP_SA_ADD, 16'h0e21);
+  expect_completion(OP_SA_ADD, 16'h0e21, CODE_NOT_BUILT, "SA_ADD", entry);
+  run_command(OP_TUPLE_SET, 16'h0e22, tuple_args(3'd2, 33, 0, 0, 0, 0), CODE_BAD_FIELD,
+              "TUPLE_SET length 33", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0e23, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD,
+              "SLOT_CLEAR row 256", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0e24, slot_args(0, 0, 0, 0), CODE_NOT_POISONED,
+              "SLOT_CLEAR of a good slot", entry);
+  expect_status(StatusIdle, "STATUS after refused non-staging commands");
+  run_command(OP_COMMIT, 16'h0e25, '0, CODE_OK, "COMMIT after refused non-staging commands", entry);
+  expect_status(StatusIdle, "STATUS after the empty COMMIT");
+
+  // a real batch flips the epoch and reports it
+  run_command(OP_POLICY_ADD, 16'h0e30, policy_args(12'd14, ACTION_BYPASS), CODE_OK, "POLICY_ADD",
+              entry);
+  run_command(OP_COMMIT, 16'h0e31, '0, CODE_OK, "COMMIT of one add", entry);
+  check(entry[2][0] === 1'b1, $sformatf("COMMIT reports epoch %0d, expected 1", entry[2][0]));
+  expect_status(StatusIdle | (32'h1 << StatusEpoch), "STATUS after the first flip");
+  run_command(OP_POLICY_DELETE, 16'h0e32, id_args(12'd14), CODE_OK, "POLICY_DELETE", entry);
+  run_command(OP_COMMIT, 16'h0e33, '0, CODE_OK, "COMMIT of the delete", entry);
+  check(entry[2][0] === 1'b0, $sformatf("COMMIT reports epoch %0d, expected 0", entry[2][0]));
+  expect_status(StatusIdle, "STATUS after the second flip");
+endtask

@@ -1,0 +1,305 @@
+// Command and completion queues, their limits and the interrupt
+
+// expected completion of an opcode that leaves every table alone
+function automatic logic [7:0] simple_code(input logic [7:0] opcode);
+  if (opcode == OP_NOP) return CODE_OK;
+  if (opcode inside {[OP_SA_ADD : OP_ENGINE_SYNC]}) return CODE_NOT_BUILT;
+  return CODE_BAD_OPCODE;
+endfunction
+
+function automatic bit opcode_defined(input logic [7:0] opcode);
+  return opcode <= OP_SLOT_CLEAR || opcode inside {[OP_SA_ADD : OP_ENGINE_SYNC]};
+endfunction
+
+// NOP, an SA opcode or an undefined one
+function automatic logic [7:0] random_simple_opcode();
+  logic [7:0] opcode;
+  case (random_below(
+      3
+  ))
+    0: return OP_NOP;
+    1: return 8'(OP_SA_ADD) + 8'(random_below(4));
+    default: begin
+      do opcode = 8'(random_word()); while (opcode_defined(opcode));
+      return opcode;
+    end
+  endcase
+endfunction
+
+task automatic test_nop_order();
+  logic [15:0] tags[$];
+  evq_words_t entry;
+  cmd_args_t args;
+
+  start_dut();
+  tags = '{16'h0000, 16'hffff, 16'h8001, 16'h7ffe};
+  repeat (12) tags.push_back(16'(random_word()));
+
+  foreach (tags[index]) push_expect(OP_NOP, tags[index]);
+
+  // bits 15:8 of CMD_PUSH are not part of the opcode
+  reg_write(AddrCmdPush, {16'h3c3c, 8'hff, OP_NOP});
+  tags.push_back(16'h3c3c);
+
+  // argument words are ignored by NOP
+  foreach (args[word]) args[word] = random_word();
+  push_args(OP_NOP, 16'h5a5a, args);
+  tags.push_back(16'h5a5a);
+
+  foreach (tags[index]) begin
+    expect_completion(OP_NOP, tags[index], CODE_OK, $sformatf("NOP %0d", index), entry);
+  end
+  expect_evq_empty("after the NOPs");
+  expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL after the NOPs");
+endtask
+
+task automatic test_cmdq_overflow();
+  int unsigned accepted = 0;
+  logic [31:0] cmdq_level;
+  logic [31:0] evq_level;
+  longint unsigned push_cycle;
+  evq_words_t entry;
+  bit full = 1'b0;
+  longint unsigned deadline;
+
+  start_dut();
+  reg_write(AddrIrqEnable, 32'h1 << IrqCmdOverflow);
+
+  // Fill both queues without popping: 64 completions, at most one command blocked
+  // on them, and 64 commands waiting.
+  while (!full) begin
+    if (accepted > 2 * CmdFifoDepth + 1) fail_now("command queue never reached 64 entries");
+    push_expect(OP_NOP, 16'(accepted));
+    accepted++;
+    reg_read(AddrCmdqLevel, cmdq_level);
+    check(cmdq_level <= CmdFifoDepth, $sformatf("CMDQ_LEVEL reads %0d", cmdq_level));
+    deadline = cycle + CommandTimeout;
+    while (cmdq_level == CmdFifoDepth) begin
+      if (cycle > deadline) fail_now("CMDQ_LEVEL at 64 but EVQ_LEVEL never reached 64");
+      reg_read(AddrEvqLevel, evq_level);
+      if (evq_level == EvqDepth) begin
+        full = 1'b1;
+        break;
+      end
+      reg_read(AddrCmdqLevel, cmdq_level);
+    end
+  end
+  $display("%0d commands accepted before the queues were full", accepted);
+  check(accepted inside {2 * CmdFifoDepth, 2 * CmdFifoDepth + 1}, $sformatf(
+        "%0d commands accepted with 64 waiting and 64 completions queued", accepted));
+  expect_reg(AddrStatus, 0, "STATUS.CMD_OVERFLOW before the lost push", 32'h1 << StatusCmdOverflow);
+  expect_reg(AddrIrqStatus, 32'h1 << IrqEvqNonempty, "IRQ_STATUS before the lost push");
+  expect_irq(1'b0, "before the lost push");
+
+  // the lost push, answered at once
+  push_cycle = cycle;
+  push_expect(OP_NOP, 16'hdead, RespSlvErr);
+  check(cycle - push_cycle <= 64, $sformatf(
+        "push into the full queue took %0d cycles", cycle - push_cycle));
+  expect_reg(AddrCmdqLevel, CmdFifoDepth, "CMDQ_LEVEL after the lost push");
+  expect_reg(AddrStatus, 32'h1 << StatusCmdOverflow, "STATUS.CMD_OVERFLOW after the lost push",
+             32'h1 << StatusCmdOverflow);
+  expect_reg(AddrIrqStatus, (32'h1 << IrqEvqNonempty) | (32'h1 << IrqCmdOverflow),
+             "IRQ_STATUS after the lost push");
+  expect_irq(1'b1, "after the lost push");
+  push_expect(OP_SA_ADD, 16'hdeaf, RespSlvErr);
+
+  // a strobe without byte 0 does not clear the sticky bits
+  reg_write(AddrStatus, 32'h1 << StatusCmdOverflow, 4'b1110);
+  expect_reg(AddrStatus, 32'h1 << StatusCmdOverflow, "CMD_OVERFLOW after a strobe-less clear",
+             32'h1 << StatusCmdOverflow);
+  reg_write(AddrIrqStatus, 32'h1 << IrqCmdOverflow, 4'b1110);
+  expect_reg(AddrIrqStatus, 32'h1 << IrqCmdOverflow,
+             "IRQ_STATUS.CMD_OVERFLOW after a strobe-less clear", 32'h1 << IrqCmdOverflow);
+
+  // everything accepted completes in order, the lost ones never
+  for (int unsigned index = 0; index < accepted; index++) begin
+    expect_completion(OP_NOP, 16'(index), CODE_OK, $sformatf("NOP %0d of the full queue", index),
+                      entry);
+  end
+  repeat (500) @(posedge clk);
+  expect_evq_empty("after draining the full queues");
+  expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL after draining");
+  expect_reg(AddrStatus, 32'h1 << StatusCmdOverflow, "CMD_OVERFLOW is sticky",
+             32'h1 << StatusCmdOverflow);
+  expect_reg(AddrIrqStatus, 32'h1 << IrqCmdOverflow, "IRQ_STATUS.CMD_OVERFLOW is sticky");
+  expect_irq(1'b1, "sticky overflow");
+
+  // clear both sticky bits
+  reg_write(AddrStatus, 32'h1 << StatusCmdOverflow, 4'b0001);
+  expect_status(32'h1 << StatusInitDone, "STATUS after clearing CMD_OVERFLOW");
+  reg_write(AddrIrqStatus, 32'h1 << IrqCmdOverflow);
+  expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after clearing CMD_OVERFLOW");
+  expect_irq(1'b0, "after clearing the overflow");
+
+  push_expect(OP_NOP, 16'h0bad);
+  expect_completion(OP_NOP, 16'h0bad, CODE_OK, "NOP after the overflow", entry);
+endtask
+
+task automatic test_evq_order();
+  localparam int unsigned Total = 300;
+  logic [31:0] expected[$];  // opcode, code, tag
+  int unsigned pushed = 0;
+  evq_words_t entry;
+
+  start_dut();
+  while (pushed < Total || expected.size() > 0) begin
+    int unsigned room = EvqDepth - expected.size();
+    int unsigned burst = 0;
+    int unsigned pops;
+
+    if (pushed < Total && room > 0) begin
+      burst = 1 + random_below(room < 40 ? room : 40);
+      if (burst > Total - pushed) burst = Total - pushed;
+    end
+    repeat (burst) begin
+      logic [ 7:0] opcode = random_simple_opcode();
+      logic [15:0] tag = 16'(random_word());
+      push_expect(opcode, tag);
+      expected.push_back({opcode, simple_code(opcode), tag});
+      pushed++;
+    end
+
+    await_reg(AddrEvqLevel, expected.size(), 32'hffff_ffff, CommandTimeout,
+              "EVQ_LEVEL once the burst completed");
+    expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL once the burst completed");
+    expect_reg(AddrIrqStatus, 32'(expected.size() != 0), "IRQ_STATUS.EVQ_NONEMPTY");
+
+    pops = pushed == Total ? expected.size() : 1 + random_below(expected.size());
+    repeat (pops) begin
+      logic [31:0] next = expected.pop_front();
+      expect_completion(next[31:24], next[15:0], next[23:16], $sformatf(
+                        "completion %0d", pushed - expected.size() - 1), entry);
+      expect_reg(AddrEvqLevel, expected.size(), "EVQ_LEVEL after a pop");
+    end
+  end
+  expect_evq_empty("after all completions");
+endtask
+
+task automatic test_evq_full();
+  localparam int unsigned Total = 100;
+  logic [31:0] cmdq_level;
+  logic [31:0] status;
+  evq_words_t entry;
+
+  start_dut();
+  for (int unsigned index = 0; index < Total; index++) push_expect(OP_NOP, 16'(16'h100 + index));
+
+  await_reg(AddrEvqLevel, EvqDepth, 32'hffff_ffff, CommandTimeout, "EVQ_LEVEL filling up");
+  repeat (200) @(posedge clk);
+  expect_reg(AddrEvqLevel, EvqDepth, "EVQ_LEVEL stays at 64");
+  reg_read(AddrCmdqLevel, cmdq_level);
+  reg_read(AddrStatus, status);
+  $display("full: CMDQ_LEVEL %0d, STATUS.BUSY %0d", cmdq_level, status[StatusBusy]);
+  check(cmdq_level + EvqDepth + 32'(status[StatusBusy]) == Total, $sformatf(
+        "CMDQ_LEVEL %0d + EVQ_LEVEL 64 + BUSY %0d does not account for %0d commands",
+        cmdq_level,
+        status[StatusBusy],
+        Total
+        ));
+
+  // every pop lets one blocked command complete
+  for (int unsigned index = 0; index < Total; index++) begin
+    int unsigned remaining = Total - index - 1;
+    expect_completion(OP_NOP, 16'(16'h100 + index), CODE_OK, $sformatf("NOP %0d", index), entry);
+    await_reg(AddrEvqLevel, remaining < EvqDepth ? remaining : EvqDepth, 32'hffff_ffff, 2000,
+              $sformatf("EVQ_LEVEL after pop %0d", index));
+  end
+  expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL at the end");
+  expect_evq_empty("after the full queue drained");
+endtask
+
+task automatic test_evq_empty();
+  cmd_args_t  args;
+  evq_words_t entry;
+
+  start_dut();
+  expect_evq_empty("after the sweep");
+
+  foreach (args[word]) args[word] = 32'hffff_ffff;
+  run_command(OP_ENGINE_SYNC, 16'hffff, args, CODE_NOT_BUILT, "ENGINE_SYNC", entry);
+  expect_evq_empty("after popping a completion with many bits set");
+
+  // a completion with result data
+  run_command(OP_POLICY_ADD, 16'h0001, policy_args(12'd1, ACTION_BYPASS), CODE_OK, "POLICY_ADD",
+              entry);
+  check(entry[3] == 1, $sformatf("POLICY_ADD of one host pair reports %0d entries", entry[3]));
+  expect_evq_empty("after popping a completion with data");
+  run_command(OP_ABORT, 16'h0002, '0, CODE_OK, "ABORT", entry);
+  expect_evq_empty("after ABORT");
+endtask
+
+task automatic test_evq_pop_empty();
+  evq_words_t entry;
+
+  start_dut();
+  reg_write(AddrEvqPop, 32'h0);
+  reg_write(AddrEvqPop, 32'hffff_ffff);
+  reg_write(AddrEvqPop, 32'h0000_0001, 4'b0001);
+  expect_evq_empty("after pops of the empty queue");
+  expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after pops of the empty queue");
+
+  push_expect(OP_NOP, 16'h00a1);
+  push_expect(OP_NOP, 16'h00a2);
+  await_reg(AddrEvqLevel, 2, 32'hffff_ffff, CommandTimeout, "EVQ_LEVEL after two NOPs");
+  expect_completion(OP_NOP, 16'h00a1, CODE_OK, "first NOP", entry);
+  expect_reg(AddrEvqLevel, 1, "EVQ_LEVEL after one pop");
+  expect_completion(OP_NOP, 16'h00a2, CODE_OK, "second NOP", entry);
+  expect_evq_empty("after both pops");
+
+  reg_write(AddrEvqPop, 32'h0);
+  expect_evq_empty("after another pop of the empty queue");
+  push_expect(OP_NOP, 16'h00a3);
+  await_reg(AddrEvqLevel, 1, 32'hffff_ffff, CommandTimeout, "EVQ_LEVEL after the third NOP");
+  expect_completion(OP_NOP, 16'h00a3, CODE_OK, "third NOP", entry);
+  expect_evq_empty("after the third NOP");
+
+  // any write pops, also one with no byte enabled
+  push_expect(OP_NOP, 16'h00a4);
+  push_expect(OP_NOP, 16'h00a5);
+  await_reg(AddrEvqLevel, 2, 32'hffff_ffff, CommandTimeout, "EVQ_LEVEL after two more NOPs");
+  reg_write(AddrEvqPop, 32'hffff_ffff, 4'b0000);
+  expect_reg(AddrEvqLevel, 1, "EVQ_LEVEL after a pop without strobes");
+  expect_completion(OP_NOP, 16'h00a5, CODE_OK, "NOP after a pop without strobes", entry);
+  expect_evq_empty("at the end");
+endtask
+
+task automatic test_irq();
+  evq_words_t entry;
+  longint unsigned deadline;
+
+  start_dut();
+  expect_irq(1'b0, "after the sweep");
+
+  // EVQ_NONEMPTY is a level and ignores writes
+  push_expect(OP_NOP, 16'h0101);
+  await_reg(AddrEvqLevel, 1, 32'hffff_ffff, CommandTimeout, "EVQ_LEVEL after a NOP");
+  expect_reg(AddrIrqStatus, 32'h1 << IrqEvqNonempty, "IRQ_STATUS with a completion queued");
+  expect_irq(1'b0, "completion queued, nothing enabled");
+  reg_write(AddrIrqEnable, 32'h1 << IrqEvqNonempty);
+  expect_irq(1'b1, "completion queued, EVQ_NONEMPTY enabled");
+  reg_write(AddrIrqStatus, 32'h1 << IrqEvqNonempty);
+  expect_reg(AddrIrqStatus, 32'h1 << IrqEvqNonempty, "EVQ_NONEMPTY after a write of one");
+  expect_irq(1'b1, "after a write of one to EVQ_NONEMPTY");
+  reg_write(AddrIrqEnable, (32'h1 << IrqCmdOverflow) | (32'h1 << IrqEventDropped));
+  expect_irq(1'b0, "completion queued, only the sticky bits enabled");
+  reg_write(AddrIrqEnable, 32'h1 << IrqEvqNonempty);
+  expect_irq(1'b1, "EVQ_NONEMPTY enabled again");
+  bus_pop();
+  expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after the pop");
+  expect_irq(1'b0, "after the pop");
+
+  // rises with the completion, no register access needed
+  push_expect(OP_NOP, 16'h0102);
+  deadline = cycle + CommandTimeout;
+  while (irq !== 1'b1 && cycle < deadline) @(posedge clk);
+  check(irq === 1'b1, "irq_o did not rise with the completion");
+  expect_completion(OP_NOP, 16'h0102, CODE_OK, "NOP under an enabled interrupt", entry);
+  expect_irq(1'b0, "after the second pop");
+
+  // EVENT_DROPPED cannot be raised from the control path, so only its clear state is seen
+  reg_write(AddrIrqEnable, 32'h7);
+  reg_write(AddrIrqStatus, 32'h1 << IrqEventDropped);
+  expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after writing EVENT_DROPPED");
+  expect_irq(1'b0, "all enabled, nothing pending");
+endtask
