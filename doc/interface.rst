@@ -772,7 +772,9 @@ reset an initialization sweep writes every table row empty and correctly encoded
 tables are empty, the epoch is 0, and the tuples hold their reset values. The sweep takes
 as many cycles as the deepest table has rows. ``STATUS.INIT_DONE`` rises when it ends.
 
-The AXI4-Lite port answers from the first cycle after reset. Commands may be pushed during
+``rst_ni`` is released inside through a two-stage synchronizer, so the block leaves reset
+on the second rising clock edge after ``rst_ni`` rises. The AXI4-Lite port answers from
+the first cycle after that. Commands may be pushed during
 the sweep and execute after it. The selector channels hold ready low during reset and
 until the sweep ends, and accept in the first cycle after it that the wheel allows.
 
