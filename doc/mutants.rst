@@ -92,7 +92,7 @@ Mutants
      - ``for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write``
      - ``for (genvar a = 0; a <= CmdArgWords; a++) begin : g_arg_write``
      - ``test-csr``
-     -
+     - equivalent: dv/mutants/proofs/m005.eqy
    * - m006
      - ins
      - ``rtl/ins/sme_ins_place.sv:551``
@@ -140,7 +140,7 @@ Mutants
      - ``for (int unsigned a = 0; a < CmdArgWords; a++) begin``
      - ``for (int unsigned a = 0; a <= CmdArgWords; a++) begin``
      - ``test-csr``
-     -
+     - equivalent: dv/mutants/proofs/m011.eqy
    * - m012
      - common
      - ``rtl/common/sme_ram_1rw.sv:63``
@@ -148,7 +148,7 @@ Mutants
      - ``if (Rows > 1) begin : g_rows``
      - ``if (Rows >= 1) begin : g_rows``
      - ``test-common``
-     -
+     - waived: the change only alters the one-row macro tiling, where the mutated line does not compile, and no build has a one-row macro RAM
    * - m013
      - ins
      - ``rtl/ins/sme_ins_walk.sv:202``
@@ -252,7 +252,7 @@ Mutants
      - ``issued_all_q     <= 1'b0;``
      - ``issued_all_q     <= 1'b1;``
      - ``test-r2p``
-     -
+     - waived: issued_all_q is cleared in the Count state, which always precedes Emit, the only state that reads it, so the reset value is never observed (read, not proved)
    * - m026
      - tss
      - ``rtl/tss/sme_tss_stash.sv:50``
