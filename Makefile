@@ -21,7 +21,7 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth model clean
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
