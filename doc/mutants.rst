@@ -60,7 +60,7 @@ Mutants
      - ``if (push && !read) begin``
      - ``if (push || !read) begin``
      - ``test-common``
-     -
+     - killed
    * - m002
      - tss
      - ``rtl/tss/sme_tss.sv:218``
@@ -68,7 +68,7 @@ Mutants
      - ``bank_req[bank]  = mnt_bank[bank];``
      - ``bank_req[bank-1]  = mnt_bank[bank];``
      - ``test-tss``
-     -
+     - killed
    * - m003
      - r2p
      - ``rtl/r2p/sme_r2p.sv:197``
@@ -76,7 +76,7 @@ Mutants
      - ``field_start_q <= (state_q == StateIdle) && start_i;``
      - ``field_start_q <= (state_q == StateIdle) || start_i;``
      - ``test-r2p``
-     -
+     - killed
    * - m004
      - ins
      - ``rtl/ins/sme_ins_place.sv:540``
@@ -84,7 +84,7 @@ Mutants
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
      - ``test-ins``
-     -
+     - killed
    * - m005
      - csr
      - ``rtl/csr/sme_csr_regs.sv:120``
@@ -100,7 +100,7 @@ Mutants
      - ``end else if (mnt_req_valid_o && mnt_req_ready_i) begin``
      - ``end else if (mnt_req_valid_o || mnt_req_ready_i) begin``
      - ``test-ins``
-     -
+     - killed
    * - m007
      - ins
      - ``rtl/ins/sme_ins_place.sv:218``
@@ -108,7 +108,7 @@ Mutants
      - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s]);``
      - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s+1]);``
      - ``test-ins``
-     -
+     - killed
    * - m008
      - csr
      - ``rtl/csr/sme_csr_regs.sv:177``
@@ -116,7 +116,7 @@ Mutants
      - ``status_overflow_q <= 1'b1;``
      - ``status_overflow_q <= 1'b0;``
      - ``test-csr``
-     -
+     - killed
    * - m009
      - ins
      - ``rtl/ins/sme_ins_retire.sv:243``
@@ -124,7 +124,7 @@ Mutants
      - ``if (state_q == R_IDLE) begin``
      - ``if (state_q != R_IDLE) begin``
      - ``test-ins``
-     -
+     - killed
    * - m010
      - csr
      - ``rtl/csr/sme_csr_regs.sv:145``
@@ -132,7 +132,7 @@ Mutants
      - ``if (write_arg[a]) begin``
      - ``if (write_arg[a-1]) begin``
      - ``test-csr``
-     -
+     - killed
    * - m011
      - csr
      - ``rtl/csr/sme_csr_regs.sv:144``
@@ -156,7 +156,7 @@ Mutants
      - ``fail    = mode_q == WALK_EPOCH && suspect_q;``
      - ``fail    = mode_q != WALK_EPOCH && suspect_q;``
      - ``test-ins``
-     -
+     - killed
    * - m014
      - act
      - ``rtl/act/sme_act_maint.sv:160``
@@ -164,7 +164,7 @@ Mutants
      - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
      - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
      - ``test-act``
-     -
+     - killed
    * - m015
      - csr
      - ``rtl/csr/sme_csr_regs.sv:132``
@@ -172,7 +172,7 @@ Mutants
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] & write_mask[7:0]);``
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
      - ``test-csr``
-     -
+     - killed
    * - m016
      - r2p
      - ``rtl/r2p/sme_r2p.sv:290``
@@ -180,7 +180,7 @@ Mutants
      - ``src_port_index_q <= src_port_wrap ? '0 : src_port_index_q + 1'b1;``
      - ``src_port_index_q <= src_port_wrap ? src_port_index_q + 1'b1 : '0;``
      - ``test-r2p``
-     -
+     - killed
    * - m017
      - ins
      - ``rtl/ins/sme_ins.sv:285``
@@ -188,7 +188,7 @@ Mutants
      - ``entries_open_q     <= 1'b0;``
      - ``entries_open_q     <= 1'b1;``
      - ``test-ins``
-     -
+     - survived
    * - m018
      - hash
      - ``rtl/hash/sme_hash.sv:69``
@@ -196,7 +196,7 @@ Mutants
      - ``6:       tuple.lens = make_lens(0, 0, 1'b0, 0, 6);``
      - ``6:       tuple.lens = make_lens(0, 0, 1'b1, 0, 6);``
      - ``test-hash``
-     -
+     - killed
    * - m019
      - csr
      - ``rtl/csr/sme_csr_check.sv:74``
@@ -204,7 +204,7 @@ Mutants
      - ``assign family = args[ArgFlags][21];``
      - ``assign family = args[ArgFlags-1][21];``
      - ``test-csr``
-     -
+     - killed
    * - m020
      - common
      - ``rtl/common/sme_fifo.sv:129``
@@ -212,7 +212,7 @@ Mutants
      - ``assign body_data = body_q[read_ptr_q];``
      - ``assign body_data = body_q[read_ptr_q+1];``
      - ``test-common``
-     -
+     - killed
    * - m021
      - tss
      - ``rtl/tss/sme_tss_update.sv:72``
@@ -220,7 +220,7 @@ Mutants
      - ``entry.prio[old_epoch]  = source.entry.prio[new_epoch];``
      - ``entry.prio[old_epoch-1]  = source.entry.prio[new_epoch];``
      - ``test-tss``
-     -
+     - killed
    * - m022
      - csr
      - ``rtl/csr/sme_csr_evq.sv:147``
@@ -228,7 +228,7 @@ Mutants
      - ``error_entry.is_event = 1'b1;``
      - ``error_entry.is_event = 1'b0;``
      - ``test-csr``
-     -
+     - killed
    * - m023
      - act
      - ``rtl/act/sme_act_counter.sv:204``
@@ -236,7 +236,7 @@ Mutants
      - ``assign write_data   = init_write_i ? '0 : update_value_q[0];``
      - ``assign write_data   = init_write_i ? update_value_q[0] : '0;``
      - ``test-act``
-     -
+     - killed
    * - m024
      - ins
      - ``rtl/ins/sme_ins_cmd.sv:579``
@@ -244,7 +244,7 @@ Mutants
      - ``finish      = 1'b1;``
      - ``finish      = 1'b0;``
      - ``test-ins``
-     -
+     - killed
    * - m025
      - r2p
      - ``rtl/r2p/sme_r2p.sv:277``
@@ -260,7 +260,7 @@ Mutants
      - ``word_o[slot].entry         <= data;``
      - ``word_o[slot-1].entry         <= data;``
      - ``test-tss``
-     -
+     - killed
    * - m027
      - tss
      - ``rtl/tss/sme_tss_update.sv:101``
@@ -268,7 +268,7 @@ Mutants
      - ``word_o[index] = code;``
      - ``word_o[index+1] = code;``
      - ``test-tss``
-     -
+     - killed
    * - m028
      - ins
      - ``rtl/ins/sme_ins_place.sv:230``
@@ -276,7 +276,7 @@ Mutants
      - ``tuple = order_i[r];``
      - ``tuple = order_i[r+1];``
      - ``test-ins``
-     -
+     - killed
    * - m029
      - csr
      - ``rtl/csr/sme_csr_check.sv:106``
@@ -284,7 +284,7 @@ Mutants
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``
      - ``test-csr``
-     -
+     - killed
    * - m030
      - ins
      - ``rtl/ins/sme_ins_path.sv:36``
@@ -292,4 +292,4 @@ Mutants
      - ``depth_q <= depth_q + 1'b1;``
      - ``depth_q <= depth_q + 1'b0;``
      - ``test-ins``
-     -
+     - killed
