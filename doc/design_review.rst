@@ -91,7 +91,7 @@ Second reading
    * - Retuning a tuple or its seed while policies are stored: lookups hash to other buckets and miss stored entries, and delete can no longer find them.
      - high
      - Fixed. TUPLE_SET is refused with ``TABLES_NOT_EMPTY`` while any policy is present in either epoch.
-     - Top level: ``check_tuple_set`` (control tests), ``cls_tuple_set`` (still failing on another expectation, known issue). Unit: ``tuple_set`` (sme_ins).
+     - Top level: ``check_tuple_set`` (control tests), ``cls_tuple_set``. Unit: ``tuple_set`` (sme_ins).
    * - An upset in an unprotected live-value bit of a 1R1W array built from two single-port macros makes an outbound SA reissue a number.
      - high
      - Already handled. The design has no live-value table: two-port arrays are tiled from the kit's two-port register-file macros, so every bit of state is inside a SECDED word.

@@ -145,29 +145,24 @@ package sme_ref_pkg;
     return count;
   endfunction
 
-  function automatic void unique_lengths(input logic [127:0] low, input logic [127:0] high,
-                                         input int unsigned width, output int unsigned lengths[$]);
-    int unsigned all[$];
-    ref_prefix_cover(low, high, width, all);
-    lengths = all.unique();
-  endfunction
-
-  // An entry can only go to a tuple at most as long as the entry in every field.
-  // Returns 1 when some entry of the policy has no such tuple, so TABLE_FULL is sure.
-  function automatic bit has_homeless_entry(input selector_t selector);
+  // An entry goes to a tuple only if the tuple is at least as short in every field,
+  // and otherwise only to the stash, which needs no tuple. Counts the entries of a
+  // policy that no tuple can hold; more of them than stash slots is a sure TABLE_FULL.
+  function automatic int unsigned ref_homeless_entries(input selector_t selector);
     int unsigned src_lengths[$];
     int unsigned dst_lengths[$];
     int unsigned src_port_lengths[$];
     int unsigned dst_port_lengths[$];
+    int unsigned homeless = 0;
     lens_t lens;
     bit covered;
 
-    unique_lengths(128'(selector.src_lo), 128'(selector.src_hi), AddrWidth, src_lengths);
-    unique_lengths(128'(selector.dst_lo), 128'(selector.dst_hi), AddrWidth, dst_lengths);
-    unique_lengths(128'(selector.src_port_lo), 128'(selector.src_port_hi), PortWidth,
-                   src_port_lengths);
-    unique_lengths(128'(selector.dst_port_lo), 128'(selector.dst_port_hi), PortWidth,
-                   dst_port_lengths);
+    ref_prefix_cover(128'(selector.src_lo), 128'(selector.src_hi), AddrWidth, src_lengths);
+    ref_prefix_cover(128'(selector.dst_lo), 128'(selector.dst_hi), AddrWidth, dst_lengths);
+    ref_prefix_cover(128'(selector.src_port_lo), 128'(selector.src_port_hi), PortWidth,
+                     src_port_lengths);
+    ref_prefix_cover(128'(selector.dst_port_lo), 128'(selector.dst_port_hi), PortWidth,
+                     dst_port_lengths);
     lens.proto_exact = !selector.proto_any;
     foreach (src_lengths[s]) begin
       foreach (dst_lengths[d]) begin
@@ -179,12 +174,12 @@ package sme_ref_pkg;
             lens.dst_port_len = PortLenWidth'(dst_port_lengths[dp]);
             covered = 1'b0;
             foreach (tuple_lens[t]) covered |= lens_cover(lens, tuple_lens[t]);
-            if (!covered) return 1'b1;
+            if (!covered) homeless++;
           end
         end
       end
     end
-    return 1'b0;
+    return homeless;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -270,6 +265,19 @@ package sme_ref_pkg;
 
   function automatic ref_policy_t ref_staged(input int unsigned id);
     return policies[!epoch][id];
+  endfunction
+
+  function automatic bit ref_is_free(input int unsigned id);
+    return !policies[0][id].present && !policies[1][id].present;
+  endfunction
+
+  // the staged copy of a live policy, or the committed one while a delete is staged
+  function automatic ref_policy_t ref_current(input int unsigned id);
+    return policies[!epoch][id].present ? policies[!epoch][id] : policies[epoch][id];
+  endfunction
+
+  function automatic bit ref_is_staged(input int unsigned id);
+    return policies[!epoch][id].present;
   endfunction
 
   function automatic bit ref_epoch();
@@ -468,7 +476,7 @@ package sme_ref_pkg;
     if (policies[0][policy.id].present || policies[1][policy.id].present) return CODE_ID_IN_USE;
     count = ref_entry_count(sel);
     if (count > MaxExpansion) return CODE_TOO_MANY_ENTRIES;
-    if (has_homeless_entry(sel)) return CODE_TABLE_FULL;
+    if (ref_homeless_entries(sel) > StashSlots) return CODE_TABLE_FULL;
     return CODE_OK;
   endfunction
 

@@ -416,14 +416,27 @@ module tb_ref_selftest;
     commit("commit delete");
     expect_cpl("tuple set on empty tables", OP_TUPLE_SET, args, CODE_OK);
     check(ref_tuple(7).src_len == 8, "tuple 7 reprogrammed");
-    expect_cpl("a wildcard entry has no tuple", OP_POLICY_ADD, add_args(spec), CODE_TABLE_FULL);
+    expect_cpl("a wildcard entry may go to the stash", OP_POLICY_ADD, add_args(spec), CODE_OK,
+               add_data(1, 1));
     expect_cpl("abort", OP_ABORT, '0, CODE_OK);
-    spec.id = 41;
+    spec.src_port_lo = 1;
+    spec.src_port_hi = 65534;
+    spec.dst_hi = 32'hdfff_ffff;
+    check(ref_homeless_entries(ref_decode_add(add_args(spec)).selector) == 90,
+          "30 x 3 entries without a tuple");
+    expect_refused("90 entries without a tuple cannot be placed", OP_POLICY_ADD, add_args(spec),
+                   CODE_OK, add_data(1, 90));
+    expect_cpl("abort", OP_ABORT, '0, CODE_OK);
+    expect_cpl("90 entries without a tuple", OP_POLICY_ADD, add_args(spec), CODE_TABLE_FULL);
+    expect_cpl("abort", OP_ABORT, '0, CODE_OK);
+    spec = any_policy(41, ACTION_BYPASS, 1);
     spec.src_lo = 32'h0a00_0000;
     spec.src_hi = 32'h0aff_ffff;
     spec.dst_port_lo = 80;
     spec.dst_port_hi = 80;
-    expect_cpl("a /8 source fits tuple 7", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
+    check(ref_homeless_entries(ref_decode_add(add_args(spec)).selector) == 0,
+          "a /8 source fits tuple 7");
+    expect_cpl("a /8 source", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
     expect_cpl("counters cleared by add", OP_COUNTER_READ, id_args(41), CODE_OK, words(0));
 
     expect_cpl("nop", OP_NOP, '0, CODE_OK);

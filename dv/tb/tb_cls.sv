@@ -462,6 +462,7 @@ module tb_cls;
       "cls_reset_traffic": test_reset_traffic();
       "cls_throughput": test_throughput();
       "cls_latency": test_latency();
+      "cls_stall": test_stall();
       "cls_fill": test_fill();
       default: fail_now("unknown test");
     endcase

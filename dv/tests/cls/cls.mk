@@ -23,6 +23,7 @@ CLS_TESTS := \
   cls_reset_traffic \
   cls_throughput \
   cls_latency \
+  cls_stall \
   cls_fill
 
 CLS_SIM_TARGETS := $(addprefix test-cls-sim-,$(CLS_TESTS))

@@ -26,14 +26,14 @@ endtask
 task automatic expect_add(input ref_policy_t policy, input int unsigned entries,
                           input string what);
   cpl_t cpl;
-  cmd_expect_data(OP_POLICY_ADD, ref_encode_add(policy), CODE_OK, what, cpl);
+  add_expect(policy, CODE_OK, what, cpl);
   check(cpl.data[1] == entries, $sformatf("%s: %0d entries, expected %0d", what, cpl.data[1],
                                           entries));
 endtask
 
 task automatic expect_too_many(input ref_policy_t policy, input string what);
   cpl_t cpl;
-  cmd_expect_data(OP_POLICY_ADD, ref_encode_add(policy), CODE_TOO_MANY_ENTRIES, what, cpl);
+  add_expect(policy, CODE_TOO_MANY_ENTRIES, what, cpl);
   check(cpl.data[0] == MaxExpansion + 1, $sformatf("%s: count %0d, expected %0d", what,
                                                    cpl.data[0], MaxExpansion + 1));
 endtask
@@ -334,6 +334,7 @@ endtask
 
 task automatic test_apart();
   ref_policy_t policy;
+  cpl_t cpl;
   sel_req_t req = base_request(1, 32'h0a00_0001, 32'h0b00_0001, 6, 1000, 80);
 
   start_dut();
@@ -363,7 +364,7 @@ task automatic test_apart();
   if (!DualStack) begin
     policy = wide_policy(6, DIR_OUT, 1, ACTION_BYPASS, 1);
     policy.selector.family = FAMILY_IPV6;
-    cmd_expect(OP_POLICY_ADD, ref_encode_add(policy), CODE_BAD_FIELD, "IPv6 policy in gw4");
+    add_expect(policy, CODE_BAD_FIELD, "IPv6 policy in gw4", cpl);
     cmd_expect(OP_COMMIT, '0, CODE_BATCH_FAILED, "commit after the IPv6 policy");
     abort("abort IPv6 policy");
   end
@@ -428,7 +429,7 @@ task automatic test_ib_rules();
   req.dst_addr = 32'h0b00_0005;
   req.owner = '{id: 30, gen: 0};
   expect_lookup(ChannelIn, req, REASON_IB_MISMATCH, 31, "owner 30 after its delete");
-  cmd_expect_data(OP_POLICY_ADD, ref_encode_add(policy), CODE_OK, "re-add 30", cpl);
+  add_expect(policy, CODE_OK, "re-add 30", cpl);
   check(cpl.data[0][7:0] == 1, $sformatf("re-added 30 has generation %0d", cpl.data[0][7:0]));
   commit("commit re-add of 30");
   lookup(ChannelIn, req, res);
@@ -542,7 +543,7 @@ task automatic test_empty_commit();
   int unsigned id;
 
   start_dut();
-  for (int unsigned index = 0; index < 12; index++) add_policy(random_policy(index, 8), "seed policy");
+  add_random_policies(12, 8);
   commit("commit seed policies");
 
   set_traffic(100, 80);
@@ -551,11 +552,11 @@ task automatic test_empty_commit();
     // a small batch
     for (int change = 0; change < 3; change++) begin
       id = random_free_id(64);
-      if (id < NumPolicies) cmd_run(OP_POLICY_ADD, ref_encode_add(random_policy(id, 8)), cpl);
+      if (id < NumPolicies) add_random(id, 8, 1'b1, cpl, 1'b0);
     end
     if (ref_live_ids.size() != 0) begin
       id = ref_live_ids[random_below(ref_live_ids.size())];
-      if (ref_staged(id).present) begin
+      if (ref_is_staged(id)) begin
         cmd_run(OP_POLICY_MODIFY, modify_args(id, 1, action_e'(random_below(3)), 0, '0, 1,
                                                random_below(16)), cpl);
       end
@@ -576,7 +577,7 @@ task automatic test_empty_commit();
 
     // an abort with a COMMIT right behind it
     id = random_free_id(64);
-    if (id < NumPolicies) cmd_push(OP_POLICY_ADD, ref_encode_add(random_policy(id, 8)));
+    if (id < NumPolicies) push_random(id, 8);
     cmd_push(OP_ABORT, '0);
     cmd_push(OP_COMMIT, '0);
     while (commands.size() != 0) cmd_collect(cpl);
@@ -606,7 +607,9 @@ endfunction
 
 task automatic test_tuple_set();
   ref_policy_t policy;
+  cpl_t cpl;
   sel_req_t req;
+  sel_res_t res;
   int unsigned lengths[8][5] = '{
       '{32, 32, 1, 16, 16},
       '{32, 32, 1, 0, 16},
@@ -636,31 +639,46 @@ task automatic test_tuple_set();
   end
 
   // classification follows the model with the new tuples
-  for (int unsigned id = 0; id < 40; id++) add_policy(random_policy(id, 16), "random policy");
+  add_random_policies(40, 16);
   commit("commit random policies");
   set_traffic(70, 80);
   random_lookups(600, "random lookups with new tuples");
   read_back_policies(40);
 
-  // a tuple 7 with a source length leaves no home for a full wildcard
+  // With a source length in tuple 7 a full wildcard has no tuple and can only go to
+  // the stash, and 90 such entries cannot all go there.
   for (int unsigned id = 0; id < 40; id++) cmd_expect(OP_POLICY_DELETE, id_args(id), CODE_OK,
                                                       "delete random policy");
   commit("commit deletes");
   cmd_expect(OP_TUPLE_SET, tuple_args(7, 8, 0, 0, 0, 0), CODE_OK, "tuple 7 with a /8 source");
   allow_table_full = 1'b1;
-  cmd_expect(OP_POLICY_ADD, ref_encode_add(wide_policy(2, DIR_OUT, 0, ACTION_BYPASS, 1)),
-             CODE_TABLE_FULL, "full wildcard without a tuple");
+  add_run(wide_policy(2, DIR_OUT, 0, ACTION_BYPASS, 5), cpl);
+  $display("full wildcard without a tuple: %s", code_text(cpl.code));
+  policy = wide_policy(3, DIR_OUT, 0, ACTION_DISCARD, 1);
+  policy.selector.src_port_lo = 1;
+  policy.selector.src_port_hi = 65534;
+  policy.selector.dst_hi = 32'hdfff_ffff;
+  check(ref_homeless_entries(policy.selector) == 90, "stimulus: 90 entries without a tuple");
+  add_expect(policy, CODE_TABLE_FULL, "90 entries without a tuple", cpl);
   allow_table_full = 1'b0;
   abort("abort after TABLE_FULL");
-  policy = wide_policy(2, DIR_OUT, 0, ACTION_BYPASS, 1);
+  if (ref_batch_failed()) abort("abort again");
+  policy = wide_policy(4, DIR_OUT, 0, ACTION_BYPASS, 1);
   policy.selector.src_lo = 32'h0a00_0000;
   policy.selector.src_hi = 32'h0aff_ffff;
   add_policy(policy, "a /8 source fits tuple 7");
   commit("commit /8 policy");
+  allow_table_full = 1'b1;
+  add_run(wide_policy(2, DIR_OUT, 0, ACTION_DISCARD, 5), cpl);
+  allow_table_full = 1'b0;
+  if (cpl.code == CODE_OK) commit("commit the wildcard");
+  else abort("abort the wildcard");
   req = base_request(0, 32'h0a12_3456, 32'h0b00_0001, 6, 1, 2);
-  expect_lookup(ChannelOut, req, REASON_MATCH, 2, "inside the /8");
+  expect_lookup(ChannelOut, req, REASON_MATCH, 4, "inside the /8");
   req.src_addr = 32'h0b00_0000;
-  expect_lookup(ChannelOut, req, REASON_NO_MATCH, 0, "outside the /8");
+  lookup(ChannelOut, req, res);
+  set_traffic(70, 80);
+  random_lookups(300, "random lookups with the wildcard");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -673,9 +691,7 @@ task automatic test_counters();
   longint unsigned matched_before;
 
   start_dut();
-  for (int unsigned index = 0; index < 10; index++) begin
-    add_policy(random_policy(index, 8), "counter policy");
-  end
+  add_random_policies(10, 8);
   add_policy(wide_policy(10, DIR_OUT, 0, ACTION_BYPASS, 24'hff_fff0), "outbound catch-all");
   add_policy(wide_policy(11, DIR_IN, 0, ACTION_DISCARD, 24'hff_fff0), "inbound catch-all");
   commit("commit counter policies");

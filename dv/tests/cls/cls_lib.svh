@@ -130,7 +130,6 @@ bit allow_table_full = 1'b0;
 int unsigned table_full_count = 0;
 bit trace_commands = 1'b0;
 
-
 // -----------------------------------------------------------------------------
 // Bus server
 // -----------------------------------------------------------------------------
@@ -142,9 +141,13 @@ typedef enum int {
   BusRead,
   BusWrite,
   BusPush,
-  BusCollect
+  BusCollect,
+  BusRun
 } bus_op_e;
 
+// A run pushes and collects one command. It encodes policy first when encode is set,
+// after drawing it with random_policy when random is set, and checks the completion
+// code when check_code is set.
 typedef struct {
   bus_op_e     op;
   int unsigned ticket;
@@ -152,6 +155,14 @@ typedef struct {
   logic [31:0] data;
   logic [7:0]  opcode;
   args_t       args;
+  bit          encode;
+  bit          random;
+  int unsigned budget;
+  bit          spread;
+  ref_policy_t policy;
+  bit          check_code;
+  code_e       code;
+  string       what;
 } bus_request_t;
 
 bus_request_t bus_requests[$];
@@ -200,6 +211,14 @@ task automatic cmd_collect(output cpl_t cpl);
   bus_request_t request;
   int unsigned ticket;
   request.op = BusCollect;
+  bus_call(request, ticket);
+  cpl = bus_completions[ticket];
+  bus_completions.delete(ticket);
+endtask
+
+task automatic bus_run(input bus_request_t request, output cpl_t cpl);
+  int unsigned ticket;
+  request.op = BusRun;
   bus_call(request, ticket);
   cpl = bus_completions[ticket];
   bus_completions.delete(ticket);
@@ -317,6 +336,8 @@ initial begin : bus_server
   forever begin
     wait (bus_requests.size() != 0);
     request = bus_requests.pop_front();
+    if (request.random) request.policy = random_policy(request.policy.id, request.budget, request.spread);
+    if (request.encode) request.args = ref_encode_add(request.policy);
     case (request.op)
       BusRead: begin
         serve_read(request.addr, data);
@@ -324,8 +345,17 @@ initial begin : bus_server
       end
       BusWrite: serve_write(request.addr, request.data);
       BusPush: serve_push(request.opcode, request.args);
-      default: begin
+      BusCollect: begin
         serve_collect(cpl);
+        bus_completions[request.ticket] = cpl;
+      end
+      default: begin
+        serve_push(request.opcode, request.args);
+        serve_collect(cpl);
+        if (request.check_code && cpl.code !== request.code) begin
+          note_error($sformatf("%s: completion %s, expected %s", request.what,
+                               code_text(cpl.code), code_text(request.code)));
+        end
         bus_completions[request.ticket] = cpl;
       end
     endcase
@@ -350,19 +380,35 @@ task automatic wait_init_done();
   end
 endtask
 
+// The reset is applied by one process, like the bus, so its bookkeeping is not
+// repeated in every test.
+int unsigned reset_cycles = 8;
+int unsigned resets_requested = 0;
+int unsigned resets_done = 0;
+
+task automatic reset_dut(input int unsigned cycles = 8);
+  reset_cycles = cycles;
+  resets_requested++;
+  wait (resets_done == resets_requested);
+endtask
+
 // Asserts the reset between clock edges, because it is asynchronous, and clears
 // everything the testbench keeps about the block.
-task automatic reset_dut(input int unsigned cycles = 8);
-  @(posedge clk);
-  #0.4 rst_n = 1'b0;
-  scoreboard_reset();
-  commands.delete();
-  ref_reset();
-  staged_words = '0;
-  repeat (cycles) @(posedge clk);
-  rst_n <= 1'b1;
-  @(posedge clk);
-endtask
+initial begin : reset_server
+  forever begin
+    wait (resets_done != resets_requested);
+    @(posedge clk);
+    #0.4 rst_n = 1'b0;
+    scoreboard_reset();
+    commands.delete();
+    ref_reset();
+    staged_words = '0;
+    repeat (reset_cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    resets_done = resets_requested;
+  end
+end
 
 task automatic start_dut();
   reset_dut();
@@ -374,28 +420,41 @@ task automatic read_status(output logic [31:0] status);
 endtask
 
 task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t cpl);
-  cmd_push(opcode, args);
-  cmd_collect(cpl);
+  bus_request_t request;
+  request.opcode = opcode;
+  request.args = args;
+  bus_run(request, cpl);
 endtask
 
 // the model checks everything, the test states the code it means to reach
+task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
+                               input string what, output cpl_t cpl);
+  bus_request_t request;
+  request.opcode = opcode;
+  request.args = args;
+  request.check_code = 1'b1;
+  request.code = code;
+  request.what = what;
+  bus_run(request, cpl);
+endtask
+
 task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
                           input string what);
   cpl_t cpl;
-  cmd_run(opcode, args, cpl);
-  if (cpl.code !== code) begin
-    note_error($sformatf("%s: completion %s, expected %s", what, code_text(cpl.code),
-                         code_text(code)));
-  end
+  cmd_expect_data(opcode, args, code, what, cpl);
 endtask
 
-task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
-                               input string what, output cpl_t cpl);
-  cmd_run(opcode, args, cpl);
-  if (cpl.code !== code) begin
-    note_error($sformatf("%s: completion %s, expected %s", what, code_text(cpl.code),
-                         code_text(code)));
-  end
+// POLICY_ADD of a policy, encoded by the server
+task automatic add_expect(input ref_policy_t policy, input code_e code, input string what,
+                          output cpl_t cpl);
+  bus_request_t request;
+  request.opcode = OP_POLICY_ADD;
+  request.encode = 1'b1;
+  request.policy = policy;
+  request.check_code = 1'b1;
+  request.code = code;
+  request.what = what;
+  bus_run(request, cpl);
 endtask
 
 function automatic args_t id_args(input int unsigned id, input logic [31:0] upper = 0);
@@ -415,8 +474,52 @@ function automatic args_t modify_args(input int unsigned id, input bit set_actio
   return args;
 endfunction
 
+task automatic add_run(input ref_policy_t policy, output cpl_t cpl);
+  bus_request_t request;
+  request.opcode = OP_POLICY_ADD;
+  request.encode = 1'b1;
+  request.policy = policy;
+  bus_run(request, cpl);
+endtask
+
+// POLICY_ADD of a random policy, drawn by the server
+task automatic add_random(input int unsigned id, input int unsigned budget, input bit spread,
+                          output cpl_t cpl, input bit expect_ok = 1'b1);
+  bus_request_t request;
+  request.opcode = OP_POLICY_ADD;
+  request.encode = 1'b1;
+  request.random = 1'b1;
+  request.policy.id = PolicyIdWidth'(id);
+  request.budget = budget;
+  request.spread = spread;
+  request.check_code = expect_ok;
+  request.code = CODE_OK;
+  request.what = "random policy";
+  bus_run(request, cpl);
+endtask
+
+task automatic push_random(input int unsigned id, input int unsigned budget);
+  bus_request_t request;
+  int unsigned ticket;
+  request.op = BusPush;
+  request.opcode = OP_POLICY_ADD;
+  request.encode = 1'b1;
+  request.random = 1'b1;
+  request.policy.id = PolicyIdWidth'(id);
+  request.budget = budget;
+  request.spread = 1'b1;
+  bus_call(request, ticket);
+endtask
+
+// ids 0 to count-1, each expected to be added
+task automatic add_random_policies(input int unsigned count, input int unsigned budget);
+  cpl_t cpl;
+  for (int unsigned id = 0; id < count; id++) add_random(id, budget, 1'b1, cpl);
+endtask
+
 task automatic add_policy(input ref_policy_t policy, input string what);
-  cmd_expect(OP_POLICY_ADD, ref_encode_add(policy), CODE_OK, what);
+  cpl_t cpl;
+  add_expect(policy, CODE_OK, what, cpl);
 endtask
 
 task automatic commit(input string what);
@@ -472,10 +575,21 @@ endfunction
 // address pools make policies overlap so that order matters.
 //
 // With spread set, every entry has a tuple of the reset set whose key tells policies
-// apart: either both addresses stay inside a /16 from a pool of 32 (tuple 3 and up)
-// or the protocol is exact and the destination port a single value (tuple 4). Without
-// it, wildcards and short prefixes are common, and such entries of one VRF and
-// direction share a key in every tuple that can hold them.
+// apart: either both addresses stay inside a /16 from a pool of 8 (tuple 3 and up)
+// or the protocol is exact and the destination port a single value (tuple 4), and a
+// policy has at most 8 entries. Without it, wildcards and short prefixes are common,
+// and such entries of one VRF and direction share a key in every tuple that can hold
+// them.
+function automatic logic [15:0] popular_port();
+  case (random_below(5))
+    0: return 16'd22;
+    1: return 16'd53;
+    2: return 16'd80;
+    3: return 16'd443;
+    default: return 16'd8080;
+  endcase
+endfunction
+
 function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
                                              input bit spread = 1'b1);
   ref_policy_t policy = '0;
@@ -493,6 +607,7 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
   policy.selector.vrf = VrfWidth'(random_below(3));
   policy.selector.proto_any = chance(40);
   policy.selector.proto = chance(50) ? 8'd6 : (chance(50) ? 8'd17 : 8'(random_word()));
+  if (spread && budget > 8) budget = 8;
 
   for (int attempt = 0; attempt < 16; attempt++) begin
     if (spread && chance(30)) begin
@@ -511,13 +626,14 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
       end
       policy.selector.src_port_lo = 0;
       policy.selector.src_port_hi = '1;
-      policy.selector.dst_port_lo = 16'(chance(50) ? random_below(64) : random_word());
+      policy.selector.dst_port_lo = chance(70) ? popular_port() : 16'(random_word());
       policy.selector.dst_port_hi = policy.selector.dst_port_lo;
     end else begin
-      base = AddrWidth'({8'd10, 8'(random_below(spread ? 32 : 4)), 16'(random_word())});
+      base = AddrWidth'({8'd10, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
       case (random_below(spread ? 3 : 4))
         0: begin
-          length = spread ? 16 + random_below(AddrWidth - 15) : random_below(AddrWidth + 1);
+          length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
+              random_below(AddrWidth + 1);
           policy.selector.src_lo = base & addr_mask(AddrLenWidth'(length));
           policy.selector.src_hi = policy.selector.src_lo | ~addr_mask(AddrLenWidth'(length));
         end
@@ -537,10 +653,11 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
           policy.selector.src_hi = '1;
         end
       endcase
-      base = AddrWidth'({8'd11, 8'(random_below(spread ? 32 : 4)), 16'(random_word())});
+      base = AddrWidth'({8'd11, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
       case (random_below(spread ? 3 : 4))
         0: begin
-          length = spread ? 16 + random_below(AddrWidth - 15) : 8 + random_below(AddrWidth - 7);
+          length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
+              8 + random_below(AddrWidth - 7);
           policy.selector.dst_lo = base & addr_mask(AddrLenWidth'(length));
           policy.selector.dst_hi = policy.selector.dst_lo | ~addr_mask(AddrLenWidth'(length));
         end
@@ -581,7 +698,7 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
           policy.selector.dst_port_hi = '1;
         end
         1: begin
-          policy.selector.dst_port_lo = 16'(random_below(1024));
+          policy.selector.dst_port_lo = spread && chance(50) ? popular_port() : 16'(random_below(1024));
           policy.selector.dst_port_hi = policy.selector.dst_port_lo;
         end
         default: begin
@@ -607,7 +724,7 @@ function automatic int unsigned random_free_id(input int unsigned limit = NumPol
   int unsigned id;
   for (int attempt = 0; attempt < 64; attempt++) begin
     id = random_below(limit);
-    if (!ref_committed(id).present && !ref_staged(id).present) return id;
+    if (ref_is_free(id)) return id;
   end
   return NumPolicies;
 endfunction
@@ -646,15 +763,15 @@ function automatic sel_req_t random_request(input int unsigned channel);
   req.family = chance(3) ? FAMILY_IPV6 : FAMILY_IPV4;
   if (ref_live_ids.size() == 0 || chance(10)) begin
     req.vrf = VrfWidth'(random_below(4));
-    req.src_addr = AddrWidth'({8'd10, 8'(random_below(4)), 16'(random_word())});
-    req.dst_addr = AddrWidth'({8'd11, 8'(random_below(4)), 16'(random_word())});
+    req.src_addr = AddrWidth'({8'd10, 8'(random_below(8)), 16'(random_word())});
+    req.dst_addr = AddrWidth'({8'd11, 8'(random_below(8)), 16'(random_word())});
     req.proto = chance(50) ? 8'd6 : 8'(random_word());
     req.src_port = 16'(random_word());
-    req.dst_port = 16'(random_below(2048));
+    req.dst_port = chance(50) ? popular_port() : 16'(random_below(2048));
     return req;
   end
   id = ref_live_ids[random_below(ref_live_ids.size())];
-  policy = ref_staged(id).present ? ref_staged(id) : ref_committed(id);
+  policy = ref_current(id);
   sel = policy.selector;
   req.vrf = chance(95) ? sel.vrf : VrfWidth'(random_below(4));
   req.src_addr = AddrWidth'(random_between(64'(sel.src_lo), 64'(sel.src_hi)));
@@ -662,6 +779,7 @@ function automatic sel_req_t random_request(input int unsigned channel);
   req.proto = sel.proto_any || chance(5) ? 8'(random_word()) : sel.proto;
   req.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
   req.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
+  if (chance(20)) req.dst_port = popular_port();
   case (random_below(12))
     0: req.src_addr = sel.src_lo - 1;
     1: req.src_addr = sel.src_hi + 1;
@@ -690,13 +808,62 @@ function automatic int unsigned backlog(input int unsigned channel);
   return channel == ChannelOut ? ob_driver.backlog() : ib_driver.backlog();
 endfunction
 
+// Directed lookups are served by one process, like the bus, to keep the checking
+// code in one place.
+typedef struct {
+  int unsigned channel;
+  int unsigned ticket;
+  sel_req_t    req;
+  bit          check_outcome;
+  reason_e     reason;
+  int unsigned id;
+  string       what;
+} lookup_request_t;
+
+lookup_request_t lookup_requests[$];
+int unsigned lookup_tickets = 0;
+int unsigned lookup_served = 0;
+sel_res_t lookup_results[int unsigned];
+
+task automatic lookup_call(input lookup_request_t request, output sel_res_t res);
+  int unsigned ticket = ++lookup_tickets;
+  request.ticket = ticket;
+  lookup_requests.push_back(request);
+  wait (lookup_served >= ticket);
+  res = lookup_results[ticket];
+  lookup_results.delete(ticket);
+endtask
+
 // one lookup and its checked result
 task automatic lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
+  lookup_request_t request;
+  request.channel = channel;
+  request.req = req;
+  lookup_call(request, res);
+endtask
+
+// a lookup whose outcome the test states itself, on top of the model's check
+task automatic expect_lookup(input int unsigned channel, input sel_req_t req,
+                             input reason_e reason, input int unsigned id, input string what);
+  lookup_request_t request;
+  sel_res_t res;
+  request.channel = channel;
+  request.req = req;
+  request.check_outcome = 1'b1;
+  request.reason = reason;
+  request.id = id;
+  request.what = what;
+  lookup_call(request, res);
+endtask
+
+task automatic serve_lookup(input lookup_request_t request, output sel_res_t res);
   logic [TagWidth-1:0] tag;
   longint unsigned deadline = cycle + LookupTimeout;
+  int unsigned channel = request.channel;
+
   tag = next_lookup_tag[channel];
   watched[channel][tag] = 1'b1;
-  send_lookup(channel, req, tag);
+  send_lookup(channel, request.req, tag);
   while (!verified[channel].exists(tag)) begin
     @(posedge clk);
     if (cycle > deadline) begin
@@ -706,21 +873,28 @@ task automatic lookup(input int unsigned channel, input sel_req_t req, output se
   end
   res = verified[channel][tag];
   verified[channel].delete(tag);
-endtask
-
-// a lookup whose outcome the test states itself, on top of the model's check
-task automatic expect_lookup(input int unsigned channel, input sel_req_t req,
-                             input reason_e reason, input int unsigned id, input string what);
-  sel_res_t res;
-  lookup(channel, req, res);
-  if (reason == REASON_NO_MATCH) begin
+  if (!request.check_outcome) return;
+  if (request.reason == REASON_NO_MATCH) begin
     check(!res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD,
-          $sformatf("%s: %s, expected NO_MATCH", what, result_text(res)));
+          $sformatf("%s: %s, expected NO_MATCH", request.what, result_text(res)));
   end else begin
-    check(res.matched && res.reason == reason && res.policy.id == id, $sformatf(
-          "%s: %s, expected %s with policy %0d", what, result_text(res), reason.name(), id));
+    check(res.matched && res.reason == request.reason && res.policy.id == request.id,
+          $sformatf("%s: %s, expected %s with policy %0d", request.what, result_text(res),
+                    request.reason.name(), request.id));
   end
 endtask
+
+initial begin : lookup_server
+  lookup_request_t request;
+  sel_res_t res;
+  forever begin
+    wait (lookup_requests.size() != 0);
+    request = lookup_requests.pop_front();
+    serve_lookup(request, res);
+    lookup_results[request.ticket] = res;
+    lookup_served = request.ticket;
+  end
+end
 
 // background lookups and commands, each stopped by its flag
 bit feed_stop = 1'b0;

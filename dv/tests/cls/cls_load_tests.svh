@@ -46,7 +46,7 @@ function automatic void random_command(input int unsigned limit, output logic [7
     id = random_below(limit);
     for (int attempt = 0; attempt < 16 && ref_live_ids.size() != 0; attempt++) begin
       id = ref_live_ids[random_below(ref_live_ids.size())];
-      if (ref_staged(id).present && !added_in_batch.exists(id)) break;
+      if (ref_is_staged(id) && !added_in_batch.exists(id)) break;
     end
     if (added_in_batch.exists(id)) opcode = OP_NOP;
     args = id_args(id);
@@ -113,7 +113,7 @@ task automatic random_policies_and_lookups(input bit spread);
   for (int unsigned added = 0; added < policies; added++) begin
     id = random_free_id(512);
     if (id == NumPolicies) continue;
-    cmd_run(OP_POLICY_ADD, ref_encode_add(random_policy(id, 16, spread)), cpl);
+    add_random(id, 16, spread, cpl, 1'b0);
     if (added % 25 == 24) begin
       if (ref_batch_failed() || chance(20)) abort("abort a random batch");
       else commit("commit a random batch");
@@ -146,7 +146,7 @@ task automatic test_churn();
 
   void'($value$plusargs("commands=%d", count));
   start_dut();
-  for (int unsigned id = 0; id < 40; id++) add_policy(random_policy(id, 16), "seed policy");
+  add_random_policies(40, 16);
   commit("commit seed policies");
 
   set_traffic(100, 70);
@@ -177,7 +177,7 @@ task automatic test_reset_traffic();
 
   start_dut();
   for (int round = 0; round < 3; round++) begin
-    for (int unsigned id = 0; id < 30; id++) add_policy(random_policy(id, 16), "policy before reset");
+    add_random_policies(30, 16);
     commit("commit before reset");
     old_policies.delete();
     foreach (ref_live_ids[k]) old_policies.push_back(ref_committed(ref_live_ids[k]));
@@ -188,7 +188,7 @@ task automatic test_reset_traffic();
     repeat (200 + random_below(800)) @(posedge clk);
     cmd_push(OP_POLICY_DELETE, id_args(0));
     cmd_push(OP_COMMIT, '0);
-    cmd_push(OP_POLICY_ADD, ref_encode_add(random_policy(100, 16)));
+    push_random(100, 16);
     repeat (random_below(40)) @(posedge clk);
     reset_dut(2 + random_below(10));
     wait_init_done();
@@ -241,7 +241,7 @@ task automatic test_throughput();
 
   void'($value$plusargs("window=%d", window));
   start_dut();
-  for (int unsigned id = 0; id < 40; id++) add_policy(random_policy(id, 16), "seed policy");
+  add_random_policies(40, 16);
   commit("commit seed policies");
 
   // both channels always valid, results always taken, commands running throughout
@@ -288,12 +288,43 @@ task automatic test_throughput();
   stop_feeders("throughput traffic");
 endtask
 
+// A stalled result channel stops its own requests only, and the other channel then
+// gets every lookup slot of the wheel.
+task automatic test_stall();
+  int unsigned window = 2000;
+  longint unsigned outbound_before;
+  longint unsigned inbound_before;
+
+  start_dut();
+  add_random_policies(20, 8);
+  commit("commit seed policies");
+
+  set_traffic(100, 100);
+  ob_sink.ready_percent = 0;
+  start_feeders(8);
+  repeat (300) @(posedge clk);
+  @(negedge clk);
+  outbound_before = accepted[ChannelOut];
+  inbound_before = accepted[ChannelIn];
+  repeat (window) @(negedge clk);
+  figure("cls_stall_outstanding", $sformatf("%0d", in_flight[ChannelOut].size()));
+  check(accepted[ChannelOut] == outbound_before, $sformatf(
+        "%0d outbound lookups accepted with results stalled and %0d outstanding",
+        accepted[ChannelOut] - outbound_before, in_flight[ChannelOut].size()));
+  check(accepted[ChannelIn] - inbound_before >= 3 * (window / 4), $sformatf(
+        "%0d inbound lookups in %0d cycles next to a stalled outbound channel",
+        accepted[ChannelIn] - inbound_before, window));
+
+  ob_sink.ready_percent = 100;
+  stop_feeders("stall traffic");
+endtask
+
 task automatic test_latency();
   int unsigned count = 600;
 
   void'($value$plusargs("lookups=%d", count));
   start_dut();
-  for (int unsigned id = 0; id < 30; id++) add_policy(random_policy(id, 16), "seed policy");
+  add_random_policies(30, 16);
   commit("commit seed policies");
 
   // With the result channel ready every result comes exactly LookupLatency cycles
@@ -407,7 +438,7 @@ task automatic test_fill();
         held = committed_entries + batch_entries;
         entries = int'(ref_entry_count(pending[k].selector));
         add_started = cycle;
-        cmd_run(OP_POLICY_ADD, ref_encode_add(pending[k]), cpl);
+        add_run(pending[k], cpl);
         if (cycle - add_started > longest_add) longest_add = cycle - add_started;
         attempts++;
         if (held < target) attempts_to_target++;
