@@ -256,3 +256,28 @@ These checks are weaker than the specification, or absent, for the reasons given
 * ``irq_o`` is sampled three cycles after the register access that changes it.
 * ``evq_full`` takes STATUS.BUSY as set while a command waits for room in the completion
   queue, because such a command has left the command queue.
+
+Planned tests
+=============
+
+Each counterexample of the protocol models is kept as a test input in
+``dv/tests/cases/`` and will become a simulation test when the RTL it needs exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test input
+     - What it will check
+     - Needs
+   * - ``model_path_revisit.txt``
+     - A move path that would return to a slot already on it is never executed, and no entry is lost.
+     - Keys whose bucket hashes collide at the top level. The rule is tested at unit level by ``revisit_rule``.
+   * - ``model_forward_gap.txt``
+     - Two allocations on one SA in update slots 14 and 1 get different numbers.
+     - The SA side.
+   * - ``model_reset_stale_commit.txt``
+     - A commit held across a reset is answered ``STALE`` until ENGINE_SYNC.
+     - The SA side.
+   * - ``model_dropped_expiry.txt``
+     - A hard-limit event dropped for a full queue is raised again by the SA scrub.
+     - The SA side and the scrubber.
