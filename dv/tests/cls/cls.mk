@@ -27,7 +27,10 @@ CLS_TESTS := \
   cls_fill
 
 CLS_SIM_TARGETS := $(addprefix test-cls-sim-,$(CLS_TESTS))
-CLS_VL_TARGETS := $(addprefix test-cls-vl-,$(CLS_TESTS))
+# cls_fill runs in the simulator only: under Verilator it takes longer than the 15-minute
+# run limit, and the fill figure comes from the simulator run.
+CLS_VL_TESTS := $(filter-out cls_fill,$(CLS_TESTS))
+CLS_VL_TARGETS := $(addprefix test-cls-vl-,$(CLS_VL_TESTS))
 
 .PHONY: test-cls test-cls-sim test-cls-vl $(CLS_SIM_TARGETS) $(CLS_VL_TARGETS)
 
