@@ -77,11 +77,11 @@ Ports
    * - ``sa_req_*``, ``sa_res_*``
      - 
      - ``sa_req_t``, ``sa_res_t``
-     - Inbound SA lookups by (VRF, family, outer destination, SPI) (*not built*: ``sa_req_ready_o`` stays low).
+     - Inbound SA lookups by (VRF, family, outer destination, SPI), with their verdicts in request order.
    * - ``commit_req_*``, ``commit_rsp_*``
      - 
      - ``commit_req_t``, ``commit_rsp_t``
-     - Anti-replay commits from the crypto engine (*not built*: ``commit_req_ready_o`` stays low).
+     - Anti-replay commits from the crypto engine, with their responses in request order.
    * - ``irq_o``
      - out
      - 1
@@ -159,7 +159,7 @@ Selector result (``sel_res_t``)
      - SA handle (index, generation) of a protect result, else 0.
    * - ``seq``
      - 64
-     - Outbound protect: the extended sequence number (*not built*: always 0).
+     - Outbound protect with reason ``MATCH``: the sequence number allocated to the packet, else 0.
 
 .. list-table:: Result reasons
    :header-rows: 1
@@ -188,13 +188,22 @@ Selector result (``sel_res_t``)
      - ``IB_CLEAR``
      - discard
      - Inbound without ``owner_valid`` matched a protect policy.
-   * - 5 to 7
-     - ``SA_STOPPED``, ``SA_STALE``, ``SA_ERROR``
+   * - 5
+     - ``SA_STOPPED``
      - discard
-     - Outbound protect whose SA cannot issue a number (*not built*).
+     - Outbound protect whose SA is stopped, or would need a number past its last one.
+   * - 6
+     - ``SA_STALE``
+     - discard
+     - Outbound protect whose SA handle names no outbound SA in use with that generation.
+   * - 7
+     - ``SA_ERROR``
+     - discard
+     - Outbound protect whose SA row is uncorrectable. The SA is stopped.
 
-For ``IB_MISMATCH`` and ``IB_CLEAR`` the result still carries ``matched = 1`` and the
-matched policy, so software can tell which policy refused the packet.
+For ``IB_MISMATCH``, ``IB_CLEAR`` and the three SA reasons the result still carries
+``matched = 1``, the matched policy and, for the SA reasons, its SA handle, so software can
+tell which policy refused the packet.
 
 Classification
 ==============
@@ -242,6 +251,143 @@ Every result with ``matched = 1`` adds one to its policy's 64-bit packet counter
 ``length`` to its 64-bit byte counter, in both epochs' use of the policy id. Counters wrap
 at 2^64. POLICY_ADD clears the counters of its id. COUNTER_READ returns them, and with the
 clear flag zeroes them in the same step, so no count is lost or counted twice.
+
+SA lookups and commits
+======================
+
+SA request (``sa_req_t``) and result (``sa_res_t``)
+---------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Returned unchanged in the result.
+   * - ``vrf``, ``family``, ``dst_addr``, ``spi``
+     - 12, 1, ``AddrWidth``, 32
+     - The inbound SA key: routing instance, outer family, outer destination and SPI.
+   * - ``seq_low``
+     - 32
+     - The low half of the packet's ESP sequence number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - The request's tag.
+   * - ``verdict``
+     - 3
+     - From the table below.
+   * - ``sa``
+     - 14 + 8
+     - Handle of the SA found, else 0.
+   * - ``seq``
+     - 64
+     - The full sequence number inferred for ``PASS`` and ``REPLAY``, else 0.
+   * - ``owner``
+     - 12 + 8
+     - The SA's owning policy (id and generation) when an SA was found, else 0.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Condition
+   * - 0
+     - ``PASS``
+     - The number is new to the window, as in SA state below.
+   * - 1
+     - ``REPLAY``
+     - The number's window bit is set.
+   * - 2
+     - ``TOO_OLD``
+     - The number is below the window, or its inferred high half is out of range.
+   * - 3
+     - ``NO_SA``
+     - No inbound SA in use has this key.
+   * - 4
+     - ``STOPPED``
+     - The SA is stopped.
+   * - 5
+     - ``ERROR``
+     - The lookup read an uncorrectable word of the SA hash or of the SA's state.
+
+A request accepted in cycle c has its result valid in cycle c + 24 when the result queue
+was empty and ``sa_res_ready_i`` was high. The channel accepts one request every cycle
+while its 32-entry result queue has room for it. A check reads the SA's state and changes
+nothing.
+
+Commit request (``commit_req_t``) and response (``commit_rsp_t``)
+-----------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Returned unchanged in the response.
+   * - ``sa``
+     - 14 + 8
+     - The SA handle that the check returned.
+   * - ``seq``
+     - 64
+     - The full sequence number that the check returned and the ICV covered.
+   * - ``icv_ok``
+     - 1
+     - The ICV verified.
+   * - ``length``
+     - 16
+     - Packet length in bytes, for the SA's byte count.
+
+The response holds ``tag`` and ``status``, a code from the table below.
+
+.. list-table:: Commit status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Condition
+   * - 0
+     - ``OK``
+     - The number was recorded in the window.
+   * - 1
+     - ``DUPLICATE``
+     - The number's window bit was already set.
+   * - 2
+     - ``TOO_OLD``
+     - The number is below the window.
+   * - 3
+     - ``STOPPED``
+     - The SA is stopped.
+   * - 4
+     - ``STALE``
+     - The handle names no inbound SA in use with that generation, or no ENGINE_SYNC has
+       been issued since the reset.
+   * - 5
+     - ``ICV_FAIL``
+     - ``icv_ok`` was low. Nothing changes.
+   * - 6
+     - ``ERROR``
+     - The SA's state word is uncorrectable. The SA is stopped.
+
+Commits are taken into a 16-entry queue and applied in channel order by the SA update
+pipeline, which also serves outbound allocations, SA commands and the SA scrubber on a
+fixed 16-cycle schedule. Commits get at least 2 of every 16 cycles and every cycle that
+no allocation or command uses, so they are applied at 200 M a second or more while both
+selector channels run at full rate. Responses leave in request order through a 32-entry
+queue, and a commit is taken only while that queue has room for its response.
 
 Registers
 =========
@@ -417,9 +563,21 @@ every table and the epoch as they were before it.
    * - 0x09
      - ``SLOT_CLEAR``
      - Free a poisoned table slot.
-   * - 0x10 to 0x13
-     - ``SA_ADD``, ``SA_DELETE``, ``SA_READ``, ``ENGINE_SYNC``
-     - SA commands (*not built*: they complete with ``NOT_BUILT``).
+   * - 0x10
+     - ``SA_ADD``
+     - Add an SA.
+   * - 0x11
+     - ``SA_DELETE``
+     - Delete an SA.
+   * - 0x12
+     - ``SA_READ``
+     - Read an SA's state and counts.
+   * - 0x13
+     - ``ENGINE_SYNC``
+     - Confirm that the crypto engine holds no commit from before the last reset.
+   * - 0x14
+     - ``SA_MODIFY``
+     - Replace an SA's limits.
 
 Any other opcode completes with ``BAD_OPCODE``.
 
@@ -440,7 +598,7 @@ Any other opcode completes with ``BAD_OPCODE``.
      - A field is out of range.
    * - 0x03
      - ``BAD_ID``
-     - Policy id not below the number of policies.
+     - Policy id not below the number of policies, or SA index not below the number of SAs.
    * - 0x04
      - ``ID_IN_USE``
      - The id is present in either epoch.
@@ -467,13 +625,19 @@ Any other opcode completes with ``BAD_OPCODE``.
      - The unit that executes this command is not in this build.
    * - 0x0C
      - ``STALE_HANDLE``
-     - An SA handle's generation does not match (*not built*).
+     - The SA handle names no SA in use with that generation.
    * - 0x0D
      - ``NOT_POISONED``
      - SLOT_CLEAR of a slot that holds a correctable word.
    * - 0x0E
      - ``ENGINE_NOT_SYNCED``
-     - SA add before ENGINE_SYNC after a reset (*not built*).
+     - SA_ADD before ENGINE_SYNC after a reset.
+   * - 0x0F
+     - ``KEY_IN_USE``
+     - SA_ADD of an inbound key that another SA in use holds.
+   * - 0x10
+     - ``WRONG_DIRECTION``
+     - An outbound protect policy names an inbound SA.
 
 POLICY_ADD
 ----------
@@ -540,8 +704,10 @@ every entry (``TABLE_FULL``). The new policy is present in the staging epoch onl
 generation is the id's current generation, returned in data 0 bits 7:0 with OK, together
 with the number of entries in data 1 and how many of them went to the stash in data 2.
 
-The SA handle of a protect policy is stored as given (*not built*: it is not checked
-against the SA table).
+The SA handle of an outbound protect policy must name an SA in use with that generation
+(``STALE_HANDLE``), and that SA must be outbound (``WRONG_DIRECTION``). These two checks
+come after ``ID_IN_USE``. The SA handle of any other policy is stored as given and not
+used.
 
 POLICY_DELETE and POLICY_MODIFY
 -------------------------------
@@ -551,7 +717,9 @@ ARG0 bits 11:0 hold the id. POLICY_MODIFY also takes ARG0 bits 17:16 (action), b
 (priority) and ARG3 (SA handle).
 
 Checks, in order: ``BAD_ID``; for MODIFY an action above 2 or no change bit set
-(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``); no uncorrectable
+(``BAD_FIELD``); the id present in the staging epoch (``NO_POLICY``); for a MODIFY that
+leaves an outbound policy with action protect and sets either its action or its SA handle,
+the SA handle checks of POLICY_ADD; no uncorrectable
 slot where one of the policy's entries could be (``ECC_ERROR``). An entry that is not
 found anywhere is skipped, because it can only be one that SLOT_CLEAR removed after it
 became uncorrectable. No command ever loses or duplicates another policy's entry. A delete removes the
@@ -658,8 +826,121 @@ to 3 in a bucket, 0 to 63 in the stash); a value out of range is ``BAD_FIELD``. 
 holds a correctable word is refused with ``NOT_POISONED``. Otherwise the slot is written
 empty. Software re-adds the lost policy before clearing its poisoned slot.
 
-SA commands after a reset (*not built*)
----------------------------------------
+SA_ADD
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - 13:0
+     - SA index
+   * - ARG0
+     - 16
+     - direction (0 outbound, 1 inbound)
+   * - ARG0
+     - 17
+     - extended sequence numbers
+   * - ARG0
+     - 18
+     - outer family (0 IPv4, 1 IPv6), inbound only
+   * - ARG1
+     - 31:0
+     - SPI, inbound only
+   * - ARG2
+     - 11:0
+     - VRF, inbound only
+   * - ARG3
+     - 23:0
+     - owning policy, id in 11:0 and generation in 23:16, inbound only
+   * - ARG4 to ARG7
+     - 
+     - outer destination address, most significant word first (gw4 uses ARG4 only), inbound only
+   * - ARG8, ARG9
+     - 
+     - soft packet limit, low word first
+   * - ARG10, ARG11
+     - 
+     - hard packet limit
+   * - ARG12, ARG13
+     - 
+     - soft byte limit
+   * - ARG14, ARG15
+     - 
+     - hard byte limit
+   * - ARG16, ARG17
+     - 
+     - soft sequence number limit
+   * - ARG18, ARG19
+     - 
+     - hard sequence number limit
+
+Software picks the index, like a policy id. Checks, in order: index below the number of
+SAs (``BAD_ID``); family IPv4 in gw4 (``BAD_FIELD``); ENGINE_SYNC since the reset
+(``ENGINE_NOT_SYNCED``); the index not in use (``ID_IN_USE``); the SA's row correctable
+(``ECC_ERROR``); for an inbound SA, the key (VRF, family, destination, SPI) held by no
+other SA (``KEY_IN_USE``) and a place for it in the SA hash (``TABLE_FULL``). With OK, data
+0 holds the new handle, index in bits 21:8 and generation in bits 7:0, the same layout as
+the SA handle of POLICY_ADD. The SA starts unstopped with zero counts, an outbound SA's
+last number issued at 0, and an inbound SA's window as given under SA state. It is used
+by the next request that reads its row after the completion is queued.
+
+SA_DELETE
+---------
+
+ARG0 bits 21:0 hold the handle. For an inbound SA, ARG0 bit 18 and ARG1, ARG2 and ARG4 to
+ARG7 hold its key as given to SA_ADD. Checks, in order: index below the number of SAs
+(``BAD_ID``); the handle's SA in use with that generation (``STALE_HANDLE``); for an
+inbound SA, the key held by this SA in the SA hash (``BAD_FIELD``). When the SA's row is
+uncorrectable the generation check is skipped, because the stored generation cannot be
+read, and the row is rewritten from the handle.
+
+The delete removes the key from the SA hash first, so SA lookups accepted after that no
+longer find the SA. It then waits until every SA lookup accepted before the removal has
+read the SA's state, and only then marks the row unused and increments its generation.
+Commits and allocations that carry the old handle are answered ``STALE`` and ``SA_STALE``
+from then on. The completion is queued after the row is rewritten.
+
+SA_MODIFY
+---------
+
+ARG0 bits 21:0 hold the handle and ARG8 to ARG19 the new limits, as in SA_ADD. Checks, in
+order: ``BAD_ID``; ``STALE_HANDLE``; the row correctable (``ECC_ERROR``). The new limits
+replace the old ones for every later operation. A count that is already at or past a new
+limit takes effect at the SA's next counted operation, as in SA state below.
+
+SA_READ
+-------
+
+ARG0 bits 21:0 hold the handle, and ARG1 bit 0 selects the page. Checks, in order:
+``BAD_ID``; ``STALE_HANDLE``; the row correctable (``ECC_ERROR``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Page
+     - Data 0
+     - Data 1
+     - Data 2, data 3
+   * - 0
+     - bit 31 in use, bit 30 inbound, bit 29 extended sequence numbers, bit 28 stopped, bits 7:0 generation
+     - owning policy, id in 11:0 and generation in 23:16
+     - outbound: the last number issued; inbound: the window top T (low word first)
+   * - 1
+     - packet count, low word
+     - packet count, high word
+     - byte count, low word first
+
+ENGINE_SYNC
+-----------
+
+Completes with OK and allows SA_ADD and commits from then on, until the next reset.
+
+SA commands after a reset
+-------------------------
 
 A reset of the block does not reach the crypto engine, which may still hold commits for SA
 handles issued before it. Generations restart after the sweep, so such a commit could
@@ -667,8 +948,8 @@ carry a handle that a new SA gets again. Until software issues ENGINE_SYNC, whic
 once the crypto engine has drained, every commit is answered ``STALE`` and SA_ADD completes
 with ``ENGINE_NOT_SYNCED``. Policy commands are not affected.
 
-Lifetime events (*not built*)
------------------------------
+Lifetime events
+---------------
 
 An SA records a limit event as reported only once the event is queued. Every visit of the
 SA scrubber to a row that shows a crossed limit not yet reported raises the event again,
@@ -676,10 +957,8 @@ so an event dropped for a full queue is raised within one scrub pass even when n
 packet reaches the SA.
 
 
-SA state (*not built*)
-======================
-
-This section fixes the SA rules that the reference model implements ahead of the RTL.
+SA state
+========
 
 Every SA is outbound or inbound and has its own soft and hard limits in packets, bytes and
 sequence numbers. A limit of 0 is disabled. Packets and bytes are counted at an outbound
@@ -687,7 +966,19 @@ allocation and at an accepted inbound commit. When a count reaches its soft limi
 block posts ``SA_SOFT_LIMIT`` once. When a count reaches its hard limit the operation that
 reached it completes normally and the SA is stopped, with ``SA_HARD_LIMIT`` posted. A
 stopped SA refuses every later allocation (reason ``SA_STOPPED``), check (verdict
-``STOPPED``) and commit (status ``STOPPED``).
+``STOPPED``) and commit (status ``STOPPED``). The sequence number limits compare with the
+last number issued for an outbound SA and with the window top T for an inbound one. An
+allocation or commit that reads an uncorrectable SA state word is answered ``SA_ERROR`` or
+``ERROR``, and the SA is stopped.
+
+Rekey
+-----
+
+Software adds the new inbound and outbound SAs, modifies the policy's SA handle to the new
+outbound SA and commits. Lookups accepted before the COMMIT's flip allocate from the old
+outbound SA and those after it from the new one, so packets in flight keep a consistent
+number stream per SA. Both inbound SAs stay in the SA hash, so packets on either SPI pass
+their checks until software deletes the old SA or it reaches a hard limit.
 
 Outbound allocation
 -------------------
@@ -745,13 +1036,13 @@ Events
      - data 0: table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue); data 1: address (*not built*)
    * - 0x10
      - ``SA_SOFT_LIMIT``
-     - data 0: SA handle (*not built*)
+     - data 0: SA handle
    * - 0x11
      - ``SA_HARD_LIMIT``
-     - data 0: SA handle (*not built*)
+     - data 0: SA handle
    * - 0x12
      - ``SA_SEQ_EXHAUSTED``
-     - data 0: SA handle (*not built*)
+     - data 0: SA handle
 
 Errors
 ======
@@ -804,9 +1095,15 @@ Where requests meet
      - The event is dropped and counted. Completions are never dropped.
    * - A reset in mid-traffic
      - Requests in flight are lost without results, the queues are emptied, all tables are empty after the sweep.
-   * - A check and a commit on one SA (*not built*)
+   * - A check and a commit on one SA
      - A check accepted after the commit's response sees the commit. A check and a commit that overlap may see each other in either order.
-   * - Two commits on one SA (*not built*)
+   * - Two commits on one SA
      - Applied in channel order, each answered in order, a sequence number committed once.
-   * - Outbound allocations back to back on one SA (*not built*)
+   * - Outbound allocations back to back on one SA
      - Consecutive numbers in acceptance order, never repeated, never wrapping.
+   * - An SA lookup and SA_ADD or SA_DELETE of its key
+     - A lookup accepted after the completion is queued sees the change. One accepted while the command runs may see the SA as before or after it.
+   * - A commit or allocation and SA_DELETE of its SA
+     - Applied before the row is rewritten, it is handled as for a live SA. After it, it is answered ``STALE`` or ``SA_STALE``.
+   * - An SA command, the SA scrubber, allocations and commits on one SA
+     - Serialized by the SA update pipeline, each seeing every earlier one's write.
