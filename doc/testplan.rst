@@ -281,3 +281,300 @@ Each counterexample of the protocol models is kept as a test input in
    * - ``model_dropped_expiry.txt``
      - A hard-limit event dropped for a full queue is raised again by the SA scrub.
      - The SA side and the scrubber.
+
+Classifier
+==========
+
+The classifier tests drive ``sme_top`` through both selector channels and the AXI4-Lite
+port, and check every result and every completion against a reference model. The
+testbench ``tb_cls`` holds the gw4 top, the AXI host model ``sme_axil_host``, a request
+driver ``sme_sel_driver`` and a result sink ``sme_sel_sink`` on each selector channel,
+and idle drivers on the SA and commit channels. A test is picked with ``+test=NAME`` and
+its random choices with ``+seed=N``. Every test ends with one line, ``PASS NAME`` or
+``FAIL NAME: reason``, and a failing test also calls ``$fatal``. RTL assertions stay on.
+
+The driver raises valid with a set probability in each cycle in which it holds a request,
+and the sink raises ready with its own probability, each from its own seed. Both log the
+cycle of every handshake, which gives the latency and acceptance figures below.
+
+Reference model
+---------------
+
+``sme_ref_pkg`` is written from the *Smelter-SPD interface specification* alone. It holds
+the policy list of each epoch (present, selector, priority, action, SA handle and
+generation per id), the epoch bit, the batch mark and the tuple lengths. Each completion
+read from the queue is handed to the model together with the command, and the model
+checks the code and the result data, then applies the command. It implements the check
+order and codes of every policy command, the prefix-cover count of each range and the
+cross product behind TOO_MANY_ENTRIES, generations that move on when a delete is
+committed, and the COUNTER_READ bounds described below.
+
+TABLE_FULL depends on the hash and cannot be predicted. Where the model expects OK it
+takes a TABLE_FULL completion as the outcome (policy not added, batch failed). The one
+TABLE_FULL it predicts is a policy with an entry that no tuple can hold, for example a
+full wildcard once tuple 7 has a source length. Tests that stay far below capacity count
+every other TABLE_FULL as a failure.
+
+A lookup result must equal a first-match scan of the committed list, sorted by priority
+and then by id, with the result rules of the specification. The model keeps one version
+of the committed list per COMMIT completion read. A lookup accepted while a COMMIT has
+been pushed but its completion not yet read may match the old or the new version. A
+lookup accepted after the completion was read must match the new one. Results are checked
+once the model holds every version the lookup may have used.
+
+Counters are followed through the results themselves. Every result with ``matched = 1``
+adds one packet and the request's length to the policy it names. A COUNTER_READ under
+traffic must return at least the count when it was pushed and at most the count when its
+completion was read plus every lookup still in flight. Once the traffic has drained, the
+value must match exactly. A clearing read takes its value out of the model's count.
+
+The model also holds the SA rules of the specification's *SA state* section (the 256-bit
+window with the high-half inference of RFC 4303, outbound numbering and the packet, byte
+and sequence limits). The SA channels are not built, so only the self-test exercises
+them.
+
+Running
+-------
+
+``make test-cls`` runs every classifier test in the simulator and in Verilator
+(``--binary --timing --assert``) on seed 1, and ``make test-ref`` runs the model
+self-test in both. A single run is ``make test-cls-sim-NAME`` or ``make test-cls-vl-NAME``.
+Logs are written to ``build/logs`` as ``NAME_sim.log`` and ``NAME_vl.log``. A run without
+a verdict, a build error, an exit status other than 0 or a run over 900 s is a failure.
+
+Plusargs set the length of the longer tests: ``+lookups=N`` and ``+policies=N`` for the
+random tests, ``+commands=N`` for ``cls_churn``, ``+window=N`` for ``cls_throughput`` and
+``+fill_batch=N`` and ``+fill_stop=P`` for ``cls_fill``. ``+trace`` prints every command and
+completion, and ``+command_timeout=N`` sets the cycles a command may take.
+
+Checks that run in every test
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Specification section
+   * - Every result equals a first-match scan of a committed list the lookup may have used.
+     - Classification, Epochs
+   * - Every completion matches the model, in command order.
+     - Commands
+   * - Results leave in request order with their request's tag. No result appears without
+       a lookup in flight, in reset, or for a lookup in flight at a reset.
+     - Latency and throughput, Reset and initialization
+   * - A result comes no earlier than 24 cycles after its acceptance. It is valid exactly 24
+       cycles after acceptance when every earlier result of its channel has left and its
+       ready is high in that cycle.
+     - Latency and throughput
+   * - At most 32 lookups of a channel are outstanding.
+     - Latency and throughput
+   * - At most one lookup is accepted per cycle and never four in four consecutive cycles.
+     - Latency and throughput
+   * - A result held by backpressure stays valid and unchanged until it is taken.
+     - Ports
+   * - No lookup is accepted in reset or before a STATUS read that still showed the sweep
+       running.
+     - Reset and initialization
+   * - ``sa_req_ready_o`` and ``commit_req_ready_o`` stay low, and the SA and commit
+       channels never respond.
+     - Ports
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``ref_selftest``
+     - The model on its own, with hand-written completions and results: prefix covers
+       (1-65534 is 30 prefixes, 1 to 2^32-2 is 62), entry counts of 256, 258 and 3,844,
+       the check order of POLICY_ADD, batches, generations, first match, owner rules,
+       tuples and the stash, counters, and the SA window with both inference cases, the
+       low-half wrap at the window edge, commits that move the window, and the packet,
+       byte and sequence limits. Wrong answers handed to the model must be refused.
+     - POLICY_ADD, COMMIT and ABORT, Classification, SA state
+   * - ``cls_port_ranges``
+     - Port ranges 0-65535 (1 entry), 1-65534 (30 entries) and single ports, with lookups
+       on and just outside every bound on both channels.
+     - Classification, POLICY_ADD
+   * - ``cls_addr_range``
+     - An address range of 62 prefixes (1 to 2^32-2) as source and as destination, with
+       lookups on and outside both bounds and at 2^31.
+     - Classification, POLICY_ADD
+   * - ``cls_cross_product``
+     - Policies of 16 x 16 and 2 x 2 x 8 x 8 prefixes (256 entries) are accepted and
+       classify on their corners. 43 x 3 x 2 (258), 2 x 16 x 16 and 62 x 62 x 30 x 30
+       are refused with TOO_MANY_ENTRIES and 257 in data 0, and mark the batch.
+     - POLICY_ADD
+   * - ``cls_equal_priority``
+     - Four policies of one priority match by smallest id, whatever the order of their
+       adds. Deletes and priority changes reorder them only after COMMIT. Priorities 0
+       and 2^24-1 on both ends.
+     - Classification
+   * - ``cls_apart``
+     - Policies equal except for VRF and direction answer only their own lookups. VRF
+       4095 works. Lookups with the IPv6 family bit match nothing, and an IPv6 policy is
+       refused with BAD_FIELD in gw4.
+     - Classification
+   * - ``cls_ib_rules``
+     - MATCH, IB_MISMATCH (other id, old generation, non-protect policy) and IB_CLEAR,
+       with ``matched`` and the policy kept in refusals. The outbound channel ignores the
+       owner. An owner with the generation from before a delete and re-add is refused.
+       Action and SA handle changes by POLICY_MODIFY.
+     - Selector result, POLICY_DELETE and POLICY_MODIFY
+   * - ``cls_batch_failed``
+     - Under lookup traffic, a refused delete, modify or add marks the batch. COMMIT then
+       gives BATCH_FAILED with STATUS.EPOCH unchanged and the old list in use. ABORT
+       drops the staged changes and clears the mark, and a clean batch commits.
+     - COMMIT and ABORT
+   * - ``cls_empty_commit``
+     - Under full lookup traffic, a COMMIT pushed right behind a COMMIT completes OK
+       without a flip after the first one's retire. An ABORT with a COMMIT behind it.
+     - COMMIT and ABORT, Epochs
+   * - ``cls_tuple_set``
+     - TUPLE_SET gives TABLES_NOT_EMPTY with a policy staged, committed, or deleted but
+       not yet committed, and is accepted on empty tables. With all eight tuples
+       reprogrammed, 40 random policies classify as the model says. With a source length
+       in tuple 7, a full wildcard has no tuple but may go to the stash, where it must
+       classify, and a policy with 90 entries that no tuple holds is refused with
+       TABLE_FULL.
+     - TUPLE_SET
+   * - ``cls_counters``
+     - 60 COUNTER_READs, half of them clearing, under traffic with random lengths and
+       backpressure, then exact counters once idle, zero after a clearing read, and zero
+       after a delete and re-add.
+     - Counters, Where requests meet
+   * - ``cls_random``
+     - 150 random policies on 512 ids in committed and aborted batches, then 3,000 random
+       lookups per channel with random gaps and backpressure, POLICY_READ of every id and
+       the counters of every live policy. Every entry has a tuple that tells it apart
+       (see the limits).
+     - Classification, Epochs, Counters
+   * - ``cls_random_wildcard``
+     - As ``cls_random`` with wildcard addresses and ports common.
+     - Classification
+   * - ``cls_churn``
+     - 300 random adds, deletes, modifies, commits, aborts and reads, about a quarter of
+       them refused, some pushed two at a time into a retire, while both channels are
+       always valid and results see 70 % ready. Final POLICY_READ and counters of every id.
+     - Epochs, Commands, Where requests meet
+   * - ``cls_reset_traffic``
+     - Three resets between clock edges with both channels loaded and commands queued.
+       Ready stays low until the sweep ends, no result is produced for a lookup in flight
+       at the reset, the completion queue is empty, every lookup misses (also those aimed
+       at the policies from before the reset), and policies and counters read as absent
+       and zero.
+     - Reset and initialization, Where requests meet
+   * - ``cls_throughput``
+     - Both channels always valid, results always ready, random commands and commits
+       running. Over 20,000 cycles at least 3 lookups in every 4 consecutive cycles, the
+       channels alternate, and at least two commits complete in the window.
+     - Latency and throughput
+   * - ``cls_stall``
+     - The outbound result channel stalled for 2,000 cycles with both channels valid. No
+       outbound lookup is accepted once 32 are outstanding, and the inbound channel gets
+       3 lookups in every 4 cycles.
+     - Latency and throughput
+   * - ``cls_latency``
+     - Every result 24 cycles after acceptance with ready high, for sparse and
+       back-to-back lookups, then the every-test rule under 50 % ready.
+     - Latency and throughput
+   * - ``cls_fill``
+     - Random policies of 1 to 15 entries with spread keys are added in batches of 32
+       until the first TABLE_FULL, and on to 85 % of the 16,384 bank entries if that came
+       earlier. A batch with a refusal is aborted and added again without it. The table
+       that results is then classified with 300 lookups per channel.
+     - Variants, POLICY_ADD
+
+Status
+------
+
+Status is the result of ``make test-cls`` and ``make test-ref`` on the current RTL. Every
+test passes in both simulators except two, which are listed in ``dv/known_failures.txt``.
+
+* ``cls_cross_product``: the 16 x 16 policy (port ranges 1-510, wildcard addresses) is
+  refused with TABLE_FULL on empty tables, and so is the 2 x 2 x 8 x 8 one. With the reset
+  tuples only tuples 4 to 7 can hold these entries, and their masked keys ignore the
+  source port, so at most about 16 + 16 + 8 + 8 entries fit in those buckets plus the 64
+  of the stash.
+* ``cls_random_wildcard``: the first TABLE_FULL comes with 534 entries held (3 % of the
+  bank entries), for the same reason. Entries with short source prefixes and wide
+  destination ports of one VRF and direction share a single key in tuple 7.
+
+The specification gives no limit below the table capacity for either case, so both are
+reported as failures of the POLICY_ADD placement.
+
+Figures
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lookups accepted per cycle, both channels always valid and ready, commands and
+       commits running (``cls_accept_rate``)
+     - at least 0.75
+     - 0.7500
+     - ``make test-cls-sim-cls_throughput``
+   * - Fewest lookups accepted in 4 consecutive cycles in that window
+     - 3
+     - 3
+     - ``make test-cls-sim-cls_throughput``
+   * - Latency with the result channel ready (``cls_latency_min``, ``cls_latency_max``)
+     - exactly 24 cycles
+     - 24 and 24
+     - ``make test-cls-sim-cls_latency``
+   * - Fill of the 16,384 bank entries at the first TABLE_FULL (``cls_fill_first_full``)
+     - at least 0.85
+     - 0.8660
+     - ``make test-cls-sim-cls_fill``
+   * - Adds refused below 85 % fill (``cls_fill_rejected_below_target``)
+     - under 0.001
+     - 0 (7 of 1,817 adds refused in all, every one after the first refusal)
+     - ``make test-cls-sim-cls_fill``
+   * - Longest POLICY_ADD near capacity (``cls_fill_longest_add_cycles``)
+     - none given
+     - 54,588 cycles
+     - ``make test-cls-sim-cls_fill``
+   * - Lookups outstanding on a stalled result channel (``cls_stall_outstanding``)
+     - 32
+     - 32
+     - ``make test-cls-sim-cls_stall``
+
+The Verilator runs give the same throughput, latency and stall figures.
+
+Limits
+------
+
+* TABLE_FULL is predicted only when more entries of one policy than there are stash
+  slots have no tuple. Any other TABLE_FULL is taken from the block.
+* No errors are injected, so the ECC reason, ECC_ERROR, the ECC event and SLOT_CLEAR of a
+  poisoned slot are not exercised. The model expects NOT_POISONED for every SLOT_CLEAR
+  in range.
+* The SA rules of the model run only in its self-test, because the SA channels are not
+  built. The high-half inference is implemented as written. With a top below 255 and a
+  high half of 0 it gives a high half of 2^32-1 for numbers just below the window.
+* Where the specification is open, the tests take this reading: the generation of every
+  id is 0 after reset. "Nothing staged" means no staging command completed with OK since
+  the last COMMIT or ABORT. A result whose action is not protect carries SA handle 0,
+  IB_MISMATCH and IB_CLEAR included. No result comes earlier than 24 cycles. The random
+  commands never delete an id in the batch that added it, because the generation of such
+  an id is not specified.
+* Result data of failed commands and of an empty COMMIT, and the action and generation
+  bits of an absent copy in POLICY_READ, are not checked.
+* A COUNTER_READ under traffic is checked against bounds, and exactly only once the
+  traffic has drained. The lower bound takes a result as counted by the time it leaves.
+* Results taken before a reset are checked where the model knows every list they may
+  have used. The rest are dropped unchecked and counted in the log.
+* Channel alternation is checked in ``cls_throughput`` only, where both channels are
+  always valid.
+* A result later than 24 cycles is checked only for order, unless it was due at 24.
+* The gw4 top runs about ten times slower in Verilator, so the Verilator run of
+  ``cls_fill`` stops at half the bank entries (``+fill_stop=50``) and does not measure
+  the figures.
