@@ -127,9 +127,8 @@ package sme_ref_pkg;
     end
   endfunction
 
-  function automatic int unsigned ref_prefix_count(input logic [127:0] low,
-                                                   input logic [127:0] high,
-                                                   input int unsigned width);
+  function automatic int unsigned ref_prefix_count(
+      input logic [127:0] low, input logic [127:0] high, input int unsigned width);
     int unsigned lengths[$];
     ref_prefix_cover(low, high, width, lengths);
     return lengths.size();
@@ -189,7 +188,8 @@ package sme_ref_pkg;
   function automatic lens_t ref_reset_tuple(input int unsigned tuple);
     lens_t lens;
     case (tuple)
-      0: lens = '{src_len: 32, dst_len: 32, proto_exact: 1, src_port_len: 16, dst_port_len: 16};
+      0:
+      lens = '{src_len: 32, dst_len: 32, proto_exact: 1, src_port_len: 16, dst_port_len: 16};
       1: lens = '{src_len: 32, dst_len: 32, proto_exact: 1, src_port_len: 0, dst_port_len: 0};
       2: lens = '{src_len: 24, dst_len: 24, proto_exact: 0, src_port_len: 0, dst_port_len: 0};
       3: lens = '{src_len: 16, dst_len: 16, proto_exact: 0, src_port_len: 0, dst_port_len: 0};
@@ -251,7 +251,8 @@ package sme_ref_pkg;
   endfunction
 
   function automatic void ref_prune(input int unsigned oldest_version);
-    while (snapshots.size() > 1 && snapshots[0].version < oldest_version) void'(snapshots.pop_front());
+    while (snapshots.size() > 1 && snapshots[0].version < oldest_version)
+    void'(snapshots.pop_front());
   endfunction
 
   function automatic bit ref_have_version(input int unsigned version);
@@ -331,9 +332,9 @@ package sme_ref_pkg;
       return res;
     end
     res.matched = 1'b1;
-    res.policy = '{id: policy.id, gen: policy.gen};
-    res.action = policy.action;
-    res.reason = REASON_MATCH;
+    res.policy  = '{id: policy.id, gen: policy.gen};
+    res.action  = policy.action;
+    res.reason  = REASON_MATCH;
     if (dir == DIR_IN) begin
       if (req.owner_valid) begin
         if (req.owner != res.policy || policy.action != ACTION_PROTECT) begin
@@ -417,8 +418,9 @@ package sme_ref_pkg;
     selector_t sel = policy.selector;
     logic [AddrWidth-1:0] addresses[4];
 
-    args[0] = {7'h0, sel.proto_any, 2'h0, sel.family, sel.dir, 2'h0, policy.action, 4'h0,
-               policy.id};
+    args[0] = {
+      7'h0, sel.proto_any, 2'h0, sel.family, sel.dir, 2'h0, policy.action, 4'h0, policy.id
+    };
     args[1] = 32'(policy.prio);
     args[2] = {8'h0, sel.proto, 4'h0, sel.vrf};
     args[3] = 32'(policy.sa);
@@ -439,7 +441,7 @@ package sme_ref_pkg;
   function automatic ref_counter_bound_t ref_counter_floor(input int unsigned id);
     ref_counter_bound_t bound = '0;
     bound.packets_lower = counted_packets[id];
-    bound.bytes_lower = counted_bytes[id];
+    bound.bytes_lower   = counted_bytes[id];
     return bound;
   endfunction
 
@@ -454,7 +456,7 @@ package sme_ref_pkg;
 
   function automatic string op_text(input cmd_t cmd);
     opcode_e named = cmd.opcode;
-    string name = named.name() == "" ? $sformatf("opcode 0x%02x", cmd.opcode) : named.name();
+    string   name = named.name() == "" ? $sformatf("opcode 0x%02x", cmd.opcode) : named.name();
     return $sformatf("%s tag 0x%04x id %0d", name, cmd.tag, cmd.args[0][PolicyIdWidth-1:0]);
   endfunction
 
@@ -582,7 +584,7 @@ package sme_ref_pkg;
           policies[!epoch][policy_id] = policies[epoch][policy_id];
           deleted_in_batch[policy_id] = 1'b0;
         end
-        batch_failed = 1'b0;
+        batch_failed   = 1'b0;
         staged_changes = 0;
       end
 
@@ -622,17 +624,23 @@ package sme_ref_pkg;
           expected.code = CODE_BAD_ID;
         end else if (seen.code == CODE_OK) begin
           packets_read = {seen.data[1], seen.data[0]};
-          bytes_read = {seen.data[3], seen.data[2]};
+          bytes_read   = {seen.data[3], seen.data[2]};
           if (taken_packets[id] + packets_read < bound.packets_lower ||
               taken_packets[id] + packets_read > counted_packets[id] + bound.packets_slack ||
               taken_bytes[id] + bytes_read < bound.bytes_lower ||
               taken_bytes[id] + bytes_read > counted_bytes[id] + bound.bytes_slack) begin
             message = $sformatf(
                 "%s: read %0d packets %0d bytes, expected %0d to %0d packets, %0d to %0d bytes",
-                op_text(cmd), packets_read, bytes_read, bound.packets_lower - taken_packets[id],
+                op_text(
+                    cmd
+                ),
+                packets_read,
+                bytes_read,
+                bound.packets_lower - taken_packets[id],
                 counted_packets[id] + bound.packets_slack - taken_packets[id],
                 bound.bytes_lower - taken_bytes[id],
-                counted_bytes[id] + bound.bytes_slack - taken_bytes[id]);
+                counted_bytes[id] + bound.bytes_slack - taken_bytes[id]
+            );
           end
           if (cmd.args[0][31]) begin
             taken_packets[id] += packets_read;
@@ -662,10 +670,29 @@ package sme_ref_pkg;
     if (!ok) begin
       message = $sformatf(
           "%s: completion %s data %08x %08x %08x %08x, expected %s%s data %08x %08x %08x %08x under mask %08x %08x %08x %08x",
-          op_text(cmd), code_text(seen.code), seen.data[0], seen.data[1], seen.data[2],
-          seen.data[3], code_text(expected.code), table_full_possible ? " or TABLE_FULL" : "",
-          expected.data[0], expected.data[1], expected.data[2], expected.data[3], data_mask[0],
-          data_mask[1], data_mask[2], data_mask[3]);
+          op_text(
+              cmd
+          ),
+          code_text(
+              seen.code
+          ),
+          seen.data[0],
+          seen.data[1],
+          seen.data[2],
+          seen.data[3],
+          code_text(
+              expected.code
+          ),
+          table_full_possible ? " or TABLE_FULL" : "",
+          expected.data[0],
+          expected.data[1],
+          expected.data[2],
+          expected.data[3],
+          data_mask[0],
+          data_mask[1],
+          data_mask[2],
+          data_mask[3]
+      );
     end
     return ok && message == "";
   endfunction
@@ -688,15 +715,23 @@ package sme_ref_pkg;
   // counts are checked after every counted operation; a hard limit stops the SA
   function automatic void check_limits(input sa_handle_t handle);
     ref_sa_t sa = sa_table[handle.index];
-    if (!sa.soft_posted && (reached(sa.packets, sa.limits.soft_packets) ||
-                            reached(sa.bytes, sa.limits.soft_bytes) ||
-                            reached(sa.top, sa.limits.soft_seq))) begin
+    if (!sa.soft_posted && (reached(
+            sa.packets, sa.limits.soft_packets
+        ) || reached(
+            sa.bytes, sa.limits.soft_bytes
+        ) || reached(
+            sa.top, sa.limits.soft_seq
+        ))) begin
       sa.soft_posted = 1'b1;
       post_event(EVENT_SA_SOFT_LIMIT, handle);
     end
-    if (!sa.stopped && (reached(sa.packets, sa.limits.hard_packets) ||
-                        reached(sa.bytes, sa.limits.hard_bytes) ||
-                        reached(sa.top, sa.limits.hard_seq))) begin
+    if (!sa.stopped && (reached(
+            sa.packets, sa.limits.hard_packets
+        ) || reached(
+            sa.bytes, sa.limits.hard_bytes
+        ) || reached(
+            sa.top, sa.limits.hard_seq
+        ))) begin
       sa.stopped = 1'b1;
       post_event(EVENT_SA_HARD_LIMIT, handle);
     end
@@ -767,7 +802,9 @@ package sme_ref_pkg;
     if (!sa.inbound) return COMMIT_ERROR;
     if (sa.stopped) return COMMIT_STOPPED;
     if (!icv_ok) return COMMIT_ICV_FAIL;
-    case (window_verdict(sa, seq))
+    case (window_verdict(
+        sa, seq
+    ))
       VERDICT_REPLAY: return COMMIT_DUPLICATE;
       VERDICT_TOO_OLD: return COMMIT_TOO_OLD;
       default: ;
@@ -788,9 +825,8 @@ package sme_ref_pkg;
   endfunction
 
   // next outbound number; the last one is 2^32-1, or 2^64-1 with ESN
-  function automatic reason_e ref_sa_allocate(input sa_handle_t handle,
-                                              input logic [LengthWidth-1:0] length,
-                                              output logic [63:0] seq);
+  function automatic reason_e ref_sa_allocate(
+      input sa_handle_t handle, input logic [LengthWidth-1:0] length, output logic [63:0] seq);
     ref_sa_t sa;
     seq = '0;
     if (!sa_current(handle) || sa_table[handle.index].inbound) return REASON_SA_STALE;

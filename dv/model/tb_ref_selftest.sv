@@ -83,10 +83,9 @@ module tb_ref_selftest;
     return args;
   endfunction
 
-  function automatic args_t modify_args(input int unsigned id, input bit set_action,
-                                        input action_e action, input bit set_sa,
-                                        input logic [21:0] sa, input bit set_prio,
-                                        input int unsigned prio);
+  function automatic args_t modify_args(
+      input int unsigned id, input bit set_action, input action_e action, input bit set_sa,
+      input logic [21:0] sa, input bit set_prio, input int unsigned prio);
     args_t args = '0;
     args[0] = {1'b0, set_prio, set_sa, set_action, 10'h0, action, 4'h0, 12'(id)};
     args[1] = 32'(prio);
@@ -96,11 +95,10 @@ module tb_ref_selftest;
 
   // The hand-written completion goes to the model as the block's answer, so the
   // model must agree with it.
-  function automatic void expect_cpl(input string what, input logic [7:0] opcode,
-                                     input args_t args, input code_e code,
-                                     input data_t data = '0);
-    cmd_t cmd;
-    cpl_t seen;
+  function automatic void expect_cpl(input string what, input logic [7:0] opcode, input args_t args,
+                                     input code_e code, input data_t data = '0);
+    cmd_t  cmd;
+    cpl_t  seen;
     string message;
     cmd.opcode = opcode_e'(opcode);
     cmd.tag = next_tag++;
@@ -114,8 +112,8 @@ module tb_ref_selftest;
   function automatic void expect_refused(input string what, input logic [7:0] opcode,
                                          input args_t args, input code_e code,
                                          input data_t data = '0);
-    cmd_t cmd;
-    cpl_t seen;
+    cmd_t  cmd;
+    cpl_t  seen;
     string message;
     cmd.opcode = opcode_e'(opcode);
     cmd.tag = next_tag++;
@@ -165,12 +163,22 @@ module tb_ref_selftest;
                                        input int unsigned gen = 0);
     sel_res_t res = now(dir, req);
     if (reason == REASON_NO_MATCH) begin
-      check(!res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD &&
-                res.policy == 0 && res.sa == 0, $sformatf("%s: got %p", what, res));
+      check(
+          !res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD &&
+                res.policy == 0 && res.sa == 0,
+          $sformatf("%s: got %p", what, res));
     end else begin
       check(res.matched && res.reason == reason && res.policy.id == id && res.policy.gen == gen,
-            $sformatf("%s: got reason %s policy %0d gen %0d, expected %s policy %0d gen %0d", what,
-                      res.reason.name(), res.policy.id, res.policy.gen, reason.name(), id, gen));
+            $sformatf(
+            "%s: got reason %s policy %0d gen %0d, expected %s policy %0d gen %0d",
+            what,
+            res.reason.name(),
+            res.policy.id,
+            res.policy.gen,
+            reason.name(),
+            id,
+            gen
+            ));
     end
   endfunction
 
@@ -196,8 +204,10 @@ module tb_ref_selftest;
     check(ref_prefix_count(0, 32'hffff_ffff, 32) == 1, "whole address space is one prefix");
     check(ref_prefix_count(5, 4, 16) == 0, "an empty range has no cover");
     ref_prefix_cover(1, 65534, 16, lengths);
-    check(lengths[0] == 16 && lengths[1] == 15 && lengths[14] == 2 && lengths[15] == 2 &&
-              lengths[29] == 16, "prefix lengths of 1-65534");
+    check(
+        lengths[0] == 16 && lengths[1] == 15 && lengths[14] == 2 && lengths[15] == 2 &&
+              lengths[29] == 16,
+        "prefix lengths of 1-65534");
     ref_prefix_cover(32'h0a00_0000, 32'h0a00_00ff, 32, lengths);
     check(lengths.size() == 1 && lengths[0] == 24, "a /24 range is one /24 prefix");
   endfunction
@@ -215,8 +225,8 @@ module tb_ref_selftest;
 
     spec.id = 2;
     spec.src_hi = 2;
-    expect_cpl("512 entries refused", OP_POLICY_ADD, add_args(spec), CODE_TOO_MANY_ENTRIES,
-               words(257));
+    expect_cpl("512 entries refused", OP_POLICY_ADD, add_args(spec), CODE_TOO_MANY_ENTRIES, words(
+               257));
     spec = any_policy(3, ACTION_BYPASS, 10);
     spec.src_lo = 1;
     spec.src_hi = 32'h8000_0ffe;
@@ -224,8 +234,8 @@ module tb_ref_selftest;
     spec.src_port_hi = 6;
     spec.dst_port_lo = 16'h7fff;
     spec.dst_port_hi = 16'h8000;
-    expect_cpl("258 entries refused with 257", OP_POLICY_ADD, add_args(spec),
-               CODE_TOO_MANY_ENTRIES, words(257));
+    expect_cpl("258 entries refused with 257", OP_POLICY_ADD, add_args(spec), CODE_TOO_MANY_ENTRIES,
+               words(257));
     spec = any_policy(4, ACTION_BYPASS, 10);
     spec.src_lo = 1;
     spec.src_hi = 32'hffff_fffe;
@@ -299,23 +309,23 @@ module tb_ref_selftest;
     expect_match("other family", DIR_OUT, req, REASON_NO_MATCH);
     req.family = FAMILY_IPV4;
 
-    expect_cpl("modify 10 priority", OP_POLICY_MODIFY,
-               modify_args(10, 0, ACTION_BYPASS, 0, 0, 1, 6), CODE_OK);
+    expect_cpl("modify 10 priority", OP_POLICY_MODIFY, modify_args(10, 0, ACTION_BYPASS, 0, 0, 1, 6
+               ), CODE_OK);
     expect_match("modify unseen before commit", DIR_OUT, req, REASON_MATCH, 10);
-    expect_cpl("read 10 after modify", OP_POLICY_READ, id_args(10), CODE_OK,
-               words(32'h8000_0000, 22'h12_3401 + 10, 32'h8000_0000, 22'h12_3401 + 10));
+    expect_cpl("read 10 after modify", OP_POLICY_READ, id_args(10), CODE_OK, words(
+               32'h8000_0000, 22'h12_3401 + 10, 32'h8000_0000, 22'h12_3401 + 10));
     commit("commit modify");
     expect_match("modify seen after commit", DIR_OUT, req, REASON_MATCH, 20);
     check(ref_classify(ref_version - 1, DIR_OUT, req).policy.id == 10,
           "the previous version still answers with 10");
 
-    expect_cpl("modify without change bits", OP_POLICY_MODIFY,
-               modify_args(10, 0, ACTION_BYPASS, 0, 0, 0, 6), CODE_BAD_FIELD);
+    expect_cpl("modify without change bits", OP_POLICY_MODIFY, modify_args(
+               10, 0, ACTION_BYPASS, 0, 0, 0, 6), CODE_BAD_FIELD);
     expect_cpl("abort", OP_ABORT, '0, CODE_OK);
-    expect_cpl("modify action 3", OP_POLICY_MODIFY,
-               modify_args(10, 1, action_e'(2'd3), 0, 0, 0, 0), CODE_BAD_FIELD);
-    expect_cpl("modify absent id", OP_POLICY_MODIFY,
-               modify_args(11, 1, ACTION_BYPASS, 0, 0, 0, 0), CODE_NO_POLICY);
+    expect_cpl("modify action 3", OP_POLICY_MODIFY, modify_args(10, 1, action_e'(2'd3), 0, 0, 0, 0),
+               CODE_BAD_FIELD);
+    expect_cpl("modify absent id", OP_POLICY_MODIFY, modify_args(11, 1, ACTION_BYPASS, 0, 0, 0, 0),
+               CODE_NO_POLICY);
     expect_cpl("delete absent id", OP_POLICY_DELETE, id_args(11), CODE_NO_POLICY);
     expect_cpl("abort", OP_ABORT, '0, CODE_OK);
 
@@ -331,10 +341,10 @@ module tb_ref_selftest;
     commit("commit re-add");
     req.proto = 17;
     expect_match("new generation", DIR_OUT, req, REASON_MATCH, 20, 1);
-    expect_refused("generation checked", OP_POLICY_READ, id_args(20), CODE_OK,
-                   words(32'h8100_0000, 22'h12_3401 + 20, 32'h8100_0000, 22'h12_3401 + 20));
-    expect_cpl("read 20", OP_POLICY_READ, id_args(20), CODE_OK,
-               words(32'h8100_0001, 22'h12_3401 + 20, 32'h8100_0001, 22'h12_3401 + 20));
+    expect_refused("generation checked", OP_POLICY_READ, id_args(20), CODE_OK, words(
+                   32'h8100_0000, 22'h12_3401 + 20, 32'h8100_0000, 22'h12_3401 + 20));
+    expect_cpl("read 20", OP_POLICY_READ, id_args(20), CODE_OK, words(
+               32'h8100_0001, 22'h12_3401 + 20, 32'h8100_0001, 22'h12_3401 + 20));
   endfunction
 
   function automatic void test_inbound();
@@ -362,12 +372,14 @@ module tb_ref_selftest;
           $sformatf("owner match: %p", res));
     req.owner.gen = 1;
     res = now(DIR_IN, req);
-    check(res.reason == REASON_IB_MISMATCH && res.matched && res.policy.id == 30 &&
-              res.action == ACTION_DISCARD && res.sa == 0, $sformatf("wrong generation: %p", res));
+    check(
+        res.reason == REASON_IB_MISMATCH && res.matched && res.policy.id == 30 &&
+              res.action == ACTION_DISCARD && res.sa == 0,
+        $sformatf("wrong generation: %p", res));
     req.owner_valid = 1'b0;
     res = now(DIR_IN, req);
-    check(res.reason == REASON_IB_CLEAR && res.matched && res.action == ACTION_DISCARD,
-          $sformatf("clear on protect: %p", res));
+    check(res.reason == REASON_IB_CLEAR && res.matched && res.action == ACTION_DISCARD, $sformatf(
+          "clear on protect: %p", res));
     res = now(DIR_OUT, req);
     check(res.reason == REASON_NO_MATCH, "outbound lookup of an inbound policy");
 
@@ -378,8 +390,8 @@ module tb_ref_selftest;
     req.owner_valid = 1'b1;
     req.owner = '{id: 31, gen: 0};
     res = now(DIR_IN, req);
-    check(res.reason == REASON_IB_MISMATCH && res.policy.id == 31,
-          $sformatf("owner on a bypass policy: %p", res));
+    check(res.reason == REASON_IB_MISMATCH && res.policy.id == 31, $sformatf(
+          "owner on a bypass policy: %p", res));
   endfunction
 
   function automatic void test_tuples_and_counters();
@@ -459,8 +471,9 @@ module tb_ref_selftest;
                                        input logic [63:0] seq);
     logic [63:0] full;
     verdict_e got = ref_sa_check(handle, seq_low, full);
-    check(got == verdict && full == seq, $sformatf("%s: %s at 0x%016x, expected %s at 0x%016x",
-                                                   what, got.name(), full, verdict.name(), seq));
+    check(got == verdict && full == seq, $sformatf(
+          "%s: %s at 0x%016x, expected %s at 0x%016x", what, got.name(), full, verdict.name(), seq
+          ));
   endfunction
 
   function automatic void expect_commit(input string what, input sa_handle_t handle,
@@ -494,8 +507,7 @@ module tb_ref_selftest;
                  64'h0_ffff_ff11);
     expect_check("one below the edge goes ahead", handle, 32'hffff_ff10, VERDICT_PASS,
                  64'h1_ffff_ff10);
-    expect_check("above the wrap, Th kept", handle, 32'h0000_0003, VERDICT_PASS,
-                 64'h1_0000_0003);
+    expect_check("above the wrap, Th kept", handle, 32'h0000_0003, VERDICT_PASS, 64'h1_0000_0003);
     expect_check("top is a replay", handle, 32'h0000_0010, VERDICT_REPLAY, 64'h1_0000_0010);
     expect_commit("commit at the edge", handle, 64'h0_ffff_ff11, COMMIT_OK);
     expect_check("edge now a replay", handle, 32'hffff_ff11, VERDICT_REPLAY, 64'h0_ffff_ff11);
@@ -510,8 +522,7 @@ module tb_ref_selftest;
     expect_commit("commit 255 below the top", handle, 64'h2_0000_0301, COMMIT_OK);
     expect_commit("commit 256 below the top", handle, 64'h2_0000_0300, COMMIT_TOO_OLD);
     expect_commit("move by 16", handle, 64'h2_0000_0410, COMMIT_OK);
-    expect_check("bit kept across a move", handle, 32'h0000_0400, VERDICT_REPLAY,
-                 64'h2_0000_0400);
+    expect_check("bit kept across a move", handle, 32'h0000_0400, VERDICT_REPLAY, 64'h2_0000_0400);
     expect_check("gap inside the window", handle, 32'h0000_0408, VERDICT_PASS, 64'h2_0000_0408);
     expect_commit("move by 300", handle, 64'h2_0000_053c, COMMIT_OK);
     expect_check("top after the move", handle, 32'h0000_053c, VERDICT_REPLAY, 64'h2_0000_053c);
@@ -543,12 +554,13 @@ module tb_ref_selftest;
     void'(ref_sa_add(outbound, 0, 0, limits));
     for (int unsigned number = 1; number <= 4; number++) begin
       reason = ref_sa_allocate(outbound, 16'd60, seq);
-      check(reason == REASON_MATCH && seq == number, $sformatf("allocation %0d gave %s %0d",
-                                                                number, reason.name(), seq));
+      check(reason == REASON_MATCH && seq == number, $sformatf(
+            "allocation %0d gave %s %0d", number, reason.name(), seq));
     end
-    check(ref_events.size() == 2 && ref_events[0].kind == EVENT_SA_SOFT_LIMIT &&
+    check(
+        ref_events.size() == 2 && ref_events[0].kind == EVENT_SA_SOFT_LIMIT &&
               ref_events[1].kind == EVENT_SA_HARD_LIMIT && ref_events[1].data[0] == 32'(outbound),
-          "soft limit once, then hard limit at the fourth number");
+        "soft limit once, then hard limit at the fourth number");
     reason = ref_sa_allocate(outbound, 16'd60, seq);
     check(reason == REASON_SA_STOPPED && seq == 0, "allocation after the hard limit");
     check(ref_events.size() == 2, "no event for a refused allocation");

@@ -1,6 +1,9 @@
 // Classifier testbench of sme_top, test picked with +test=NAME
 module tb_cls;
 
+  // The clock and reset delays need nanoseconds in every simulator.
+  timeunit 1ns; timeprecision 1ps;
+
   import sme_cfg_pkg::*;
   import sme_pkg::*;
   import sme_ref_pkg::*;
@@ -21,52 +24,52 @@ module tb_cls;
   initial #0.5 rst_n = 1'b0;
 
   // AXI4-Lite
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
+  logic               awvalid;
+  logic               awready;
+  logic        [11:0] awaddr;
+  logic        [ 2:0] awprot;
+  logic               wvalid;
+  logic               wready;
+  logic        [31:0] wdata;
+  logic        [ 3:0] wstrb;
+  logic               bvalid;
+  logic               bready;
+  logic        [ 1:0] bresp;
+  logic               arvalid;
+  logic               arready;
+  logic        [11:0] araddr;
+  logic        [ 2:0] arprot;
+  logic               rvalid;
+  logic               rready;
+  logic        [31:0] rdata;
+  logic        [ 1:0] rresp;
 
   // selector channels
-  logic        ob_req_valid;
-  logic        ob_req_ready;
-  sel_req_t    ob_req;
-  logic        ob_res_valid;
-  logic        ob_res_ready;
-  sel_res_t    ob_res;
-  logic        ib_req_valid;
-  logic        ib_req_ready;
-  sel_req_t    ib_req;
-  logic        ib_res_valid;
-  logic        ib_res_ready;
-  sel_res_t    ib_res;
+  logic               ob_req_valid;
+  logic               ob_req_ready;
+  sel_req_t           ob_req;
+  logic               ob_res_valid;
+  logic               ob_res_ready;
+  sel_res_t           ob_res;
+  logic               ib_req_valid;
+  logic               ib_req_ready;
+  sel_req_t           ib_req;
+  logic               ib_res_valid;
+  logic               ib_res_ready;
+  sel_res_t           ib_res;
 
   // SA and commit channels stay idle
-  logic        sa_req_valid = 1'b0;
-  logic        sa_req_ready;
-  sa_req_t     sa_req = '0;
-  logic        sa_res_valid;
-  sa_res_t     sa_res;
-  logic        commit_req_valid = 1'b0;
-  logic        commit_req_ready;
-  commit_req_t commit_req = '0;
-  logic        commit_rsp_valid;
-  commit_rsp_t commit_rsp;
-  logic        irq;
+  logic               sa_req_valid = 1'b0;
+  logic               sa_req_ready;
+  sa_req_t            sa_req = '0;
+  logic               sa_res_valid;
+  sa_res_t            sa_res;
+  logic               commit_req_valid = 1'b0;
+  logic               commit_req_ready;
+  commit_req_t        commit_req = '0;
+  logic               commit_rsp_valid;
+  commit_rsp_t        commit_rsp;
+  logic               irq;
 
   sme_top dut (
       .clk_i             (clk),
@@ -217,24 +220,25 @@ module tb_cls;
   longint unsigned sweep_running_until = 0;
 
   function automatic void sample_channel(
-      input int unsigned channel, input logic req_valid, input logic req_ready,
-      input sel_req_t req, input logic res_valid, input logic res_ready, input sel_res_t res);
+      input int unsigned channel, input logic req_valid, input logic req_ready, input sel_req_t req,
+      input logic res_valid, input logic res_ready, input sel_res_t res);
     lookup_t lookup;
     int unsigned latency;
     string name = channel == ChannelOut ? "outbound" : "inbound";
 
-    if ($isunknown({req_ready, res_valid})) note_error($sformatf("%s ready or valid unknown", name));
+    if ($isunknown({req_ready, res_valid}))
+      note_error($sformatf("%s ready or valid unknown", name));
 
     if (res_valid === 1'b1 && res_ready) begin
       results[channel]++;
       if (in_flight[channel].size() == 0) begin
         note_error($sformatf("%s result tag 0x%04x without a request in flight", name, res.tag));
       end else begin
-        lookup = in_flight[channel].pop_front();
+        lookup  = in_flight[channel].pop_front();
         latency = int'(cycle - lookup.accept_cycle);
         if (res.tag !== lookup.req.tag) begin
-          note_error($sformatf("%s result tag 0x%04x, expected 0x%04x", name, res.tag,
-                               lookup.req.tag));
+          note_error($sformatf(
+                     "%s result tag 0x%04x, expected 0x%04x", name, res.tag, lookup.req.tag));
         end
         if (latency < LookupLatency) begin
           note_error($sformatf("%s result tag 0x%04x after %0d cycles", name, res.tag, latency));
@@ -249,8 +253,12 @@ module tb_cls;
       end
     end else if (in_flight[channel].size() != 0 && res_ready &&
                  in_flight[channel][0].accept_cycle + LookupLatency == cycle) begin
-      note_error($sformatf("%s tag 0x%04x: no result %0d cycles after acceptance with ready high",
-                           name, in_flight[channel][0].req.tag, LookupLatency));
+      note_error($sformatf(
+                 "%s tag 0x%04x: no result %0d cycles after acceptance with ready high",
+                 name,
+                 in_flight[channel][0].req.tag,
+                 LookupLatency
+                 ));
     end
 
     if (req_valid && req_ready === 1'b1) begin
@@ -267,22 +275,28 @@ module tb_cls;
     end
 
     if (in_flight[channel].size() > ResultFifoDepth) begin
-      note_error($sformatf("%s: %0d lookups outstanding, the result queue holds %0d", name,
-                           in_flight[channel].size(), ResultFifoDepth));
+      note_error($sformatf(
+                 "%s: %0d lookups outstanding, the result queue holds %0d",
+                 name,
+                 in_flight[channel].size(),
+                 ResultFifoDepth
+                 ));
     end
   endfunction
 
   function automatic void verify_results();
     lookup_t lookup;
-    sel_res_t expected;
     bit found;
     for (int unsigned channel = 0; channel < 2; channel++) begin
       while (unverified[channel].size() != 0 && unverified[channel][0].newest <= ref_version) begin
         lookup = unverified[channel].pop_front();
-        found = 1'b0;
+        found  = 1'b0;
         for (int unsigned version = lookup.oldest; version <= lookup.newest; version++) begin
-          if (ref_have_version(version) &&
-              ref_classify(version, dir_e'(channel), lookup.req) == lookup.res) begin
+          if (ref_have_version(
+                  version
+              ) && ref_classify(
+                  version, dir_e'(channel), lookup.req
+              ) == lookup.res) begin
             found = 1'b1;
           end
         end
@@ -300,16 +314,33 @@ module tb_cls;
   endfunction
 
   function automatic string result_text(input sel_res_t res);
-    return $sformatf("matched %0d policy %0d gen %0d action %0d reason %s sa %0d/%0d seq %0d",
-                     res.matched, res.policy.id, res.policy.gen, res.action, res.reason.name(),
-                     res.sa.index, res.sa.gen, res.seq);
+    return $sformatf(
+        "matched %0d policy %0d gen %0d action %0d reason %s sa %0d/%0d seq %0d",
+        res.matched,
+        res.policy.id,
+        res.policy.gen,
+        res.action,
+        res.reason.name(),
+        res.sa.index,
+        res.sa.gen,
+        res.seq
+    );
   endfunction
 
   function automatic string request_text(input sel_req_t req);
     return $sformatf(
         "vrf %0d family %0d src %08x dst %08x proto %0d ports %0d %0d owner %0d %0d/%0d",
-        req.vrf, req.family, req.src_addr, req.dst_addr, req.proto, req.src_port, req.dst_port,
-        req.owner_valid, req.owner.id, req.owner.gen);
+        req.vrf,
+        req.family,
+        req.src_addr,
+        req.dst_addr,
+        req.proto,
+        req.src_port,
+        req.dst_port,
+        req.owner_valid,
+        req.owner.id,
+        req.owner.gen
+    );
   endfunction
 
   // mismatches by the result fields they differ in, against the closest list
@@ -334,18 +365,33 @@ module tb_cls;
     for (int unsigned version = lookup.oldest; version <= lookup.newest; version++) begin
       if (!ref_have_version(version)) continue;
       expected = ref_classify(version, dir_e'(channel), lookup.req);
-      fields = result_diff(lookup.res, expected);
+      fields   = result_diff(lookup.res, expected);
       if (closest == "" || fields.len() < closest.len()) closest = fields;
     end
-    text = $sformatf("%s tag 0x%04x accepted in cycle %0d (%s): got %s, expected %s",
-                     channel == ChannelOut ? "outbound" : "inbound", lookup.req.tag,
-                     lookup.accept_cycle, request_text(lookup.req), result_text(lookup.res),
-                     result_text(ref_classify(lookup.oldest, dir_e'(channel), lookup.req)));
+    text = $sformatf(
+        "%s tag 0x%04x accepted in cycle %0d (%s): got %s, expected %s",
+        channel == ChannelOut ? "outbound" : "inbound",
+        lookup.req.tag,
+        lookup.accept_cycle,
+        request_text(
+            lookup.req
+        ),
+        result_text(
+            lookup.res
+        ),
+        result_text(
+            ref_classify(lookup.oldest, dir_e'(channel), lookup.req)
+        )
+    );
     if (lookup.newest != lookup.oldest) begin
       text = {text, " or ", result_text(ref_classify(lookup.newest, dir_e'(channel), lookup.req))};
     end
-    closest = $sformatf("%s %s result differs in%s", channel == ChannelOut ? "outbound" :
-                        "inbound", lookup.res.reason.name(), closest);
+    closest = $sformatf(
+        "%s %s result differs in%s",
+        channel == ChannelOut ? "outbound" : "inbound",
+        lookup.res.reason.name(),
+        closest
+    );
     if (mismatch_kinds.exists(closest)) mismatch_kinds[closest]++;
     else mismatch_kinds[closest] = 1;
     note_error({text, " (", closest, ")"});

@@ -26,11 +26,13 @@ CLS_TESTS := \
   cls_stall \
   cls_fill
 
+# The gw4 top runs about ten times slower in Verilator than in the simulator, so the
+# Verilator fill stops at half the bank entries to stay within the run time limit.
+# The fill figures come from the simulator run.
+CLS_VL_ARGS_cls_fill := +fill_stop=50
+
 CLS_SIM_TARGETS := $(addprefix test-cls-sim-,$(CLS_TESTS))
-# cls_fill runs in the simulator only: under Verilator it takes longer than the 15-minute
-# run limit, and the fill figure comes from the simulator run.
-CLS_VL_TESTS := $(filter-out cls_fill,$(CLS_TESTS))
-CLS_VL_TARGETS := $(addprefix test-cls-vl-,$(CLS_VL_TESTS))
+CLS_VL_TARGETS := $(addprefix test-cls-vl-,$(CLS_TESTS))
 
 .PHONY: test-cls test-cls-sim test-cls-vl $(CLS_SIM_TARGETS) $(CLS_VL_TARGETS)
 
@@ -45,7 +47,7 @@ $(CLS_VL_DIR)/Vtb_cls: $(CLS_SOURCES)
 	$(call vl_build,$(CLS_VL_DIR),$(CLS_FILES),tb_cls)
 
 $(CLS_VL_TARGETS): test-cls-vl-%: $(CLS_VL_DIR)/Vtb_cls
-	$(call vl_test,$*_vl,$(CLS_VL_DIR),tb_cls,$(CLS_SEED),+test=$* +seed=$(CLS_SEED))
+	$(call vl_test,$*_vl,$(CLS_VL_DIR),tb_cls,$(CLS_SEED),+test=$* +seed=$(CLS_SEED) $(CLS_VL_ARGS_$*))
 
 TEST_TARGETS += test-cls
 

@@ -23,27 +23,26 @@ task automatic random_lookups(input int unsigned count, input string what);
   drain(what);
 endtask
 
-task automatic expect_add(input ref_policy_t policy, input int unsigned entries,
-                          input string what);
+task automatic expect_add(input ref_policy_t policy, input int unsigned entries, input string what);
   cpl_t cpl;
   add_expect(policy, CODE_OK, what, cpl);
-  check(cpl.data[1] == entries, $sformatf("%s: %0d entries, expected %0d", what, cpl.data[1],
-                                          entries));
+  check(cpl.data[1] == entries, $sformatf(
+        "%s: %0d entries, expected %0d", what, cpl.data[1], entries));
 endtask
 
 task automatic expect_too_many(input ref_policy_t policy, input string what);
   cpl_t cpl;
   add_expect(policy, CODE_TOO_MANY_ENTRIES, what, cpl);
-  check(cpl.data[0] == MaxExpansion + 1, $sformatf("%s: count %0d, expected %0d", what,
-                                                   cpl.data[0], MaxExpansion + 1));
+  check(cpl.data[0] == MaxExpansion + 1, $sformatf(
+        "%s: count %0d, expected %0d", what, cpl.data[0], MaxExpansion + 1));
 endtask
 
 task automatic expect_status_bits(input bit epoch, input bit batch_failed, input string what);
   logic [31:0] status;
   read_status(status);
   check(status[StatusEpoch] == epoch && status[StatusBatchFailed] == batch_failed, $sformatf(
-        "%s: STATUS 0x%08x, expected EPOCH %0d BATCH_FAILED %0d", what, status, epoch,
-        batch_failed));
+        "%s: STATUS 0x%08x, expected EPOCH %0d BATCH_FAILED %0d", what, status, epoch, batch_failed
+        ));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -91,7 +90,8 @@ task automatic test_port_ranges();
   expect_lookup(ChannelOut, req, REASON_MATCH, 3, "source port above the single port");
   foreach (inside_ports[k]) begin
     req.dst_port = 16'(inside_ports[k]);
-    expect_lookup(ChannelOut, req, REASON_MATCH, 1, $sformatf("destination port %0d", req.dst_port));
+    expect_lookup(ChannelOut, req, REASON_MATCH, 1, $sformatf("destination port %0d", req.dst_port
+                  ));
   end
   req.dst_port = 65535;
   expect_lookup(ChannelOut, req, REASON_MATCH, 3, "destination port 65535");
@@ -121,7 +121,12 @@ task automatic test_addr_range();
   ref_policy_t policy;
   sel_req_t req;
   logic [31:0] inside_addresses[6] = '{
-      32'h1, 32'h2, 32'h7fff_ffff, 32'h8000_0000, 32'hffff_fffd, 32'hffff_fffe
+      32'h1,
+      32'h2,
+      32'h7fff_ffff,
+      32'h8000_0000,
+      32'hffff_fffd,
+      32'hffff_fffe
   };
 
   start_dut();
@@ -394,24 +399,28 @@ task automatic test_ib_rules();
   req.owner_valid = 1'b1;
   req.owner = '{id: 30, gen: 0};
   lookup(ChannelIn, req, res);
-  check(res.reason == REASON_MATCH && res.action == ACTION_PROTECT && res.sa == sa &&
-            res.policy == req.owner, $sformatf("owner match: %s", result_text(res)));
+  check(
+      res.reason == REASON_MATCH && res.action == ACTION_PROTECT && res.sa == sa &&
+            res.policy == req.owner,
+      $sformatf("owner match: %s", result_text(res)));
   req.owner.gen = 1;
   lookup(ChannelIn, req, res);
-  check(res.reason == REASON_IB_MISMATCH && res.matched && res.policy.id == 30 &&
-            res.action == ACTION_DISCARD && res.sa == 0, $sformatf(
-        "owner generation 1: %s", result_text(res)));
+  check(
+      res.reason == REASON_IB_MISMATCH && res.matched && res.policy.id == 30 &&
+            res.action == ACTION_DISCARD && res.sa == 0,
+      $sformatf("owner generation 1: %s", result_text(res)));
   req.owner = '{id: 31, gen: 0};
   expect_lookup(ChannelIn, req, REASON_IB_MISMATCH, 30, "owner of another policy");
   req.owner_valid = 1'b0;
   lookup(ChannelIn, req, res);
-  check(res.reason == REASON_IB_CLEAR && res.matched && res.policy.id == 30 &&
-            res.action == ACTION_DISCARD && res.sa == 0, $sformatf(
-        "clear packet on protect: %s", result_text(res)));
+  check(
+      res.reason == REASON_IB_CLEAR && res.matched && res.policy.id == 30 &&
+            res.action == ACTION_DISCARD && res.sa == 0,
+      $sformatf("clear packet on protect: %s", result_text(res)));
   req.dst_addr = 32'h0c00_0001;
   lookup(ChannelIn, req, res);
-  check(res.reason == REASON_MATCH && res.action == ACTION_BYPASS && res.policy.id == 31,
-        $sformatf("clear packet on bypass: %s", result_text(res)));
+  check(res.reason == REASON_MATCH && res.action == ACTION_BYPASS && res.policy.id == 31, $sformatf(
+        "clear packet on bypass: %s", result_text(res)));
   req.owner_valid = 1'b1;
   req.owner = '{id: 31, gen: 0};
   expect_lookup(ChannelIn, req, REASON_IB_MISMATCH, 31, "owner on a bypass policy");
@@ -419,9 +428,11 @@ task automatic test_ib_rules();
   // the outbound channel ignores the owner
   req.owner = '{id: 99, gen: 9};
   lookup(ChannelOut, req, res);
-  check(res.reason == REASON_MATCH && res.action == ACTION_PROTECT && res.policy.id == 33 &&
-            res.sa == wide_policy(33, DIR_OUT, 0, ACTION_PROTECT, 1).sa, $sformatf(
-        "outbound protect with an owner: %s", result_text(res)));
+  check(
+      res.reason == REASON_MATCH && res.action == ACTION_PROTECT && res.policy.id == 33 &&
+            res.sa == wide_policy(
+      33, DIR_OUT, 0, ACTION_PROTECT, 1).sa, $sformatf(
+      "outbound protect with an owner: %s", result_text(res)));
 
   // delete and re-add moves the generation on
   cmd_expect(OP_POLICY_DELETE, id_args(30), CODE_OK, "delete 30");
@@ -433,8 +444,8 @@ task automatic test_ib_rules();
   check(cpl.data[0][7:0] == 1, $sformatf("re-added 30 has generation %0d", cpl.data[0][7:0]));
   commit("commit re-add of 30");
   lookup(ChannelIn, req, res);
-  check(res.reason == REASON_IB_MISMATCH && res.policy == policy_ref_t'{id: 30, gen: 1}, $sformatf(
-        "owner with the old generation: %s", result_text(res)));
+  check(res.reason == REASON_IB_MISMATCH && res.policy == policy_ref_t'{id: 30, gen: 1},
+        $sformatf("owner with the old generation: %s", result_text(res)));
   req.owner.gen = 1;
   expect_lookup(ChannelIn, req, REASON_MATCH, 30, "owner with the new generation");
 
@@ -557,8 +568,8 @@ task automatic test_empty_commit();
     if (ref_live_ids.size() != 0) begin
       id = ref_live_ids[random_below(ref_live_ids.size())];
       if (ref_is_staged(id)) begin
-        cmd_run(OP_POLICY_MODIFY, modify_args(id, 1, action_e'(random_below(3)), 0, '0, 1,
-                                               random_below(16)), cpl);
+        cmd_run(OP_POLICY_MODIFY, modify_args(
+                id, 1, action_e'(random_below(3)), 0, '0, 1, random_below(16)), cpl);
       end
     end
 
@@ -590,14 +601,12 @@ endtask
 // Tuples
 // -----------------------------------------------------------------------------
 
-function automatic args_t tuple_args(input int unsigned tuple, input int unsigned src_len,
-                                     input int unsigned dst_len, input bit proto_exact,
-                                     input int unsigned src_port_len,
-                                     input int unsigned dst_port_len);
+function automatic args_t tuple_args(
+    input int unsigned tuple, input int unsigned src_len, input int unsigned dst_len,
+    input bit proto_exact, input int unsigned src_port_len, input int unsigned dst_port_len);
   args_t args = '0;
   args[0] = 32'(tuple);
-  args[1] = {proto_exact, 2'b0, 5'(dst_port_len), 3'b0, 5'(src_port_len), 8'(dst_len),
-             8'(src_len)};
+  args[1] = {proto_exact, 2'b0, 5'(dst_port_len), 3'b0, 5'(src_port_len), 8'(dst_len), 8'(src_len)};
   args[2] = random_word();
   args[3] = random_word();
   args[4] = random_word();
@@ -633,9 +642,9 @@ task automatic test_tuple_set();
              "tuple set with a delete staged");
   commit("commit delete of 1");
   foreach (lengths[t]) begin
-    cmd_expect(OP_TUPLE_SET, tuple_args(t, lengths[t][0], lengths[t][1], lengths[t][2],
-                                        lengths[t][3], lengths[t][4]), CODE_OK,
-               $sformatf("tuple %0d on empty tables", t));
+    cmd_expect(OP_TUPLE_SET, tuple_args(
+               t, lengths[t][0], lengths[t][1], lengths[t][2], lengths[t][3], lengths[t][4]),
+               CODE_OK, $sformatf("tuple %0d on empty tables", t));
   end
 
   // classification follows the model with the new tuples
@@ -647,8 +656,8 @@ task automatic test_tuple_set();
 
   // With a source length in tuple 7 a full wildcard has no tuple and can only go to
   // the stash, and 90 such entries cannot all go there.
-  for (int unsigned id = 0; id < 40; id++) cmd_expect(OP_POLICY_DELETE, id_args(id), CODE_OK,
-                                                      "delete random policy");
+  for (int unsigned id = 0; id < 40; id++)
+    cmd_expect(OP_POLICY_DELETE, id_args(id), CODE_OK, "delete random policy");
   commit("commit deletes");
   cmd_expect(OP_TUPLE_SET, tuple_args(7, 8, 0, 0, 0, 0), CODE_OK, "tuple 7 with a /8 source");
   allow_table_full = 1'b1;

@@ -51,9 +51,18 @@ task automatic finish_test();
   if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
   if (ob_sink.errors != 0) note_error({"outbound result channel: ", ob_sink.first_error});
   if (ib_sink.errors != 0) note_error({"inbound result channel: ", ib_sink.first_error});
-  $display("lookups accepted %0d %0d, results %0d %0d, checked %0d %0d (%0d matched, %0d no match, %0d during a commit), %0d dropped by resets",
-           accepted[0], accepted[1], results[0], results[1], checked[0], checked[1],
-           matched_results, no_match_results, during_commit, dropped_at_reset);
+  $display(
+      "%0d cycles, lookups accepted %0d %0d, results %0d %0d (%0d %0d after exactly %0d cycles), checked %0d %0d (%0d matched, %0d no match, %0d during a commit), %0d dropped by resets",
+      cycle, accepted[0], accepted[1], results[0], results[1], on_time[0], on_time[1],
+      LookupLatency, checked[0], checked[1], matched_results, no_match_results, during_commit,
+      dropped_at_reset);
+  if (in_flight[0].size() + in_flight[1].size() + unverified[0].size() + unverified[1].size() != 0) begin
+    note_error($sformatf(
+               "%0d lookups not checked at the end",
+               in_flight[0].size() + in_flight[1].size() + unverified[0].size() +
+                             unverified[1].size()
+               ));
+  end
   foreach (mismatch_kinds[kind]) $display("%0d mismatches: %s", mismatch_kinds[kind], kind);
   test_done = 1'b1;
   if (error_count == 0) begin
@@ -105,10 +114,13 @@ endfunction
 // a value in [low, high], often one of the bounds
 function automatic logic [63:0] random_between(input logic [63:0] low, input logic [63:0] high);
   logic [63:0] span = high - low;
-  case (random_below(6))
+  case (random_below(
+      6
+  ))
     0: return low;
     1: return high;
-    default: return span == '1 ? {random_word(), random_word()} :
+    default:
+    return span == '1 ? {random_word(), random_word()} :
         low + ({random_word(), random_word()} % (span + 1));
   endcase
 endfunction
@@ -127,7 +139,6 @@ typedef struct packed {
 issued_t commands[$];
 logic [15:0] next_command_tag = 16'h1000;
 bit allow_table_full = 1'b0;
-int unsigned table_full_count = 0;
 bit trace_commands = 1'b0;
 
 // -----------------------------------------------------------------------------
@@ -180,8 +191,8 @@ endtask
 
 task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   bus_request_t request;
-  int unsigned ticket;
-  request.op = BusRead;
+  int unsigned  ticket;
+  request.op   = BusRead;
   request.addr = addr;
   bus_call(request, ticket);
   data = bus_read_data[ticket];
@@ -190,8 +201,8 @@ endtask
 
 task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
   bus_request_t request;
-  int unsigned ticket;
-  request.op = BusWrite;
+  int unsigned  ticket;
+  request.op   = BusWrite;
   request.addr = addr;
   request.data = data;
   bus_call(request, ticket);
@@ -199,7 +210,7 @@ endtask
 
 task automatic cmd_push(input logic [7:0] opcode, input args_t args);
   bus_request_t request;
-  int unsigned ticket;
+  int unsigned  ticket;
   request.op = BusPush;
   request.opcode = opcode;
   request.args = args;
@@ -209,7 +220,7 @@ endtask
 // takes the oldest completion, checked against the model and popped
 task automatic cmd_collect(output cpl_t cpl);
   bus_request_t request;
-  int unsigned ticket;
+  int unsigned  ticket;
   request.op = BusCollect;
   bus_call(request, ticket);
   cpl = bus_completions[ticket];
@@ -269,7 +280,8 @@ endtask
 function automatic void tighten_versions(input longint unsigned seen_cycle);
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
-      if (in_flight[channel][k].accept_cycle > seen_cycle) in_flight[channel][k].oldest = ref_version;
+      if (in_flight[channel][k].accept_cycle > seen_cycle)
+        in_flight[channel][k].oldest = ref_version;
     end
     for (int unsigned k = 0; k < unverified[channel].size(); k++) begin
       if (unverified[channel][k].accept_cycle > seen_cycle) begin
@@ -298,16 +310,17 @@ task automatic serve_collect(output cpl_t cpl);
     if (entry[0][31]) break;
     if (cycle > deadline) fail_now($sformatf("no completion in %0d cycles", command_timeout));
   end
-  for (int unsigned word = 1; word < 6; word++) serve_read(AddrEvqHead0 + 12'(4 * word), entry[word]);
+  for (int unsigned word = 1; word < 6; word++)
+    serve_read(AddrEvqHead0 + 12'(4 * word), entry[word]);
   serve_write(AddrEvqPop, 0);
 
-  issued = commands.pop_front();
+  issued   = commands.pop_front();
   cpl.code = code_e'(entry[0][23:16]);
   for (int unsigned word = 0; word < CplDataWords; word++) cpl.data[word] = entry[2+word];
   if (entry[0][7:0] !== issued.cmd.opcode || entry[1] !== {16'h0, issued.cmd.tag} ||
       entry[0][30:24] !== 0 || entry[0][15:8] !== 0) begin
-    note_error($sformatf("completion head 0x%08x 0x%08x for %s", entry[0], entry[1],
-                         op_text(issued.cmd)));
+    note_error($sformatf(
+               "completion head 0x%08x 0x%08x for %s", entry[0], entry[1], op_text(issued.cmd)));
   end
 
   // lookups still in flight may add to any counter
@@ -324,8 +337,15 @@ task automatic serve_collect(output cpl_t cpl);
   if (!ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
   if (issued.cmd.opcode == OP_COMMIT) tighten_versions(seen_cycle);
   if (cpl.code == CODE_TABLE_FULL) begin
-    table_full_count++;
-    if (!allow_table_full) note_error({"TABLE_FULL far below capacity: ", op_text(issued.cmd)});
+    if (!allow_table_full) begin
+      note_error($sformatf(
+                 "TABLE_FULL far below capacity, %0d entries held: %s",
+                 ref_entries_held(),
+                 op_text(
+                     issued.cmd
+                 )
+                 ));
+    end
   end
 endtask
 
@@ -336,7 +356,8 @@ initial begin : bus_server
   forever begin
     wait (bus_requests.size() != 0);
     request = bus_requests.pop_front();
-    if (request.random) request.policy = random_policy(request.policy.id, request.budget, request.spread);
+    if (request.random)
+      request.policy = random_policy(request.policy.id, request.budget, request.spread);
     if (request.encode) request.args = ref_encode_add(request.policy);
     case (request.op)
       BusRead: begin
@@ -344,7 +365,7 @@ initial begin : bus_server
         bus_read_data[request.ticket] = data;
       end
       BusWrite: serve_write(request.addr, request.data);
-      BusPush: serve_push(request.opcode, request.args);
+      BusPush:  serve_push(request.opcode, request.args);
       BusCollect: begin
         serve_collect(cpl);
         bus_completions[request.ticket] = cpl;
@@ -353,8 +374,16 @@ initial begin : bus_server
         serve_push(request.opcode, request.args);
         serve_collect(cpl);
         if (request.check_code && cpl.code !== request.code) begin
-          note_error($sformatf("%s: completion %s, expected %s", request.what,
-                               code_text(cpl.code), code_text(request.code)));
+          note_error($sformatf(
+                     "%s: completion %s, expected %s",
+                     request.what,
+                     code_text(
+                         cpl.code
+                     ),
+                     code_text(
+                         request.code
+                     )
+                     ));
         end
         bus_completions[request.ticket] = cpl;
       end
@@ -422,7 +451,7 @@ endtask
 task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t cpl);
   bus_request_t request;
   request.opcode = opcode;
-  request.args = args;
+  request.args   = args;
   bus_run(request, cpl);
 endtask
 
@@ -464,9 +493,8 @@ function automatic args_t id_args(input int unsigned id, input logic [31:0] uppe
 endfunction
 
 function automatic args_t modify_args(input int unsigned id, input bit set_action,
-                                      input action_e action, input bit set_sa,
-                                      input sa_handle_t sa, input bit set_prio,
-                                      input int unsigned prio);
+                                      input action_e action, input bit set_sa, input sa_handle_t sa,
+                                      input bit set_prio, input int unsigned prio);
   args_t args = '0;
   args[0] = {1'b0, set_prio, set_sa, set_action, 10'h0, action, 4'h0, 12'(id)};
   args[1] = 32'(prio);
@@ -500,7 +528,7 @@ endtask
 
 task automatic push_random(input int unsigned id, input int unsigned budget);
   bus_request_t request;
-  int unsigned ticket;
+  int unsigned  ticket;
   request.op = BusPush;
   request.opcode = OP_POLICY_ADD;
   request.encode = 1'b1;
@@ -561,13 +589,13 @@ function automatic void range_of(input int unsigned width, input int unsigned co
   logic [63:0] middle = 64'(1) << (width - 1);
   int unsigned below;
   if (count <= 1) begin
-    low = middle;
+    low  = middle;
     high = middle;
     return;
   end
   below = (count + 1) / 2;
   if (below > width - 1) below = width - 1;
-  low = middle - ((64'(1) << below) - 1);
+  low  = middle - ((64'(1) << below) - 1);
   high = middle + ((64'(1) << (count - below)) - 2);
 endfunction
 
@@ -581,7 +609,9 @@ endfunction
 // and such entries of one VRF and direction share a key in every tuple that can hold
 // them.
 function automatic logic [15:0] popular_port();
-  case (random_below(5))
+  case (random_below(
+      5
+  ))
     0: return 16'd22;
     1: return 16'd53;
     2: return 16'd80;
@@ -591,7 +621,7 @@ function automatic logic [15:0] popular_port();
 endfunction
 
 function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
-                                             input bit spread = 1'b1);
+                                              input bit spread = 1'b1);
   ref_policy_t policy = '0;
   logic [63:0] low;
   logic [63:0] high;
@@ -630,7 +660,9 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
       policy.selector.dst_port_hi = policy.selector.dst_port_lo;
     end else begin
       base = AddrWidth'({8'd10, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
-      case (random_below(spread ? 3 : 4))
+      case (random_below(
+          spread ? 3 : 4
+      ))
         0: begin
           length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
               random_below(AddrWidth + 1);
@@ -654,7 +686,9 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
         end
       endcase
       base = AddrWidth'({8'd11, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
-      case (random_below(spread ? 3 : 4))
+      case (random_below(
+          spread ? 3 : 4
+      ))
         0: begin
           length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
               8 + random_below(AddrWidth - 7);
@@ -677,7 +711,9 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
           policy.selector.dst_hi = '1;
         end
       endcase
-      case (random_below(4))
+      case (random_below(
+          4
+      ))
         0: begin
           policy.selector.src_port_lo = 0;
           policy.selector.src_port_hi = '1;
@@ -692,13 +728,16 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
           policy.selector.src_port_hi = 16'(low + random_below(3000));
         end
       endcase
-      case (random_below(4))
+      case (random_below(
+          4
+      ))
         0: begin
           policy.selector.dst_port_lo = 0;
           policy.selector.dst_port_hi = '1;
         end
         1: begin
-          policy.selector.dst_port_lo = spread && chance(50) ? popular_port() : 16'(random_below(1024));
+          policy.selector.dst_port_lo = spread && chance(50) ? popular_port() :
+              16'(random_below(1024));
           policy.selector.dst_port_hi = policy.selector.dst_port_lo;
         end
         default: begin
@@ -737,8 +776,7 @@ logic [TagWidth-1:0] next_lookup_tag[2] = '{16'h0000, 16'h8000};
 
 function automatic sel_req_t base_request(input int unsigned vrf, input logic [31:0] src,
                                           input logic [31:0] dst, input int unsigned proto,
-                                          input int unsigned src_port,
-                                          input int unsigned dst_port);
+                                          input int unsigned src_port, input int unsigned dst_port);
   sel_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.family = FAMILY_IPV4;
@@ -780,7 +818,9 @@ function automatic sel_req_t random_request(input int unsigned channel);
   req.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
   req.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
   if (chance(20)) req.dst_port = popular_port();
-  case (random_below(12))
+  case (random_below(
+      12
+  ))
     0: req.src_addr = sel.src_lo - 1;
     1: req.src_addr = sel.src_hi + 1;
     2: req.dst_port = sel.dst_port_hi + 1;
@@ -843,8 +883,8 @@ task automatic lookup(input int unsigned channel, input sel_req_t req, output se
 endtask
 
 // a lookup whose outcome the test states itself, on top of the model's check
-task automatic expect_lookup(input int unsigned channel, input sel_req_t req,
-                             input reason_e reason, input int unsigned id, input string what);
+task automatic expect_lookup(input int unsigned channel, input sel_req_t req, input reason_e reason,
+                             input int unsigned id, input string what);
   lookup_request_t request;
   sel_res_t res;
   request.channel = channel;
@@ -864,23 +904,35 @@ task automatic serve_lookup(input lookup_request_t request, output sel_res_t res
   tag = next_lookup_tag[channel];
   watched[channel][tag] = 1'b1;
   send_lookup(channel, request.req, tag);
-  while (!verified[channel].exists(tag)) begin
+  while (!verified[channel].exists(
+      tag
+  )) begin
     @(posedge clk);
     if (cycle > deadline) begin
-      fail_now($sformatf("%s lookup tag 0x%04x: no checked result in %0d cycles",
-                         channel == ChannelOut ? "outbound" : "inbound", tag, LookupTimeout));
+      fail_now($sformatf(
+               "%s lookup tag 0x%04x: no checked result in %0d cycles",
+               channel == ChannelOut ? "outbound" : "inbound",
+               tag,
+               LookupTimeout
+               ));
     end
   end
   res = verified[channel][tag];
   verified[channel].delete(tag);
   if (!request.check_outcome) return;
   if (request.reason == REASON_NO_MATCH) begin
-    check(!res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD,
-          $sformatf("%s: %s, expected NO_MATCH", request.what, result_text(res)));
+    check(!res.matched && res.reason == REASON_NO_MATCH && res.action == ACTION_DISCARD, $sformatf(
+          "%s: %s, expected NO_MATCH", request.what, result_text(res)));
   end else begin
-    check(res.matched && res.reason == request.reason && res.policy.id == request.id,
-          $sformatf("%s: %s, expected %s with policy %0d", request.what, result_text(res),
-                    request.reason.name(), request.id));
+    check(res.matched && res.reason == request.reason && res.policy.id == request.id, $sformatf(
+          "%s: %s, expected %s with policy %0d",
+          request.what,
+          result_text(
+              res
+          ),
+          request.reason.name(),
+          request.id
+          ));
   end
 endtask
 
@@ -920,13 +972,28 @@ endtask
 // waits until every lookup sent has a checked result
 task automatic drain(input string what);
   longint unsigned deadline = cycle + 20000;
-  while (backlog(ChannelOut) != 0 || backlog(ChannelIn) != 0 || in_flight[0].size() != 0 ||
-         in_flight[1].size() != 0 || unverified[0].size() != 0 || unverified[1].size() != 0) begin
+  while (backlog(
+      ChannelOut
+  ) != 0 || backlog(
+      ChannelIn
+  ) != 0 || in_flight[0].size() != 0 || in_flight[1].size() != 0 || unverified[0].size() != 0 ||
+      unverified[1].size() != 0) begin
     @(posedge clk);
     if (cycle > deadline) begin
-      fail_now($sformatf("%s: lookups not drained, backlog %0d %0d, in flight %0d %0d, unchecked %0d %0d",
-                         what, backlog(ChannelOut), backlog(ChannelIn), in_flight[0].size(),
-                         in_flight[1].size(), unverified[0].size(), unverified[1].size()));
+      fail_now($sformatf(
+               "%s: lookups not drained, backlog %0d %0d, in flight %0d %0d, unchecked %0d %0d",
+               what,
+               backlog(
+                   ChannelOut
+               ),
+               backlog(
+                   ChannelIn
+               ),
+               in_flight[0].size(),
+               in_flight[1].size(),
+               unverified[0].size(),
+               unverified[1].size()
+               ));
     end
   end
 endtask
@@ -935,8 +1002,8 @@ function automatic void set_traffic(input int unsigned valid_percent,
                                     input int unsigned ready_percent);
   ob_driver.valid_percent = valid_percent;
   ib_driver.valid_percent = valid_percent;
-  ob_sink.ready_percent = ready_percent;
-  ib_sink.ready_percent = ready_percent;
+  ob_sink.ready_percent   = ready_percent;
+  ib_sink.ready_percent   = ready_percent;
 endfunction
 
 // POLICY_READ of every id that was used, checked by the model

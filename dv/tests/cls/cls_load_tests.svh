@@ -1,7 +1,7 @@
 // Random, load, reset, performance and fill tests
 
-// ids added in the open batch; the random commands never delete them again before the
-// commit, because the specification leaves the generation of such an id open
+// Ids added in the open batch. Random commands never delete them before the commit,
+// because the generation such an id then gets is not defined.
 bit added_in_batch[int unsigned];
 
 function automatic void close_batch_on(input cmd_t cmd, input cpl_t cpl);
@@ -54,16 +54,33 @@ function automatic void random_command(input int unsigned limit, output logic [7
     opcode = OP_POLICY_MODIFY;
     id = ref_live_ids.size() != 0 && chance(95) ? ref_live_ids[random_below(ref_live_ids.size())] :
         random_below(limit);
-    args = modify_args(id, chance(60), action_e'(random_below(chance(3) ? 4 : 3)), chance(40),
-                       '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())},
-                       chance(50), random_below(4) == 0 ? random_word() : random_below(16));
+    args = modify_args(
+        id,
+        chance(
+            60
+        ),
+        action_e'(random_below(
+            chance(3) ? 4 : 3
+        )),
+        chance(
+            40
+        ),
+        '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())},
+        chance(
+            50
+        ),
+        random_below(
+            4
+        ) == 0 ? random_word() : random_below(
+            16)
+    );
   end else if (pick < 90) begin
     opcode = OP_COMMIT;
   end else if (pick < 95) begin
     opcode = OP_ABORT;
   end else begin
     opcode = chance(50) ? OP_POLICY_READ : OP_COUNTER_READ;
-    args = id_args(random_below(limit), chance(50) ? 32'h8000_0000 : 0);
+    args   = id_args(random_below(limit), chance(50) ? 32'h8000_0000 : 0);
   end
 endfunction
 
@@ -125,8 +142,7 @@ task automatic random_policies_and_lookups(input bit spread);
 
   random_lookups(lookups, "random lookups");
   check(matched_results > lookups / 4 && no_match_results > lookups / 20, $sformatf(
-        "weak stimulus: %0d matched and %0d unmatched results", matched_results,
-        no_match_results));
+        "weak stimulus: %0d matched and %0d unmatched results", matched_results, no_match_results));
   read_back_policies(512);
   foreach (ref_live_ids[k]) cmd_run(OP_COUNTER_READ, id_args(ref_live_ids[k]), cpl);
 endtask
@@ -214,12 +230,12 @@ task automatic test_reset_traffic();
       req.src_port = old_policies[k].selector.src_port_lo;
       req.dst_port = old_policies[k].selector.dst_port_hi;
       expect_lookup(old_policies[k].selector.dir == DIR_OUT ? ChannelOut : ChannelIn, req,
-                    REASON_NO_MATCH, 0, $sformatf("round %0d: old policy %0d", round,
-                                                  old_policies[k].id));
+                    REASON_NO_MATCH, 0, $sformatf(
+                    "round %0d: old policy %0d", round, old_policies[k].id));
     end
     random_lookups(200, "random lookups after reset");
-    check(matched_results == matched_before && checked[0] + checked[1] > checked_before,
-          $sformatf("round %0d: matched results after the reset", round));
+    check(matched_results == matched_before && checked[0] + checked[1] > checked_before, $sformatf(
+          "round %0d: matched results after the reset", round));
     for (int unsigned id = 0; id < 31; id++) cmd_run(OP_POLICY_READ, id_args(id), cpl);
     for (int unsigned id = 0; id < 31; id++) cmd_run(OP_COUNTER_READ, id_args(id), cpl);
   end
@@ -276,11 +292,12 @@ task automatic test_throughput();
   check(accepted_in_window >= 3 * (window / 4), $sformatf(
         "%0d lookups accepted in %0d cycles, below 3 in 4", accepted_in_window, window));
   check(window_accepts_min >= 3, $sformatf(
-        "only %0d lookups in some 4 consecutive cycles with both channels valid",
-        window_accepts_min));
+        "only %0d lookups in some 4 consecutive cycles with both channels valid", window_accepts_min
+        ));
   check(same_channel_accepts == 0, $sformatf(
         "%0d accepts followed one from the same channel with both channels valid",
-        same_channel_accepts));
+        same_channel_accepts
+        ));
   check(ref_version - commits_before >= 2, "fewer than two commits in the window");
 
   commands_stop = 1'b1;
@@ -305,15 +322,19 @@ task automatic test_stall();
   repeat (300) @(posedge clk);
   @(negedge clk);
   outbound_before = accepted[ChannelOut];
-  inbound_before = accepted[ChannelIn];
+  inbound_before  = accepted[ChannelIn];
   repeat (window) @(negedge clk);
   figure("cls_stall_outstanding", $sformatf("%0d", in_flight[ChannelOut].size()));
   check(accepted[ChannelOut] == outbound_before, $sformatf(
         "%0d outbound lookups accepted with results stalled and %0d outstanding",
-        accepted[ChannelOut] - outbound_before, in_flight[ChannelOut].size()));
+        accepted[ChannelOut] - outbound_before,
+        in_flight[ChannelOut].size()
+        ));
   check(accepted[ChannelIn] - inbound_before >= 3 * (window / 4), $sformatf(
         "%0d inbound lookups in %0d cycles next to a stalled outbound channel",
-        accepted[ChannelIn] - inbound_before, window));
+        accepted[ChannelIn] - inbound_before,
+        window
+        ));
 
   ob_sink.ready_percent = 100;
   stop_feeders("stall traffic");
@@ -338,8 +359,11 @@ task automatic test_latency();
   figure("cls_latency_min", $sformatf("%0d", latency_min));
   figure("cls_latency_max", $sformatf("%0d", latency_max));
   check(latency_min == LookupLatency && latency_max == LookupLatency, $sformatf(
-        "latency %0d to %0d cycles with results ready, expected %0d", latency_min, latency_max,
-        LookupLatency));
+        "latency %0d to %0d cycles with results ready, expected %0d",
+        latency_min,
+        latency_max,
+        LookupLatency
+        ));
 
   // with backpressure the scoreboard still checks every result that was due on time
   latency_max = 0;
@@ -383,8 +407,9 @@ function automatic ref_policy_t fill_policy(input int unsigned id);
   range_of(PortWidth, entries, low, high);
   policy.selector.dst_port_lo = 16'(low) ^ 16'(random_below(16) << 12);
   policy.selector.dst_port_hi = 16'(high) ^ 16'(random_below(16) << 12);
-  if (policy.selector.dst_port_lo > policy.selector.dst_port_hi ||
-      ref_entry_count(policy.selector) != entries) begin
+  if (policy.selector.dst_port_lo > policy.selector.dst_port_hi || ref_entry_count(
+          policy.selector
+      ) != entries) begin
     policy.selector.dst_port_lo = 16'(low);
     policy.selector.dst_port_hi = 16'(high);
   end
@@ -393,9 +418,12 @@ endfunction
 
 // Adds batches of random policies until the first TABLE_FULL, and on to the target
 // fill if that came earlier, so both the fill at the first refusal and the refusal
-// rate below the target are measured.
+// rate below the target are measured. With +fill_stop=P the adds stop at P percent
+// of the bank entries instead, which checks only that nothing is refused below P.
 task automatic test_fill();
   int unsigned batch = 32;
+  int unsigned stop_percent = 0;
+  int unsigned stop_entries;
   int unsigned target = (ExpandedEntries * 85) / 100;
   int unsigned attempts = 0;
   int unsigned rejected = 0;
@@ -417,6 +445,8 @@ task automatic test_fill();
   bit failed;
 
   void'($value$plusargs("fill_batch=%d", batch));
+  void'($value$plusargs("fill_stop=%d", stop_percent));
+  stop_entries = (ExpandedEntries * stop_percent) / 100;
 
   // Near capacity an add may walk many cuckoo moves, so allow far more than the
   // usual command time.
@@ -427,9 +457,11 @@ task automatic test_fill();
 
   // A batch with a TABLE_FULL is aborted and added again without the refused
   // policies, so only complete batches are committed.
-  while (next_id < NumPolicies && (!full_seen || committed_entries < target)) begin
+  while (next_id < NumPolicies && (!full_seen || committed_entries < target) &&
+         (stop_percent == 0 || committed_entries < stop_entries)) begin
     pending.delete();
-    while (pending.size() < batch && next_id < NumPolicies) pending.push_back(fill_policy(next_id++));
+    while (pending.size() < batch && next_id < NumPolicies)
+    pending.push_back(fill_policy(next_id++));
     forever begin
       placed.delete();
       failed = 1'b0;
@@ -469,23 +501,33 @@ task automatic test_fill();
   allow_table_full = 1'b0;
 
   held = committed_entries;
-  check(held == ref_entries_held(), $sformatf("testbench counted %0d entries, the model %0d",
-                                              held, ref_entries_held()));
-  figure("cls_fill_first_full", full_seen ? $sformatf(
-         "%.4f", real'(first_full) / real'(ExpandedEntries)) : "none");
-  figure("cls_fill_reached", $sformatf("%.4f", real'(held) / real'(ExpandedEntries)));
-  figure("cls_fill_rejected_below_target", $sformatf(
-         "%.5f", attempts_to_target == 0 ? 0.0 :
-                 real'(rejected_to_target) / real'(attempts_to_target)));
-  figure("cls_fill_longest_add_cycles", $sformatf("%0d", longest_add));
+  check(held == ref_entries_held(), $sformatf(
+        "testbench counted %0d entries, the model %0d", held, ref_entries_held()));
   $display("fill: %0d policies committed, %0d entries, %0d of %0d adds refused in %0d cycles",
            ref_live_ids.size(), held, rejected, attempts, cycle - started);
-  check(held >= target, $sformatf("filled %0d of %0d expanded entries, target %0d", held,
-                                  ExpandedEntries, target));
-  check(rejected_to_target * 1000 < attempts_to_target, $sformatf(
-        "%0d of %0d adds refused below %0d entries", rejected_to_target, attempts_to_target,
-        target));
-  check(full_seen, "no TABLE_FULL before the policy ids ran out");
+  if (stop_percent != 0) begin
+    $display(
+        "fill: stopped at %0d%% by +fill_stop, the first TABLE_FULL and the %0d%% target were not measured",
+        stop_percent, 85);
+    check(rejected == 0, $sformatf(
+          "%0d of %0d adds refused below %0d entries", rejected, attempts, stop_entries));
+  end else begin
+    figure("cls_fill_first_full", full_seen ? $sformatf(
+           "%.4f", real'(first_full) / real'(ExpandedEntries)) : "none");
+    figure("cls_fill_reached", $sformatf("%.4f", real'(held) / real'(ExpandedEntries)));
+    figure("cls_fill_rejected_below_target", $sformatf(
+           "%.5f",
+           attempts_to_target == 0 ? 0.0 : real'(rejected_to_target) / real'(attempts_to_target)
+           ));
+    figure("cls_fill_longest_add_cycles", $sformatf("%0d", longest_add));
+    check(held >= target, $sformatf(
+          "filled %0d of %0d expanded entries, target %0d", held, ExpandedEntries, target));
+    check(
+        rejected_to_target * 1000 < attempts_to_target, $sformatf(
+        "%0d of %0d adds refused below %0d entries", rejected_to_target, attempts_to_target, target
+        ));
+    check(full_seen, "no TABLE_FULL before the policy ids ran out");
+  end
 
   // classification of a full table, sampled
   set_traffic(100, 90);
