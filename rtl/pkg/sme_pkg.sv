@@ -27,6 +27,18 @@ package sme_pkg;
   localparam int unsigned BestStage = TssLatency + PriLatency;
   localparam int unsigned ActionReadStage = BestStage + 1;
 
+  // outbound sequence allocation: request at AllocStage, answer AllocLatency cycles later
+  localparam int unsigned AllocStage = ActionReadStage + 4;
+  localparam int unsigned AllocLatency = 5;
+
+  // SA side
+  localparam int unsigned WindowSize = 256;
+  localparam int unsigned SadWays = 2;
+  localparam int unsigned SadSlots = 5;
+  localparam int unsigned SadMaxMoves = 64;
+  localparam int unsigned SadLatency = 8;
+  localparam int unsigned UpdateSlots = 16;
+
   // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
@@ -53,6 +65,9 @@ package sme_pkg;
   localparam int unsigned BucketSlotWidth = $clog2(BucketSlots);
   localparam int unsigned StashSlotWidth = $clog2(StashSlots);
   localparam int unsigned ExpansionCountWidth = $clog2(MaxExpansion + 1);
+  localparam int unsigned SaRowWidth = $clog2(NumSas);
+  localparam int unsigned SadRowWidth = $clog2(SadRows);
+  localparam int unsigned SadSlotWidth = $clog2(SadSlots);
 
   // ---------------------------------------------------------------------------
   // Enumerations
@@ -122,7 +137,8 @@ package sme_pkg;
     OP_SA_ADD        = 8'h10,
     OP_SA_DELETE     = 8'h11,
     OP_SA_READ       = 8'h12,
-    OP_ENGINE_SYNC   = 8'h13
+    OP_ENGINE_SYNC   = 8'h13,
+    OP_SA_MODIFY     = 8'h14
   } opcode_e;
 
   // completion codes
@@ -141,7 +157,9 @@ package sme_pkg;
     CODE_NOT_BUILT         = 8'h0b,
     CODE_STALE_HANDLE      = 8'h0c,
     CODE_NOT_POISONED      = 8'h0d,
-    CODE_ENGINE_NOT_SYNCED = 8'h0e
+    CODE_ENGINE_NOT_SYNCED = 8'h0e,
+    CODE_KEY_IN_USE        = 8'h0f,
+    CODE_WRONG_DIRECTION   = 8'h10
   } code_e;
 
   // event types
@@ -242,6 +260,116 @@ package sme_pkg;
     logic [TagWidth-1:0] tag;
     commit_status_e      status;
   } commit_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // SA hash (sme_sad)
+  // ---------------------------------------------------------------------------
+
+  // inbound SA key; an IPv4 outer address sits in the top 32 bits in gw46
+  typedef struct packed {
+    logic [VrfWidth-1:0]  vrf;
+    family_e              family;
+    logic [AddrWidth-1:0] dst_addr;
+    logic [SpiWidth-1:0]  spi;
+  } sa_key_t;
+
+  // SA hash result of one SA channel request, SadLatency cycles after acceptance
+  typedef struct packed {
+    logic [TagWidth-1:0]   tag;
+    logic [31:0]           seq_low;
+    logic                  found;
+    logic                  uncorrectable;
+    logic [SaRowWidth-1:0] index;
+  } sad_hit_t;
+
+  typedef enum logic [1:0] {
+    SAD_OP_INSERT = 2'd0,
+    SAD_OP_DELETE = 2'd1,
+    SAD_OP_FIND   = 2'd2
+  } sad_op_e;
+
+  typedef struct packed {
+    sad_op_e               op;
+    sa_key_t               key;
+    logic [SaRowWidth-1:0] index;
+  } sad_req_t;
+
+  typedef enum logic [2:0] {
+    SAD_OK        = 3'd0,
+    SAD_EXISTS    = 3'd1,
+    SAD_NOT_FOUND = 3'd2,
+    SAD_FULL      = 3'd3,
+    SAD_ECC       = 3'd4
+  } sad_status_e;
+
+  typedef struct packed {
+    sad_status_e           status;
+    logic [SaRowWidth-1:0] index;
+  } sad_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // SA state operations (sme_seq)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [63:0] soft_packets;
+    logic [63:0] hard_packets;
+    logic [63:0] soft_bytes;
+    logic [63:0] hard_bytes;
+    logic [63:0] soft_seq;
+    logic [63:0] hard_seq;
+  } sa_limits_t;
+
+  // outbound allocation, from sme_act at AllocStage
+  typedef struct packed {
+    sa_handle_t             sa;
+    logic [LengthWidth-1:0] length;
+  } alloc_req_t;
+
+  typedef enum logic [1:0] {
+    ALLOC_OK      = 2'd0,
+    ALLOC_STOPPED = 2'd1,
+    ALLOC_STALE   = 2'd2,
+    ALLOC_ERROR   = 2'd3
+  } alloc_status_e;
+
+  typedef struct packed {
+    alloc_status_e       status;
+    logic [SeqWidth-1:0] seq;
+  } alloc_rsp_t;
+
+  // SA command operations, run in the command slot of the update schedule
+  typedef enum logic [2:0] {
+    SA_OP_READ   = 3'd0,
+    SA_OP_ADD    = 3'd1,
+    SA_OP_DELETE = 3'd2,
+    SA_OP_LIMITS = 3'd3,
+    SA_OP_SYNC   = 3'd4
+  } sa_op_e;
+
+  typedef struct packed {
+    sa_op_e                  op;
+    logic [SaRowWidth-1:0]   index;
+    logic [SaGenWidth-1:0]   gen;
+    dir_e                    dir;
+    logic                    esn;
+    policy_ref_t             owner;
+    sa_limits_t              limits;
+  } sa_op_t;
+
+  // an SA row as commands see it
+  typedef struct packed {
+    logic                  valid;
+    dir_e                  dir;
+    logic                  esn;
+    logic                  stopped;
+    logic [SaGenWidth-1:0] gen;
+    policy_ref_t           owner;
+    logic [SeqWidth-1:0]   seq;
+    logic [63:0]           packets;
+    logic [63:0]           bytes;
+    logic                  uncorrectable;
+  } sa_op_rsp_t;
 
   // ---------------------------------------------------------------------------
   // Classifier keys and entries
