@@ -1,0 +1,239 @@
+// SA channel lookups: credits, hash, bucket read, ECC, slot compare and the hit
+//
+// A request is taken in every cycle with init_done_i high and a credit left. It is hashed for
+// both ways in two stages, both buckets are read in the same cycle, and the ten slots are decoded
+// and compared with the key in the following stages. Any uncorrectable slot in either bucket sets
+// uncorrectable in the hit, whether or not the key was found elsewhere.
+`include "sme_assert.svh"
+
+module sme_sad_lookup
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_sad_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    input  logic    sa_req_valid_i,
+    output logic    sa_req_ready_o,
+    input  sa_req_t sa_req_i,
+    input  logic    sa_credit_i,
+
+    // bucket reads
+    output logic                                        lkp_req_o,
+    output logic         [SadWays-1:0][SadRowWidth-1:0] lkp_row_o,
+    input  bucket_code_t [SadWays-1:0]                  lkp_code_i,
+
+    output logic     hit_valid_o,
+    output sad_hit_t hit_o
+);
+
+  localparam int unsigned CreditWidth = $clog2(ResultFifoDepth + 1);
+
+  // Stages, counted in cycles after the accepting cycle
+  localparam int unsigned HashStage = 2;
+  localparam int unsigned ReadStage = 3;
+  localparam int unsigned CodeStage = 5;
+  localparam int unsigned SlotStage = 6;
+  localparam int unsigned MatchStage = 7;
+  localparam int unsigned HitStage = 8;
+
+  if (SadLatency < HitStage) begin : g_latency_check
+    $error("sme_sad_lookup: SadLatency %0d below the %0d pipeline stages", SadLatency, HitStage);
+  end
+
+  typedef struct packed {
+    logic [TagWidth-1:0] tag;
+    logic [31:0]         seq_low;
+  } context_t;
+
+  logic                                                         accept;
+  logic         [CreditWidth-1:0]                               credit_q;
+
+  logic         [   HitStage-1:1]                               valid_q;
+  context_t     [   HitStage-1:1]                               context_q;
+  sa_key_t      [    SlotStage:1]                               key_q;
+
+  bucket_code_t [    SadWays-1:0]                               code_q;
+  bucket_t      [    SadWays-1:0]                               bucket;
+  bucket_t      [    SadWays-1:0]                               bucket_q;
+  logic         [    SadWays-1:0][SadSlots-1:0]                 match_q;
+  logic         [    SadWays-1:0][SadSlots-1:0][SaRowWidth-1:0] index_q;
+  logic                                                         bad_q;
+
+  logic                                                         found;
+  logic         [ SaRowWidth-1:0]                               index;
+  logic                                                         hit_valid_q;
+  sad_hit_t                                                     hit_q;
+
+  // acceptance and credits
+  assign sa_req_ready_o = init_done_i && credit_q != '0;
+  assign accept         = sa_req_valid_i && sa_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditWidth'(ResultFifoDepth);
+    end else if (accept && !sa_credit_i) begin
+      credit_q <= credit_q - 1'b1;
+    end else if (sa_credit_i && !accept) begin
+      credit_q <= credit_q + 1'b1;
+    end
+  end
+
+  // stage valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[HitStage-2:1], accept};
+    end
+  end
+
+  // request context
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      context_q[1].tag     <= sa_req_i.tag;
+      context_q[1].seq_low <= sa_req_i.seq_low;
+      key_q[1].vrf         <= sa_req_i.vrf;
+      key_q[1].family      <= sa_req_i.family;
+      key_q[1].dst_addr    <= sa_req_i.dst_addr;
+      key_q[1].spi         <= sa_req_i.spi;
+    end
+    for (int unsigned stage = 1; stage < HitStage - 1; stage++) begin
+      if (valid_q[stage]) begin
+        context_q[stage+1] <= context_q[stage];
+      end
+    end
+    for (int unsigned stage = 1; stage < SlotStage; stage++) begin
+      if (valid_q[stage]) begin
+        key_q[stage+1] <= key_q[stage];
+      end
+    end
+  end
+
+  // hash, one mixer per way
+  for (genvar way = 0; way < SadWays; way++) begin : g_hash
+    sme_sad_hash #(
+        .Seed(SadSeeds[way])
+    ) u_hash (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .load_i   (valid_q[1]),
+        .advance_i(valid_q[HashStage]),
+        .key_i    (key_q[1]),
+        .row_o    (lkp_row_o[way])
+    );
+  end
+
+  assign lkp_req_o = valid_q[ReadStage];
+
+  // read data and ECC
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ReadStage+1]) begin
+      code_q <= lkp_code_i;
+    end
+  end
+
+  for (genvar way = 0; way < SadWays; way++) begin : g_decode
+    sme_sad_decode u_decode (
+        .code_i  (code_q[way]),
+        .bucket_o(bucket[way])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[CodeStage]) begin
+      bucket_q <= bucket;
+    end
+  end
+
+  // slot compare
+  always_ff @(posedge clk_i) begin
+    if (valid_q[SlotStage]) begin
+      for (int unsigned way = 0; way < SadWays; way++) begin
+        for (int unsigned slot = 0; slot < SadSlots; slot++) begin
+          match_q[way][slot] <= bucket_q[way].slot[slot].valid && !bucket_q[way].bad[slot] &&
+                                bucket_q[way].slot[slot].key == key_q[SlotStage];
+          index_q[way][slot] <= bucket_q[way].slot[slot].index;
+        end
+      end
+      bad_q <= |{bucket_q[1].bad, bucket_q[0].bad};
+    end
+  end
+
+  // first matching slot, way 0 first
+  always_comb begin
+    found = 1'b0;
+    index = '0;
+    for (int unsigned way = 0; way < SadWays; way++) begin
+      for (int unsigned slot = 0; slot < SadSlots; slot++) begin
+        if (match_q[way][slot] && !found) begin
+          found = 1'b1;
+          index = index_q[way][slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_valid_q <= 1'b0;
+    end else begin
+      hit_valid_q <= valid_q[MatchStage];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[MatchStage]) begin
+      hit_q.tag           <= context_q[MatchStage].tag;
+      hit_q.seq_low       <= context_q[MatchStage].seq_low;
+      hit_q.found         <= found;
+      hit_q.uncorrectable <= bad_q;
+      hit_q.index         <= index;
+    end
+  end
+
+  // Fewer stages than SadLatency are made up by a plain delay on the hit.
+  if (SadLatency > HitStage) begin : g_delay
+    localparam int unsigned Delay = SadLatency - HitStage;
+
+    logic     [Delay-1:0] delay_valid_q;
+    sad_hit_t [Delay-1:0] delay_hit_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        delay_valid_q <= '0;
+      end else begin
+        delay_valid_q[0] <= hit_valid_q;
+        for (int unsigned step = 1; step < Delay; step++) begin
+          delay_valid_q[step] <= delay_valid_q[step-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      delay_hit_q[0] <= hit_q;
+      for (int unsigned step = 1; step < Delay; step++) begin
+        delay_hit_q[step] <= delay_hit_q[step-1];
+      end
+    end
+
+    assign hit_valid_o = delay_valid_q[Delay-1];
+    assign hit_o       = delay_hit_q[Delay-1];
+  end else begin : g_direct
+    assign hit_valid_o = hit_valid_q;
+    assign hit_o       = hit_q;
+  end
+
+  `SME_ASSERT_KNOWN(ReqValidKnown, sa_req_valid_i)
+  `SME_ASSERT_KNOWN(CreditKnown, sa_credit_i)
+  `SME_ASSERT_KNOWN(ReqKnown, accept ? sa_req_i : '0)
+  `SME_ASSERT(ReqHeld, sa_req_valid_i && !sa_req_ready_o |=> sa_req_valid_i && $stable(sa_req_i))
+  `SME_ASSERT(AcceptHasCredit, accept |-> credit_q != '0)
+  `SME_ASSERT(CreditNoOverflow, sa_credit_i && !accept |-> credit_q < CreditWidth'(ResultFifoDepth))
+  `SME_ASSERT(HitAfterLatency, accept |-> ##SadLatency hit_valid_o)
+  `SME_ASSERT(NoHitWithoutAccept, !accept |-> ##SadLatency !hit_valid_o)
+  `SME_ASSERT_KNOWN(HitKnown, hit_valid_o ? hit_o : '0)
+
+endmodule
