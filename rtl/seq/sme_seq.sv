@@ -1,0 +1,240 @@
+// SA sequence numbers, anti-replay windows and lifetimes
+//
+// The check pipeline answers SA channel lookups from the check replica. The update pipeline owns
+// the SA state master and serves allocations, commits, SA commands and the scrubber on a 16-slot
+// schedule, and writes the replica behind it. sme_life holds the limits. An initialization sweep
+// writes every row of the three tables empty before any op runs.
+`include "sme_assert.svh"
+
+module sme_seq
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_seq_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    output logic       init_done_o,
+    input  logic       init_done_i,
+    input  logic [1:0] phase_i,
+
+    // SA checks
+    input  logic     hit_valid_i,
+    input  sad_hit_t hit_i,
+    output logic     sa_res_valid_o,
+    input  logic     sa_res_ready_i,
+    output sa_res_t  sa_res_o,
+    output logic     sa_credit_o,
+
+    // commits
+    input  logic        commit_req_valid_i,
+    output logic        commit_req_ready_o,
+    input  commit_req_t commit_req_i,
+    output logic        commit_rsp_valid_o,
+    input  logic        commit_rsp_ready_i,
+    output commit_rsp_t commit_rsp_o,
+
+    // outbound allocations
+    input  logic       alloc_valid_i,
+    input  alloc_req_t alloc_i,
+    output logic       alloc_rsp_valid_o,
+    output alloc_rsp_t alloc_rsp_o,
+
+    // SA commands
+    input  logic       sa_op_valid_i,
+    output logic       sa_op_ready_o,
+    input  sa_op_t     sa_op_i,
+    output logic       sa_op_rsp_valid_o,
+    output sa_op_rsp_t sa_op_rsp_o,
+
+    // lifetime events
+    output logic evt_valid_o,
+    output evt_t evt_o,
+    input  logic evt_taken_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+
+  logic                  init_busy_q;
+  logic [SaRowWidth-1:0] init_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == SaRowWidth'(NumSas - 1)) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Check pipeline
+  // ---------------------------------------------------------------------------
+
+  logic                         replica_we;
+  logic        [SaRowWidth-1:0] replica_row;
+  sa_replica_t                  replica_data;
+  logic                         replica_poison;
+
+  sme_seq_check u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hit_valid_i     (hit_valid_i),
+      .hit_i           (hit_i),
+      .sa_res_valid_o  (sa_res_valid_o),
+      .sa_res_ready_i  (sa_res_ready_i),
+      .sa_res_o        (sa_res_o),
+      .sa_credit_o     (sa_credit_o),
+      .replica_we_i    (replica_we),
+      .replica_row_i   (replica_row),
+      .replica_data_i  (replica_data),
+      .replica_poison_i(replica_poison)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit queue
+  // ---------------------------------------------------------------------------
+
+  logic          sync;
+  logic          commit_head_valid;
+  commit_entry_t commit_head;
+  logic          commit_pop;
+  logic          commit_done;
+  commit_rsp_t   commit_done_rsp;
+
+  sme_seq_commit u_commit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_i),
+      .sync_i            (sync),
+      .commit_req_valid_i(commit_req_valid_i),
+      .commit_req_ready_o(commit_req_ready_o),
+      .commit_req_i      (commit_req_i),
+      .commit_rsp_valid_o(commit_rsp_valid_o),
+      .commit_rsp_ready_i(commit_rsp_ready_i),
+      .commit_rsp_o      (commit_rsp_o),
+      .head_valid_o      (commit_head_valid),
+      .head_o            (commit_head),
+      .pop_i             (commit_pop),
+      .done_i            (commit_done),
+      .done_rsp_i        (commit_done_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Update pipeline and lifetimes
+  // ---------------------------------------------------------------------------
+
+  upd_op_t                      read_op;
+  sa_op_t                       command;
+  logic                         writeback_pending;
+  logic                         compute_valid;
+  dir_e                         compute_dir;
+  logic       [   SeqWidth-1:0] compute_seq;
+  logic       [ CountWidth-1:0] compute_packets;
+  logic       [ CountWidth-1:0] compute_bytes;
+  logic       [LengthWidth-1:0] compute_length;
+  logic       [   SeqWidth-1:0] compute_commit_seq;
+  logic                         compute_advance;
+  logic                         limits_bad;
+  logic                         soft_reach;
+  logic                         hard_reach;
+  event_set_t                   owed;
+  logic       [ SaRowWidth-1:0] owed_index;
+  logic       [ SaGenWidth-1:0] owed_gen;
+  event_set_t                   reported;
+
+  sme_seq_update u_update (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_write_i        (init_busy_q),
+      .init_row_i          (init_row_q),
+      .init_done_i         (init_done_i),
+      .phase_i             (phase_i),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_i             (alloc_i),
+      .alloc_rsp_valid_o   (alloc_rsp_valid_o),
+      .alloc_rsp_o         (alloc_rsp_o),
+      .commit_valid_i      (commit_head_valid),
+      .commit_i            (commit_head),
+      .commit_pop_o        (commit_pop),
+      .commit_done_o       (commit_done),
+      .commit_rsp_o        (commit_done_rsp),
+      .sa_op_valid_i       (sa_op_valid_i),
+      .sa_op_ready_o       (sa_op_ready_o),
+      .sa_op_i             (sa_op_i),
+      .sa_op_rsp_valid_o   (sa_op_rsp_valid_o),
+      .sa_op_rsp_o         (sa_op_rsp_o),
+      .sync_o              (sync),
+      .replica_we_o        (replica_we),
+      .replica_row_o       (replica_row),
+      .replica_data_o      (replica_data),
+      .replica_poison_o    (replica_poison),
+      .read_op_o           (read_op),
+      .command_o           (command),
+      .writeback_pending_i (writeback_pending),
+      .compute_valid_o     (compute_valid),
+      .compute_dir_o       (compute_dir),
+      .compute_seq_o       (compute_seq),
+      .compute_packets_o   (compute_packets),
+      .compute_bytes_o     (compute_bytes),
+      .compute_length_o    (compute_length),
+      .compute_commit_seq_o(compute_commit_seq),
+      .compute_advance_o   (compute_advance),
+      .limits_bad_i        (limits_bad),
+      .soft_reach_i        (soft_reach),
+      .hard_reach_i        (hard_reach),
+      .owed_o              (owed),
+      .owed_index_o        (owed_index),
+      .owed_gen_o          (owed_gen),
+      .reported_i          (reported)
+  );
+
+  sme_life u_life (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_write_i       (init_busy_q),
+      .init_row_i         (init_row_q),
+      .read_op_i          (read_op),
+      .command_i          (command),
+      .writeback_pending_o(writeback_pending),
+      .compute_valid_i    (compute_valid),
+      .dir_i              (compute_dir),
+      .seq_i              (compute_seq),
+      .packets_i          (compute_packets),
+      .bytes_i            (compute_bytes),
+      .length_i           (compute_length),
+      .commit_seq_i       (compute_commit_seq),
+      .advance_i          (compute_advance),
+      .limits_bad_o       (limits_bad),
+      .soft_reach_o       (soft_reach),
+      .hard_reach_o       (hard_reach),
+      .owed_i             (owed),
+      .owed_index_i       (owed_index),
+      .owed_gen_i         (owed_gen),
+      .evt_valid_o        (evt_valid_o),
+      .evt_o              (evt_o),
+      .evt_taken_i        (evt_taken_i),
+      .reported_o         (reported)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `SME_ASSERT_KNOWN(InitDoneKnown, init_done_o)
+  `SME_ASSERT_KNOWN(ValidsKnown, {sa_res_valid_o, commit_req_ready_o, commit_rsp_valid_o,
+                                  alloc_rsp_valid_o, sa_op_ready_o, sa_op_rsp_valid_o, evt_valid_o})
+  `SME_ASSERT(NoHitBeforeInit, hit_valid_i |-> init_done_o)
+  `SME_ASSERT(ChannelsWaitForInit, !init_done_i |-> !commit_req_ready_o && !sa_op_ready_o)
+  `SME_ASSERT(BlockInitAfterOwn, init_done_i |-> init_done_o)
+  `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
+  `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
+  `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))
+
+endmodule

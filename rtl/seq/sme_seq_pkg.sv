@@ -1,0 +1,152 @@
+// SA state rows, update ops and window helpers of sme_seq and sme_life
+package sme_seq_pkg;
+
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+
+  localparam int unsigned CountWidth = 64;
+  localparam int unsigned WindowPosWidth = $clog2(WindowSize);
+
+  // the update pipeline: read, RAM register, ECC, compute and write after the issue cycle
+  localparam int unsigned ReadStage = 1;
+  localparam int unsigned ComputeStage = 4;
+  localparam int unsigned WriteStage = 5;
+
+  // older ops whose write lands after a read, counted back from the op before
+  localparam int unsigned ForwardSources = WriteStage - ReadStage;
+
+  // 16-slot schedule. Allocations never arrive in the phase-0 slots 0, 4, 8 and 12, so slot 4
+  // goes to the SA command and slot 12 to the scrubber, and commits take 0, 8 and any slot left.
+  localparam int unsigned SlotWidth = $clog2(UpdateSlots);
+  localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(4);
+  localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(12);
+
+  // limit events, one flag pair each
+  localparam int unsigned NumLimitEvents = 3;
+  localparam int unsigned EventSoft = 0;
+  localparam int unsigned EventHard = 1;
+  localparam int unsigned EventExhausted = 2;
+
+  typedef logic [NumLimitEvents-1:0] event_set_t;
+
+  // Master row, first SECDED segment. The window is the second.
+  typedef struct packed {
+    logic                  valid;
+    dir_e                  dir;
+    logic                  esn;
+    logic                  stopped;
+    logic [SaGenWidth-1:0] gen;
+    policy_ref_t           owner;
+    logic [SeqWidth-1:0]   seq;
+    logic [CountWidth-1:0] packets;
+    logic [CountWidth-1:0] bytes;
+    event_set_t            crossed;
+    event_set_t            reported;
+  } sa_state_t;
+
+  // Bit p holds the number congruent to p modulo WindowSize among T-255 to T, so a commit never
+  // shifts the map, it only clears the positions that T passes over.
+  typedef logic [WindowSize-1:0] sa_window_t;
+
+  // the window is coded in two halves, which keeps every SECDED segment near 128 to 230 bits
+  localparam int unsigned WindowSegments = 2;
+  localparam int unsigned WindowSegmentWidth = WindowSize / WindowSegments;
+
+  typedef struct packed {
+    sa_state_t  state;
+    sa_window_t window;
+  } sa_row_t;
+
+  // check replica row; valid means an inbound SA in use
+  typedef struct packed {
+    logic                  valid;
+    logic                  stopped;
+    logic                  esn;
+    logic [SaGenWidth-1:0] gen;
+    policy_ref_t           owner;
+    logic [SeqWidth-1:0]   top;
+  } sa_replica_head_t;
+
+  typedef struct packed {
+    sa_replica_head_t head;
+    sa_window_t       window;
+  } sa_replica_t;
+
+  localparam int unsigned StateWidth = $bits(sa_state_t);
+  localparam int unsigned ReplicaHeadWidth = $bits(sa_replica_head_t);
+  localparam int unsigned LimitsWidth = $bits(sa_limits_t);
+
+  typedef enum logic [1:0] {
+    UPD_ALLOC   = 2'd0,
+    UPD_COMMIT  = 2'd1,
+    UPD_COMMAND = 2'd2,
+    UPD_SCRUB   = 2'd3
+  } upd_kind_e;
+
+  typedef struct packed {
+    logic                   valid;
+    upd_kind_e              kind;
+    logic [SaRowWidth-1:0]  index;
+    logic                   index_ok;
+    logic [SaGenWidth-1:0]  gen;
+    logic [LengthWidth-1:0] length;
+    logic [SeqWidth-1:0]    seq;
+    logic                   icv_ok;
+    logic                   synced;
+    logic [TagWidth-1:0]    tag;
+    logic                   limits_writeback;
+  } upd_op_t;
+
+  // commit queue entry: the request and whether ENGINE_SYNC had been seen when it was taken
+  typedef struct packed {
+    commit_req_t req;
+    logic        synced;
+  } commit_entry_t;
+
+  // commit helpers, worked out from the number alone ahead of the compute stage
+  typedef struct packed {
+    logic [SeqWidth:0] plus;
+    logic [SeqWidth:0] minus;
+    sa_window_t        position;
+    sa_window_t        below;
+  } commit_aux_t;
+
+  function automatic sa_window_t window_onehot(logic [WindowPosWidth-1:0] position);
+    sa_window_t result;
+    for (int unsigned bit_index = 0; bit_index < WindowSize; bit_index++) begin
+      result[bit_index] = position == WindowPosWidth'(bit_index);
+    end
+    return result;
+  endfunction
+
+  // positions strictly below the given one
+  function automatic sa_window_t window_below(logic [WindowPosWidth-1:0] position);
+    sa_window_t result;
+    for (int unsigned bit_index = 0; bit_index < WindowSize; bit_index++) begin
+      result[bit_index] = WindowPosWidth'(bit_index) < position;
+    end
+    return result;
+  endfunction
+
+  function automatic commit_aux_t commit_aux(logic [SeqWidth-1:0] seq);
+    commit_aux_t aux;
+    aux.plus     = {1'b0, seq} + (SeqWidth + 1)'(WindowSize - 1);
+    aux.minus    = {1'b0, seq} - (SeqWidth + 1)'(WindowSize - 1);
+    aux.position = window_onehot(seq[WindowPosWidth-1:0]);
+    aux.below    = window_below(seq[WindowPosWidth-1:0]);
+    return aux;
+  endfunction
+
+  function automatic sa_replica_t replica_of(sa_row_t row);
+    sa_replica_t replica;
+    replica.head.valid   = row.state.valid && row.state.dir == DIR_IN;
+    replica.head.stopped = row.state.stopped;
+    replica.head.esn     = row.state.esn;
+    replica.head.gen     = row.state.gen;
+    replica.head.owner   = row.state.owner;
+    replica.head.top     = row.state.seq;
+    replica.window       = row.window;
+    return replica;
+  endfunction
+
+endpackage

@@ -1,0 +1,586 @@
+// SA update pipeline: slot schedule, SA state master, forwarding and write-back
+//
+// One op a cycle runs issue, read, RAM register, ECC, compute and write. Allocations take the
+// cycles they arrive in (wheel phases 1 to 3), and the four phase-0 slots of 16 go to commits,
+// the SA command and the scrubber, with commits filling every slot left free. An op reads the
+// master before the writes of the four ops issued ahead of it have landed, so the compute stage
+// forwards from the op in the write stage and from the three that wrote in the cycles before.
+// Inbound rows are copied to the check replica in the write stage, and a commit is answered in
+// the same cycle.
+`include "sme_assert.svh"
+
+module sme_seq_update
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_ecc_pkg::*;
+  import sme_seq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // initialization sweep
+    input logic                  init_write_i,
+    input logic [SaRowWidth-1:0] init_row_i,
+    input logic                  init_done_i,
+    input logic [           1:0] phase_i,
+
+    // outbound allocations
+    input  logic       alloc_valid_i,
+    input  alloc_req_t alloc_i,
+    output logic       alloc_rsp_valid_o,
+    output alloc_rsp_t alloc_rsp_o,
+
+    // commit queue head and answers
+    input  logic          commit_valid_i,
+    input  commit_entry_t commit_i,
+    output logic          commit_pop_o,
+    output logic          commit_done_o,
+    output commit_rsp_t   commit_rsp_o,
+
+    // SA commands
+    input  logic       sa_op_valid_i,
+    output logic       sa_op_ready_o,
+    input  sa_op_t     sa_op_i,
+    output logic       sa_op_rsp_valid_o,
+    output sa_op_rsp_t sa_op_rsp_o,
+    output logic       sync_o,
+
+    // check replica write port
+    output logic                         replica_we_o,
+    output logic        [SaRowWidth-1:0] replica_row_o,
+    output sa_replica_t                  replica_data_o,
+    output logic                         replica_poison_o,
+
+    // sme_life
+    output upd_op_t                      read_op_o,
+    output sa_op_t                       command_o,
+    input  logic                         writeback_pending_i,
+    output logic                         compute_valid_o,
+    output dir_e                         compute_dir_o,
+    output logic       [   SeqWidth-1:0] compute_seq_o,
+    output logic       [ CountWidth-1:0] compute_packets_o,
+    output logic       [ CountWidth-1:0] compute_bytes_o,
+    output logic       [LengthWidth-1:0] compute_length_o,
+    output logic       [   SeqWidth-1:0] compute_commit_seq_o,
+    output logic                         compute_advance_o,
+    input  logic                         limits_bad_i,
+    input  logic                         soft_reach_i,
+    input  logic                         hard_reach_i,
+    output event_set_t                   owed_o,
+    output logic       [ SaRowWidth-1:0] owed_index_o,
+    output logic       [ SaGenWidth-1:0] owed_gen_o,
+    input  event_set_t                   reported_i
+);
+
+  localparam int unsigned StateParity = secded_parity_width(StateWidth);
+  localparam int unsigned StateCodeWidth = StateWidth + StateParity;
+  localparam int unsigned SegmentCodeWidth = WindowSegmentWidth + secded_parity_width(
+      WindowSegmentWidth
+  );
+  localparam int unsigned WindowCodeWidth = WindowSegments * SegmentCodeWidth;
+  localparam int unsigned MasterCodeWidth = StateCodeWidth + WindowCodeWidth;
+  localparam int unsigned HistoryDepth = ForwardSources - 1;
+
+  localparam logic [StateCodeWidth-1:0] StatePoison = StateCodeWidth'(secded_poison(StateWidth));
+  localparam logic [WindowCodeWidth-1:0] WindowPoison =
+      {WindowSegments{SegmentCodeWidth'(secded_poison(
+      WindowSegmentWidth
+  ))}};
+
+  if (ForwardSources != 4 || ComputeStage != 4 || WriteStage != AllocLatency) begin : g_plan_check
+    $error("sme_seq_update: stage plan does not match the forwarding sources");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot schedule and issue
+  // ---------------------------------------------------------------------------
+
+  logic [SlotWidth-3:0] slot_high_q;
+  logic [SlotWidth-1:0] slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_high_q <= '0;
+    end else if (phase_i == 2'd3) begin
+      slot_high_q <= slot_high_q + 1'b1;
+    end
+  end
+
+  assign slot = {slot_high_q, phase_i};
+
+  // command holding register, kept until the answer so that later stages can read it
+  sa_op_t                   command_q;
+  logic                     command_full_q;
+  logic                     command_waiting_q;
+  logic                     command_accept;
+
+  logic    [SaRowWidth-1:0] scrub_row_q;
+  logic                     running;
+  logic                     issue_alloc;
+  logic                     issue_command;
+  logic                     issue_scrub;
+  logic                     issue_commit;
+  upd_op_t                  issue_op;
+
+  assign running = !init_write_i;
+  assign issue_alloc = running && alloc_valid_i;
+  assign issue_scrub = running && slot == ScrubSlot;
+  assign issue_command = running && !alloc_valid_i && slot == CommandSlot && command_waiting_q;
+  assign issue_commit = running && !alloc_valid_i && !issue_scrub && !issue_command &&
+                        commit_valid_i;
+
+  always_comb begin
+    issue_op       = '0;
+    issue_op.valid = issue_alloc || issue_command || issue_scrub || issue_commit;
+    if (issue_alloc) begin
+      issue_op.kind     = UPD_ALLOC;
+      issue_op.index    = SaRowWidth'(alloc_i.sa.index);
+      issue_op.index_ok = 32'(alloc_i.sa.index) < NumSas;
+      issue_op.gen      = alloc_i.sa.gen;
+      issue_op.length   = alloc_i.length;
+    end else if (issue_command) begin
+      issue_op.kind     = UPD_COMMAND;
+      issue_op.index    = command_q.index;
+      issue_op.index_ok = 1'b1;
+      issue_op.gen      = command_q.gen;
+    end else if (issue_scrub) begin
+      issue_op.kind             = UPD_SCRUB;
+      issue_op.index            = scrub_row_q;
+      issue_op.index_ok         = 1'b1;
+      issue_op.limits_writeback = writeback_pending_i;
+    end else begin
+      issue_op.kind     = UPD_COMMIT;
+      issue_op.index    = SaRowWidth'(commit_i.req.sa.index);
+      issue_op.index_ok = 32'(commit_i.req.sa.index) < NumSas;
+      issue_op.gen      = commit_i.req.sa.gen;
+      issue_op.length   = commit_i.req.length;
+      issue_op.seq      = commit_i.req.seq;
+      issue_op.icv_ok   = commit_i.req.icv_ok;
+      issue_op.synced   = commit_i.synced;
+      issue_op.tag      = commit_i.req.tag;
+    end
+  end
+
+  assign commit_pop_o = issue_commit;
+
+  // A scrub op that carries a limits write-back cannot read its own row's limits, so the
+  // pointer stays and the next scrub op visits the same row again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_row_q <= '0;
+    end else if (issue_scrub && !writeback_pending_i) begin
+      scrub_row_q <= scrub_row_q == SaRowWidth'(NumSas - 1) ? '0 : scrub_row_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command holding register
+  // ---------------------------------------------------------------------------
+
+  logic command_answer_q;
+
+  assign sa_op_ready_o  = init_done_i && !command_full_q;
+  assign command_accept = sa_op_valid_i && sa_op_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_full_q    <= 1'b0;
+      command_waiting_q <= 1'b0;
+    end else begin
+      if (command_accept) begin
+        command_full_q    <= 1'b1;
+        command_waiting_q <= 1'b1;
+      end else begin
+        if (issue_command) begin
+          command_waiting_q <= 1'b0;
+        end
+        if (command_answer_q) begin
+          command_full_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (command_accept) begin
+      command_q <= sa_op_i;
+    end
+  end
+
+  assign command_o = command_q;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  upd_op_t read_q;
+  upd_op_t fetch_q;
+  upd_op_t decode_q;
+  upd_op_t compute_q;
+  upd_op_t write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q    <= '0;
+      fetch_q   <= '0;
+      decode_q  <= '0;
+      compute_q <= '0;
+      write_q   <= '0;
+    end else begin
+      read_q    <= issue_op;
+      fetch_q   <= read_q;
+      decode_q  <= fetch_q;
+      compute_q <= decode_q;
+      write_q   <= compute_q;
+    end
+  end
+
+  assign read_op_o = read_q;
+
+  // ---------------------------------------------------------------------------
+  // Master
+  // ---------------------------------------------------------------------------
+
+  logic                       master_we;
+  logic [     SaRowWidth-1:0] master_wrow;
+  logic [MasterCodeWidth-1:0] master_wcode;
+  logic [MasterCodeWidth-1:0] master_rcode;
+  logic [MasterCodeWidth-1:0] decode_code_q;
+
+  sme_ram_1r1w #(
+      .Width(MasterCodeWidth),
+      .Depth(NumSas)
+  ) u_master (
+      .clk_i  (clk_i),
+      .re_i   (read_q.valid),
+      .raddr_i(read_q.index),
+      .rdata_o(master_rcode),
+      .we_i   (master_we),
+      .waddr_i(master_wrow),
+      .wdata_i(master_wcode)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_q.valid) begin
+      decode_code_q <= master_rcode;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ECC stage and forward matches
+  // ---------------------------------------------------------------------------
+
+  sa_state_t                       decoded_state;
+  sa_window_t                      decoded_window;
+  logic                            state_single;
+  logic                            state_double;
+  logic       [WindowSegments-1:0] window_single;
+  logic       [WindowSegments-1:0] window_double;
+
+  sme_secded_dec #(
+      .DataWidth(StateWidth)
+  ) u_state_dec (
+      .code_i  (decode_code_q[StateCodeWidth-1:0]),
+      .data_o  (decoded_state),
+      .single_o(state_single),
+      .double_o(state_double)
+  );
+
+  for (genvar segment = 0; segment < WindowSegments; segment++) begin : g_window_dec
+    sme_secded_dec #(
+        .DataWidth(WindowSegmentWidth)
+    ) u_dec (
+        .code_i  (decode_code_q[StateCodeWidth+segment*SegmentCodeWidth+:SegmentCodeWidth]),
+        .data_o  (decoded_window[segment*WindowSegmentWidth+:WindowSegmentWidth]),
+        .single_o(window_single[segment]),
+        .double_o(window_double[segment])
+    );
+  end
+
+  // corrected words are written back by the op itself or by the next scrub of the row
+  logic unused_single;
+  assign unused_single = state_single ^ (^window_single);
+
+  // Ops behind the write stage, youngest first. The oldest keeps no row or valid bit, because
+  // it was compared with the ECC stage a cycle earlier.
+  logic        [  HistoryDepth-2:0]                 history_valid_q;
+  logic        [  HistoryDepth-2:0][SaRowWidth-1:0] history_row_q;
+  sa_row_t     [  HistoryDepth-1:0]                 history_data_q;
+  logic        [  HistoryDepth-1:0]                 history_bad_q;
+
+  sa_row_t                                          operand_ram_q;
+  logic                                             operand_ram_bad_q;
+  logic        [ForwardSources-1:0]                 forward_q;
+  logic        [ForwardSources-1:0]                 match;
+  logic        [ForwardSources-1:0]                 forward;
+  commit_aux_t                                      aux_q;
+
+  // the sources of the compute stage next cycle are the ops now one stage further on
+  assign match[0] = compute_q.valid && compute_q.index == decode_q.index;
+  assign match[1] = write_q.valid && write_q.index == decode_q.index;
+  for (genvar source = 2; source < ForwardSources; source++) begin : g_match
+    assign match[source] = history_valid_q[source-2] && history_row_q[source-2] == decode_q.index;
+  end
+
+  // youngest source wins, chosen here so that the compute stage starts from a one-hot select
+  always_comb begin
+    forward = '0;
+    for (int unsigned source = 0; source < ForwardSources; source++) begin
+      forward[source] = match[source] && !(|forward);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_q.valid) begin
+      operand_ram_q     <= '{state: decoded_state, window: decoded_window};
+      operand_ram_bad_q <= state_double || |window_double;
+      forward_q         <= forward;
+      aux_q             <= commit_aux(decode_q.seq);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compute stage
+  // ---------------------------------------------------------------------------
+
+  sa_row_t                      write_row_q;
+  logic                         write_bad_q;
+  sa_row_t                      written_row;
+  sa_row_t [ForwardSources-1:0] source_row;
+  logic    [ForwardSources-1:0] source_bad;
+  sa_row_t                      operand;
+  logic                         operand_bad;
+
+  // the write stage's row as it lands, with the event taken this cycle
+  always_comb begin
+    written_row                = write_row_q;
+    written_row.state.reported = write_row_q.state.reported | reported_i;
+  end
+
+  assign source_row[0] = written_row;
+  assign source_bad[0] = write_bad_q;
+  for (genvar source = 1; source < ForwardSources; source++) begin : g_source
+    assign source_row[source] = history_data_q[source-1];
+    assign source_bad[source] = history_bad_q[source-1];
+  end
+
+  always_comb begin
+    operand     = operand_ram_q;
+    operand_bad = operand_ram_bad_q;
+    for (int unsigned source = 0; source < ForwardSources; source++) begin
+      if (forward_q[source]) begin
+        operand     = source_row[source];
+        operand_bad = source_bad[source];
+      end
+    end
+  end
+
+  sa_row_t               next_row;
+  logic                  next_bad;
+  logic                  next_write;
+  logic                  next_replica_write;
+  logic                  next_poison;
+  logic                  next_counted;
+  alloc_status_e         alloc_status;
+  logic           [63:0] alloc_seq;
+  commit_status_e        commit_status;
+
+  sme_seq_compute u_compute (
+      .op_i           (compute_q),
+      .aux_i          (aux_q),
+      .command_i      (command_q),
+      .operand_i      (operand),
+      .operand_bad_i  (operand_bad),
+      .limits_bad_i   (limits_bad_i),
+      .soft_reach_i   (soft_reach_i),
+      .hard_reach_i   (hard_reach_i),
+      .advance_o      (compute_advance_o),
+      .counted_o      (next_counted),
+      .next_o         (next_row),
+      .next_bad_o     (next_bad),
+      .write_o        (next_write),
+      .replica_write_o(next_replica_write),
+      .poison_o       (next_poison),
+      .owed_o         (owed_o),
+      .alloc_status_o (alloc_status),
+      .alloc_seq_o    (alloc_seq),
+      .commit_status_o(commit_status)
+  );
+
+  assign compute_valid_o      = compute_q.valid;
+  assign compute_dir_o        = operand.state.dir;
+  assign compute_seq_o        = operand.state.seq;
+  assign compute_packets_o    = operand.state.packets;
+  assign compute_bytes_o      = operand.state.bytes;
+  assign compute_length_o     = compute_q.length;
+  assign compute_commit_seq_o = compute_q.seq;
+  assign owed_index_o         = compute_q.index;
+  assign owed_gen_o           = operand.state.gen;
+
+  logic unused_counted;
+  assign unused_counted = next_counted;
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+
+  logic                  write_en_q;
+  logic                  replica_en_q;
+  logic                  poison_q;
+  alloc_status_e         alloc_status_q;
+  logic           [63:0] alloc_seq_q;
+  commit_status_e        commit_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_en_q   <= 1'b0;
+      replica_en_q <= 1'b0;
+    end else begin
+      write_en_q   <= compute_q.valid && next_write;
+      replica_en_q <= compute_q.valid && next_replica_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compute_q.valid) begin
+      write_row_q     <= next_row;
+      write_bad_q     <= next_bad;
+      poison_q        <= next_poison;
+      alloc_status_q  <= alloc_status;
+      alloc_seq_q     <= alloc_seq;
+      commit_status_q <= commit_status;
+    end
+  end
+
+  // The event taken this cycle flips one reported bit. The code is linear, so its check bits are
+  // added to the row's code instead of encoding after the late taken signal.
+  sa_state_t                       reported_delta;
+  logic      [ StateCodeWidth-1:0] state_code;
+  logic      [ StateCodeWidth-1:0] delta_code;
+  logic      [WindowCodeWidth-1:0] window_code;
+
+  always_comb begin
+    reported_delta          = '0;
+    reported_delta.reported = reported_i;
+  end
+
+  sme_secded_enc #(
+      .DataWidth(StateWidth)
+  ) u_state_enc (
+      .data_i(init_write_i ? '0 : write_row_q.state),
+      .code_o(state_code)
+  );
+
+  sme_secded_enc #(
+      .DataWidth(StateWidth)
+  ) u_delta_enc (
+      .data_i(init_write_i ? '0 : reported_delta),
+      .code_o(delta_code)
+  );
+
+  for (genvar segment = 0; segment < WindowSegments; segment++) begin : g_window_enc
+    sme_secded_enc #(
+        .DataWidth(WindowSegmentWidth)
+    ) u_enc (
+        .data_i(init_write_i ? '0 :
+                               write_row_q.window[segment*WindowSegmentWidth+:WindowSegmentWidth]),
+        .code_o(window_code[segment*SegmentCodeWidth+:SegmentCodeWidth])
+    );
+  end
+
+  assign master_we = init_write_i || write_en_q;
+  assign master_wrow = init_write_i ? init_row_i : write_q.index;
+  assign master_wcode = !init_write_i && poison_q ? {WindowPoison, StatePoison} :
+                                                    {window_code, state_code ^ delta_code};
+
+  assign replica_we_o = init_write_i || replica_en_q;
+  assign replica_row_o = init_write_i ? init_row_i : write_q.index;
+  assign replica_data_o = init_write_i ? '0 : replica_of(write_row_q);
+  assign replica_poison_o = !init_write_i && poison_q;
+
+  // history behind the write stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[HistoryDepth-3:0], write_q.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_row_q[0]  <= write_q.index;
+    history_data_q[0] <= written_row;
+    history_bad_q[0]  <= write_bad_q;
+    for (int unsigned source = 1; source < HistoryDepth; source++) begin
+      if (source < HistoryDepth - 1) begin
+        history_row_q[source] <= history_row_q[source-1];
+      end
+      history_data_q[source] <= history_data_q[source-1];
+      history_bad_q[source]  <= history_bad_q[source-1];
+    end
+  end
+
+  // Answers
+  assign alloc_rsp_valid_o = write_q.valid && write_q.kind == UPD_ALLOC;
+  assign alloc_rsp_o.status = alloc_status_q;
+  assign alloc_rsp_o.seq = alloc_seq_q;
+
+  assign commit_done_o = write_q.valid && write_q.kind == UPD_COMMIT;
+  assign commit_rsp_o.tag = write_q.tag;
+  assign commit_rsp_o.status = commit_status_q;
+
+  assign sync_o = write_q.valid && write_q.kind == UPD_COMMAND && command_q.op == SA_OP_SYNC;
+
+  // a command is answered in the cycle after its writes
+  sa_op_rsp_t command_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_answer_q <= 1'b0;
+    end else begin
+      command_answer_q <= write_q.valid && write_q.kind == UPD_COMMAND;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_q.valid && write_q.kind == UPD_COMMAND) begin
+      command_rsp_q.valid         <= written_row.state.valid;
+      command_rsp_q.dir           <= written_row.state.dir;
+      command_rsp_q.esn           <= written_row.state.esn;
+      command_rsp_q.stopped       <= written_row.state.stopped;
+      command_rsp_q.gen           <= written_row.state.gen;
+      command_rsp_q.owner         <= written_row.state.owner;
+      command_rsp_q.seq           <= written_row.state.seq;
+      command_rsp_q.packets       <= written_row.state.packets;
+      command_rsp_q.bytes         <= written_row.state.bytes;
+      command_rsp_q.uncorrectable <= write_bad_q;
+    end
+  end
+
+  assign sa_op_rsp_valid_o = command_answer_q;
+  assign sa_op_rsp_o       = command_rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `SME_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
+  `SME_ASSERT_KNOWN(PhaseKnown, phase_i)
+  `SME_ASSERT(AllocKnown, alloc_valid_i |-> !$isunknown(alloc_i))
+  `SME_ASSERT(NoAllocInPhase0, alloc_valid_i |-> phase_i != 2'd0)
+  `SME_ASSERT(NoAllocDuringInit, alloc_valid_i |-> !init_write_i)
+  `SME_ASSERT(PhaseCounts, ##1 phase_i == $past(phase_i) + 2'd1)
+  `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit}))
+  `SME_ASSERT(AllocLatencyFixed, alloc_valid_i |-> ##(AllocLatency) alloc_rsp_valid_o)
+  `SME_ASSERT(AllocAnsweredOnlyWhenAsked, alloc_rsp_valid_o |-> $past(alloc_valid_i, AllocLatency))
+  `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage) commit_done_o)
+  `SME_ASSERT(CommandLatencyFixed, issue_command |-> ##(WriteStage+1) sa_op_rsp_valid_o)
+  `SME_ASSERT(CommandHeld, sa_op_valid_i && !sa_op_ready_o |=> sa_op_valid_i && $stable(sa_op_i))
+  `SME_ASSERT(OneForwardSource, compute_q.valid |-> $onehot0(forward_q))
+  `SME_ASSERT(NoWriteDuringInit, init_write_i |-> !write_en_q && !replica_en_q)
+  `SME_ASSERT(ReplicaWithMaster, replica_en_q |-> write_en_q)
+  `SME_ASSERT(CommitKnown, commit_pop_o |-> !$isunknown(commit_i))
+  `SME_ASSERT(OpIndexKnown, read_q.valid |-> !$isunknown(read_q.index))
+  `SME_ASSERT(AnswersKnown, write_q.valid |-> !$isunknown({alloc_status_q, commit_status_q}))
+
+endmodule
