@@ -1,9 +1,10 @@
 // Cuckoo inserter and policy command executor
 //
-// sme_ins_cmd runs the commands, starts the expander and flips the epoch. The placement engine
-// and the entry walk each take an expansion's entries and work the classifier tables, and the
-// retire scan follows every COMMIT and ABORT. Only one of these is active at a time, so the
-// maintenance and action ports are plain one-hot muxes and the responses go to all of them.
+// sme_ins_cmd runs the commands and flips the epoch, and sme_ins_policy runs the per-policy ones
+// and starts the expander. The placement engine and the entry walk each take an expansion's
+// entries and work the classifier tables, and the retire scan follows every COMMIT and ABORT.
+// Only one of these is active at a time, so the maintenance and action ports are plain one-hot
+// muxes and the responses go to all of them.
 `include "sme_assert.svh"
 
 module sme_ins
@@ -59,10 +60,25 @@ module sme_ins
     output logic flip_o,
     input  logic drained_i,
     output logic batch_failed_o,
-    output logic busy_o
+    output logic busy_o,
+
+    // SA handle check
+    output logic       hcheck_valid_o,
+    input  logic       hcheck_ready_i,
+    output sa_handle_t hcheck_sa_o,
+    input  logic       hcheck_rsp_valid_i,
+    input  code_e      hcheck_code_i
 );
 
   tuple_order_t                           order;
+
+  logic                                   policy_start;
+  opcode_e                                policy_opcode;
+  logic         [ArgWordsUsed-1:0][31:0]  policy_args;
+  logic                                   policy_done;
+  code_e                                  policy_code;
+  logic         [CplDataWords-1:0][31:0]  policy_data;
+  logic                                   policy_other_present;
 
   logic                                   place_start;
   logic         [      PolicyIdWidth-1:0] policy_id;
@@ -93,8 +109,8 @@ module sme_ins
   logic                                   journal_add;
   logic                                   staged;
 
-  logic                                   cmd_act_valid;
-  act_req_t                               cmd_act_req;
+  logic                                   policy_act_valid;
+  act_req_t                               policy_act_req;
   logic                                   retire_act_valid;
   act_req_t                               retire_act_req;
   logic                                   retire_mnt_valid;
@@ -114,43 +130,75 @@ module sme_ins
   );
 
   sme_ins_cmd u_cmd (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .init_done_i           (init_done_i),
+      .cmd_valid_i           (cmd_valid_i),
+      .cmd_ready_o           (cmd_ready_o),
+      .cmd_i                 (cmd_i),
+      .cpl_valid_o           (cpl_valid_o),
+      .cpl_o                 (cpl_o),
+      .stage_refused_i       (stage_refused_i),
+      .tuple_write_o         (tuple_write_o),
+      .tuple_index_o         (tuple_index_o),
+      .tuple_o               (tuple_o),
+      .mnt_req_valid_o       (cmd_mnt_valid),
+      .mnt_req_ready_i       (mnt_req_ready_i),
+      .mnt_req_o             (cmd_mnt_req),
+      .mnt_rsp_valid_i       (mnt_rsp_valid_i),
+      .mnt_rsp_i             (mnt_rsp_i),
+      .epoch_i               (epoch_i),
+      .flip_o                (flip_o),
+      .drained_i             (drained_i),
+      .batch_failed_o        (batch_failed_o),
+      .busy_o                (busy_o),
+      .stage_epoch_o         (stage_epoch),
+      .policy_start_o        (policy_start),
+      .policy_opcode_o       (policy_opcode),
+      .policy_args_o         (policy_args),
+      .policy_done_i         (policy_done),
+      .policy_code_i         (policy_code),
+      .policy_data_i         (policy_data),
+      .policy_other_present_i(policy_other_present),
+      .retire_start_o        (retire_start),
+      .retire_revert_o       (retire_revert),
+      .retire_done_i         (retire_done),
+      .retire_released_i     (retire_released),
+      .journal_add_o         (journal_add),
+      .staged_i              (staged)
+  );
+
+  sme_ins_policy u_policy (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .init_done_i        (init_done_i),
-      .cmd_valid_i        (cmd_valid_i),
-      .cmd_ready_o        (cmd_ready_o),
-      .cmd_i              (cmd_i),
-      .cpl_valid_o        (cpl_valid_o),
-      .cpl_o              (cpl_o),
-      .stage_refused_i    (stage_refused_i),
+      .start_i            (policy_start),
+      .start_opcode_i     (cmd_i.opcode),
+      .opcode_i           (policy_opcode),
+      .args_i             (policy_args),
+      .stage_epoch_i      (stage_epoch),
+      .done_o             (policy_done),
+      .code_o             (policy_code),
+      .data_o             (policy_data),
+      .other_present_o    (policy_other_present),
+      .policy_id_o        (policy_id),
+      .prio_o             (prio),
       .r2p_start_o        (r2p_start_o),
       .r2p_ready_i        (r2p_ready_i),
       .r2p_selector_o     (r2p_selector_o),
       .r2p_count_valid_i  (r2p_count_valid_i),
       .r2p_count_i        (r2p_count_i),
       .r2p_too_many_i     (r2p_too_many_i),
-      .tuple_write_o      (tuple_write_o),
-      .tuple_index_o      (tuple_index_o),
-      .tuple_o            (tuple_o),
-      .mnt_req_valid_o    (cmd_mnt_valid),
-      .mnt_req_ready_i    (mnt_req_ready_i),
-      .mnt_req_o          (cmd_mnt_req),
-      .mnt_rsp_valid_i    (mnt_rsp_valid_i),
-      .mnt_rsp_i          (mnt_rsp_i),
-      .act_req_valid_o    (cmd_act_valid),
+      .hcheck_valid_o     (hcheck_valid_o),
+      .hcheck_ready_i     (hcheck_ready_i),
+      .hcheck_sa_o        (hcheck_sa_o),
+      .hcheck_rsp_valid_i (hcheck_rsp_valid_i),
+      .hcheck_code_i      (hcheck_code_i),
+      .act_req_valid_o    (policy_act_valid),
       .act_req_ready_i    (act_req_ready_i),
-      .act_req_o          (cmd_act_req),
+      .act_req_o          (policy_act_req),
       .act_rsp_valid_i    (act_rsp_valid_i),
       .act_rsp_i          (act_rsp_i),
-      .epoch_i            (epoch_i),
-      .flip_o             (flip_o),
-      .drained_i          (drained_i),
-      .batch_failed_o     (batch_failed_o),
-      .busy_o             (busy_o),
       .place_start_o      (place_start),
-      .policy_id_o        (policy_id),
-      .prio_o             (prio),
-      .stage_epoch_o      (stage_epoch),
       .place_done_i       (place_done),
       .place_full_i       (place_full),
       .place_placed_i     (place_placed),
@@ -164,13 +212,7 @@ module sme_ins
       .walk_ecc_error_i   (walk_ecc_error),
       .walk_failed_index_i(walk_failed_index),
       .walk_prio_valid_i  (walk_prio_valid),
-      .walk_prio_i        (walk_prio),
-      .retire_start_o     (retire_start),
-      .retire_revert_o    (retire_revert),
-      .retire_done_i      (retire_done),
-      .retire_released_i  (retire_released),
-      .journal_add_o      (journal_add),
-      .staged_i           (staged)
+      .walk_prio_i        (walk_prio)
   );
 
   sme_ins_retire u_retire (
@@ -251,8 +293,8 @@ module sme_ins
   // Shared ports
   assign r2p_entry_ready_o = place_entry_ready || walk_entry_ready;
   assign mnt_req_valid_o   = cmd_mnt_valid || place_mnt_valid || walk_mnt_valid || retire_mnt_valid;
-  assign act_req_valid_o   = cmd_act_valid || retire_act_valid;
-  assign act_req_o         = retire_act_valid ? retire_act_req : cmd_act_req;
+  assign act_req_valid_o   = policy_act_valid || retire_act_valid;
+  assign act_req_o         = retire_act_valid ? retire_act_req : policy_act_req;
 
   always_comb begin
     mnt_req_o = cmd_mnt_req;
@@ -314,7 +356,7 @@ module sme_ins
   `SME_ASSERT_KNOWN(EntryValidKnown, r2p_entry_valid_i)
   `SME_ASSERT(MntClientsExclusive, $onehot0({cmd_mnt_valid, place_mnt_valid, walk_mnt_valid,
                                              retire_mnt_valid}))
-  `SME_ASSERT(ActClientsExclusive, !(cmd_act_valid && retire_act_valid))
+  `SME_ASSERT(ActClientsExclusive, !(policy_act_valid && retire_act_valid))
   `SME_ASSERT(EntryTakersExclusive, !(place_entry_ready && walk_entry_ready))
   `SME_ASSERT(MntOneAtATime, mnt_outstanding_q |-> !mnt_req_valid_o)
   `SME_ASSERT(MntResponseExpected, mnt_rsp_valid_i |-> mnt_outstanding_q)

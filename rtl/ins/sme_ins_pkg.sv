@@ -14,9 +14,16 @@ package sme_ins_pkg;
   localparam int unsigned JournalIndexWidth = $clog2(JournalDepth);
   localparam int unsigned PolicyCountWidth = $clog2(NumPolicies + 1);
 
+  // command argument words that any inserter command reads
+  localparam int unsigned ArgWordsUsed = 22;
+
   // placement attempts per entry; the last one may only take a free slot or the stash
   localparam int unsigned PlaceAttempts = 4;
   localparam int unsigned AttemptWidth = $clog2(PlaceAttempts + 1);
+
+  // move searches per entry before a dead end or the move bound sends it to the stash
+  localparam int unsigned PlaceSearches = 3;
+  localparam int unsigned SearchCountWidth = $clog2(PlaceSearches + 1);
 
   typedef struct packed {
     logic [BankWidth-1:0]       bank;

@@ -3,8 +3,9 @@
 // Each entry from the expander is probed and written into a free slot of its most specific
 // compatible tuple. Without one, we search a move path by reading and probing victims, never
 // writing, and then execute it from its free end backwards, so every moved entry is written at
-// its new place before its old slot is reused. An entry that fits no tuple or finds no path goes
-// to the stash, and one that cannot go there either ends the policy with full_o.
+// its new place before its old slot is reused. An entry that fits no tuple, or finds no path in
+// PlaceSearches random walks, goes to the stash, and one that cannot go there either ends the
+// policy with full_o.
 `include "sme_assert.svh"
 
 module sme_ins_place
@@ -63,6 +64,7 @@ module sme_ins_place
     PL_STASH_CHOOSE,
     PL_STASH_WRITE,
     PL_RETRY,
+    PL_RESTART,
     PL_NEXT,
     PL_FAIL,
     PL_DRAIN,
@@ -86,6 +88,8 @@ module sme_ins_place
   logic         [          NumTuples-1:0]                   compat_new_q;
   logic         [       AttemptWidth-1:0]                   attempts_q;
   logic                                                     search_allowed;
+  logic         [   SearchCountWidth-1:0]                   searches_q;
+  logic                                                     restart_allowed;
 
   // probe snapshot of the current search node (the new entry or the last victim)
   logic                                                     node_victim_q;
@@ -139,9 +143,6 @@ module sme_ins_place
   slot_loc_t                                                path_read_slot;
 
   // maintenance client
-  logic                                                     mnt_valid_q;
-  logic                                                     mnt_wait_q;
-  mnt_req_t                                                 mnt_req_q;
   logic                                                     mnt_issue;
   mnt_req_t                                                 mnt_next;
   logic                                                     mnt_busy;
@@ -159,13 +160,11 @@ module sme_ins_place
   logic                                                     placed;
   logic                                                     excluded_set;
 
-  assign mnt_busy = mnt_valid_q || mnt_wait_q;
-  assign mnt_done = mnt_wait_q && mnt_rsp_valid_i;
-
   assign entry_ready_o = (state_q == PL_TAKE) || (state_q == PL_DRAIN);
   assign take = entry_valid_i && entry_ready_o;
 
   assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1;
+  assign restart_allowed = 32'(searches_q) < PlaceSearches - 1;
   assign probe_done = mnt_done && (state_q == PL_PROBE || state_q == PL_VICTIM_PROBE);
 
   assign read_entry = mnt_rsp_i.read_entry[read_slot_q];
@@ -199,77 +198,32 @@ module sme_ins_place
 
   assign move_target = (exec_index_q == path_depth) ? free_target_q : path_read_slot;
 
-  // ---------------------------------------------------------------------------
-  // Free slot: most specific tuple first, then the emptier of its two buckets
-  // ---------------------------------------------------------------------------
+  sme_ins_choose u_choose (
+      .free_i        (free_q),
+      .rows_i        (rows_q),
+      .order_i       (order_i),
+      .choice_found_o(choice_found),
+      .choice_loc_o  (choice_loc),
+      .rotated_i     (rotated_q),
+      .pick_found_o  (pick_found),
+      .pick_offset_o (pick_offset),
+      .stash_free_i  (stash_free_q),
+      .stash_found_o (stash_found),
+      .stash_index_o (stash_index)
+  );
 
-  always_comb begin
-    logic [NumBanks-1:0][BucketSlots-1:0] bank_free;
-    logic [NumBanks-1:0][BucketSlotWidth:0] free_count;
-    logic [NumTuples-1:0] tuple_free;
-    logic [TupleWidth-1:0] tuple;
-    logic [BankWidth-1:0] bank;
-    logic [BucketSlotWidth-1:0] slot;
-
-    bank_free = free_q;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      free_count[b] = '0;
-      for (int unsigned s = 0; s < BucketSlots; s++) begin
-        free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s]);
-      end
-    end
-    for (int unsigned t = 0; t < NumTuples; t++) begin
-      tuple_free[t] = |{bank_free[2*t], bank_free[2*t+1]};
-    end
-
-    choice_found = 1'b0;
-    tuple = '0;
-    for (int r = NumTuples - 1; r >= 0; r--) begin
-      if (tuple_free[order_i[r]]) begin
-        choice_found = 1'b1;
-        tuple = order_i[r];
-      end
-    end
-
-    bank = {tuple, 1'b0};
-    if (free_count[{tuple, 1'b1}] > free_count[{tuple, 1'b0}]) begin
-      bank = {tuple, 1'b1};
-    end
-    slot = '0;
-    for (int s = BucketSlots - 1; s >= 0; s--) begin
-      if (bank_free[bank][s]) begin
-        slot = BucketSlotWidth'(s);
-      end
-    end
-
-    choice_loc.bank = bank;
-    choice_loc.row  = rows_q[bank];
-    choice_loc.slot = slot;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Victim pick: first candidate after a random rotation
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    pick_found  = |rotated_q;
-    pick_offset = '0;
-    for (int i = BankSlots - 1; i >= 0; i--) begin
-      if (rotated_q[i]) begin
-        pick_offset = BankSlotWidth'(i);
-      end
-    end
-  end
-
-  always_comb begin
-    stash_found = |stash_free_q;
-    stash_index = '0;
-    for (int i = StashSlots - 1; i >= 0; i--) begin
-      if (stash_free_q[i]) begin
-        stash_index = StashSlotWidth'(i);
-      end
-    end
-  end
+  sme_ins_mnt_client u_mnt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (mnt_issue),
+      .req_i          (mnt_next),
+      .busy_o         (mnt_busy),
+      .done_o         (mnt_done),
+      .mnt_req_valid_o(mnt_req_valid_o),
+      .mnt_req_ready_i(mnt_req_ready_i),
+      .mnt_req_o      (mnt_req_o),
+      .mnt_rsp_valid_i(mnt_rsp_valid_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -328,9 +282,11 @@ module sme_ins_place
         state_d = PL_PICK;
       end
 
+      // A walk that ends at a dead end or the move bound starts over from the new entry with a
+      // different rotation, so that the stash is kept for entries that cannot be placed at all
       PL_PICK: begin
         if (!pick_found || 32'(path_depth) == MaxMoves) begin
-          state_d = PL_STASH_CHOOSE;
+          state_d = restart_allowed ? PL_RESTART : PL_STASH_CHOOSE;
         end else begin
           state_d = PL_QUERY;
         end
@@ -467,6 +423,11 @@ module sme_ins_place
         state_d    = (32'(attempts_q) + 1 == PlaceAttempts) ? PL_FAIL : PL_PROBE;
       end
 
+      PL_RESTART: begin
+        path_clear = 1'b1;
+        state_d    = PL_PROBE;
+      end
+
       PL_NEXT: begin
         path_clear = 1'b1;
         state_d    = last_q ? PL_DONE : PL_TAKE;
@@ -502,13 +463,12 @@ module sme_ins_place
       state_q       <= PL_IDLE;
       last_q        <= 1'b0;
       attempts_q    <= '0;
+      searches_q    <= '0;
       node_victim_q <= 1'b0;
       lfsr_q        <= LfsrSeed;
       full_q        <= 1'b0;
       placed_q      <= '0;
       stashed_q     <= '0;
-      mnt_valid_q   <= 1'b0;
-      mnt_wait_q    <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -521,10 +481,15 @@ module sme_ins_place
       if (take) begin
         last_q     <= entry_last_i;
         attempts_q <= '0;
+        searches_q <= '0;
       end
 
       if (state_q == PL_RETRY) begin
         attempts_q <= attempts_q + 1'b1;
+      end
+
+      if (state_q == PL_RESTART) begin
+        searches_q <= searches_q + 1'b1;
       end
 
       if (probe_done) begin
@@ -544,16 +509,6 @@ module sme_ins_place
 
       if (state_q == PL_FAIL) begin
         full_q <= 1'b1;
-      end
-
-      if (mnt_issue) begin
-        mnt_valid_q <= 1'b1;
-      end else if (mnt_req_valid_o && mnt_req_ready_i) begin
-        mnt_valid_q <= 1'b0;
-        mnt_wait_q  <= 1'b1;
-      end
-      if (mnt_done) begin
-        mnt_wait_q <= 1'b0;
       end
     end
   end
@@ -654,13 +609,9 @@ module sme_ins_place
     end
 
     if (mnt_issue) begin
-      mnt_req_q   <= mnt_next;
       read_slot_q <= (state_q == PL_MOVE_READ) ? path_read_slot.slot : pick_loc_q.slot;
     end
   end
-
-  assign mnt_req_valid_o = mnt_valid_q;
-  assign mnt_req_o       = mnt_req_q;
 
   assign done_o          = state_q == PL_DONE;
   assign full_o          = full_q;
@@ -674,11 +625,8 @@ module sme_ins_place
   `SME_ASSERT_KNOWN(StartKnown, start_i)
   `SME_ASSERT_KNOWN(StateKnown, state_q)
   `SME_ASSERT(StartWhenIdle, start_i |-> state_q == PL_IDLE)
-  `SME_ASSERT(OneRequestOutstanding, !(mnt_valid_q && mnt_wait_q))
-  `SME_ASSERT(RequestHeld, mnt_req_valid_o && !mnt_req_ready_i |=> mnt_req_valid_o && $stable
-                           (mnt_req_o))
-  `SME_ASSERT(IssueWhenFree, mnt_issue |-> !mnt_busy)
   `SME_ASSERT(PathWithinBound, 32'(path_depth) <= MaxMoves)
+  `SME_ASSERT(SearchesWithinBound, 32'(searches_q) < PlaceSearches)
   `SME_ASSERT(NoRetireOp, mnt_req_valid_o |-> mnt_req_o.op != MNT_RETIRE)
   `SME_ASSERT(
       SearchNeverWrites,

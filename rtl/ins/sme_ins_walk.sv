@@ -94,9 +94,6 @@ module sme_ins_walk
   logic          [          PrioWidth-1:0]                   prio_q;
 
   // maintenance client
-  logic                                                      mnt_valid_q;
-  logic                                                      mnt_wait_q;
-  mnt_req_t                                                  mnt_req_q;
   logic                                                      mnt_issue;
   mnt_req_t                                                  mnt_next;
   logic                                                      mnt_busy;
@@ -113,8 +110,18 @@ module sme_ins_walk
   logic                                                      fail;
   logic                                                      drop_match;
 
-  assign mnt_busy = mnt_valid_q || mnt_wait_q;
-  assign mnt_done = mnt_wait_q && mnt_rsp_valid_i;
+  sme_ins_mnt_client u_mnt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (mnt_issue),
+      .req_i          (mnt_next),
+      .busy_o         (mnt_busy),
+      .done_o         (mnt_done),
+      .mnt_req_valid_o(mnt_req_valid_o),
+      .mnt_req_ready_i(mnt_req_ready_i),
+      .mnt_req_o      (mnt_req_o),
+      .mnt_rsp_valid_i(mnt_rsp_valid_i)
+  );
 
   assign entry_ready_o = state_q == W_TAKE;
   assign take = entry_valid_i && entry_ready_o;
@@ -261,8 +268,6 @@ module sme_ins_walk
       ecc_q          <= 1'b0;
       failed_index_q <= '0;
       prio_valid_q   <= 1'b0;
-      mnt_valid_q    <= 1'b0;
-      mnt_wait_q     <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -292,16 +297,6 @@ module sme_ins_walk
 
       if (state_q == W_READ && mnt_done && !read_uncorrectable) begin
         prio_valid_q <= 1'b1;
-      end
-
-      if (mnt_issue) begin
-        mnt_valid_q <= 1'b1;
-      end else if (mnt_req_valid_o && mnt_req_ready_i) begin
-        mnt_valid_q <= 1'b0;
-        mnt_wait_q  <= 1'b1;
-      end
-      if (mnt_done) begin
-        mnt_wait_q <= 1'b0;
       end
     end
   end
@@ -347,14 +342,7 @@ module sme_ins_walk
     if (state_q == W_READ && mnt_done) begin
       prio_q <= read_prio;
     end
-
-    if (mnt_issue) begin
-      mnt_req_q <= mnt_next;
-    end
   end
-
-  assign mnt_req_valid_o = mnt_valid_q;
-  assign mnt_req_o       = mnt_req_q;
 
   assign done_o          = state_q == W_DONE;
   assign ecc_error_o     = ecc_q;
@@ -369,10 +357,6 @@ module sme_ins_walk
   `SME_ASSERT_KNOWN(StartKnown, start_i)
   `SME_ASSERT_KNOWN(StateKnown, state_q)
   `SME_ASSERT(StartWhenIdle, start_i |-> state_q == W_IDLE)
-  `SME_ASSERT(OneRequestOutstanding, !(mnt_valid_q && mnt_wait_q))
-  `SME_ASSERT(RequestHeld, mnt_req_valid_o && !mnt_req_ready_i |=> mnt_req_valid_o && $stable
-                           (mnt_req_o))
-  `SME_ASSERT(IssueWhenFree, mnt_issue |-> !mnt_busy)
   `SME_ASSERT(CheckNeverWrites,
               mnt_req_valid_o && mode_q == WALK_CHECK |-> mnt_req_o.op != MNT_WRITE)
   `SME_ASSERT(NoRetireOp, mnt_req_valid_o |-> mnt_req_o.op != MNT_RETIRE)

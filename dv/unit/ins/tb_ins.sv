@@ -57,6 +57,11 @@ module tb_ins;
   logic                                    drained;
   logic                                    batch_failed;
   logic                                    busy;
+  logic                                    hcheck_valid;
+  logic                                    hcheck_ready;
+  sa_handle_t                              hcheck_sa;
+  logic                                    hcheck_rsp_valid;
+  code_e                                   hcheck_code;
 
   sme_ins u_dut (
       .clk_i            (clk),
@@ -96,7 +101,12 @@ module tb_ins;
       .flip_o           (flip),
       .drained_i        (drained),
       .batch_failed_o   (batch_failed),
-      .busy_o           (busy)
+      .busy_o           (busy),
+      .hcheck_valid_o   (hcheck_valid),
+      .hcheck_ready_i   (hcheck_ready),
+      .hcheck_sa_o      (hcheck_sa),
+      .hcheck_rsp_valid_i(hcheck_rsp_valid),
+      .hcheck_code_i    (hcheck_code)
   );
 
   tb_ins_tss u_tss (
@@ -140,6 +150,16 @@ module tb_ins;
       .entry_ready(r2p_entry_ready),
       .entry      (r2p_entry),
       .entry_last (r2p_entry_last)
+  );
+
+  tb_ins_sa u_sa (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hcheck_valid    (hcheck_valid),
+      .hcheck_ready    (hcheck_ready),
+      .hcheck_sa       (hcheck_sa),
+      .hcheck_rsp_valid(hcheck_rsp_valid),
+      .hcheck_code     (hcheck_code)
   );
 
   tb_ins_pri u_pri (
@@ -439,28 +459,49 @@ module tb_ins;
     end
   endfunction
 
+  function automatic void check_asked(string what, int unsigned asked_then, bit expected,
+                                      sa_handle_t sa);
+    if (u_sa.asked != asked_then + int'(expected)) begin
+      tb_error($sformatf("%s asked for %0d SA handle checks, expected %0d", what,
+                         u_sa.asked - asked_then, int'(expected)));
+    end else if (expected && u_sa.last_sa != sa) begin
+      tb_error($sformatf("%s checked SA handle %p, expected %p", what, u_sa.last_sa, sa));
+    end
+  endfunction
+
   // POLICY_ADD against the model. With may_fill the table may legitimately refuse the policy.
   task automatic exec_add(input int id, input selector_t sel, input int prio, input action_e action,
                           input sa_handle_t sa, input bit may_fill, output code_e got);
-    logic  stage;
-    code_e want;
-    int    count;
-    cpl_t  result;
-    string what;
+    logic        stage;
+    code_e       want;
+    int          count;
+    cpl_t        result;
+    string       what;
+    bit          sa_checked;
+    int unsigned asked_before;
     stage = !model_epoch;
     count = expansion_count(sel);
     what  = $sformatf("ADD %0d", id);
+    sa_checked = 1'b0;
     if (u_act.row_bad[id]) begin
       want = CODE_ECC_ERROR;
     end else if (model_present(id)) begin
       want = CODE_ID_IN_USE;
+    end else if (sel.dir == DIR_OUT && action == ACTION_PROTECT && u_sa.verdict(sa) != CODE_OK)
+        begin
+      want = u_sa.verdict(sa);
+      sa_checked = 1'b1;
     end else if (count > int'(MaxExpansion)) begin
       want = CODE_TOO_MANY_ENTRIES;
+      sa_checked = sel.dir == DIR_OUT && action == ACTION_PROTECT;
     end else begin
       want = CODE_OK;
+      sa_checked = sel.dir == DIR_OUT && action == ACTION_PROTECT;
     end
+    asked_before = u_sa.asked;
     exec_send(OP_POLICY_ADD, policy_args(id, sel, prio, action, sa), result);
     got = result.code;
+    check_asked(what, asked_before, sa_checked, sa);
     if (may_fill && want == CODE_OK && got == CODE_TABLE_FULL) begin
       want = CODE_TABLE_FULL;
     end
@@ -507,13 +548,33 @@ module tb_ins;
   task automatic exec_modify(input int id, input bit set_action, input action_e action,
                              input bit set_sa, input sa_handle_t sa, input bit set_prio,
                              input int prio, input code_e forced);
-    logic  stage;
-    code_e want;
-    cpl_t  result;
-    args_t args;
+    logic        stage;
+    code_e       want;
+    cpl_t        result;
+    args_t       args;
+    action_e     new_action;
+    sa_handle_t  new_sa;
+    bit          sa_checked;
+    int unsigned asked_before;
     stage = !model_epoch;
     want           = u_act.row_bad[id] ? CODE_ECC_ERROR :
                      model_copy[id][stage].present ? forced : CODE_NO_POLICY;
+    new_action = set_action ? action : model_copy[id][stage].action;
+    new_sa     = set_sa ? sa : model_copy[id][stage].sa;
+    sa_checked = 1'b0;
+    if (!u_act.row_bad[id] && model_copy[id][stage].present && (set_action || set_sa) &&
+        new_action == ACTION_PROTECT) begin
+      // the direction comes from the stored descriptor
+      if (u_act.desc_bad[id]) begin
+        want = CODE_ECC_ERROR;
+      end else if (model_sel[id].dir == DIR_OUT) begin
+        sa_checked = 1'b1;
+        if (u_sa.verdict(new_sa) != CODE_OK) begin
+          want = u_sa.verdict(new_sa);
+        end
+      end
+    end
+    asked_before = u_sa.asked;
     args = id_args(id);
     args[0][17:16] = action;
     args[0][28] = set_action;
@@ -524,6 +585,7 @@ module tb_ins;
     args[3][7:0] = sa.gen;
     exec_send(OP_POLICY_MODIFY, args, result);
     check_code($sformatf("MODIFY %0d", id), result, want);
+    check_asked($sformatf("MODIFY %0d", id), asked_before, sa_checked, new_sa);
     if (result.code == CODE_OK) begin
       if (set_action) begin
         model_copy[id][stage].action = action;
@@ -931,6 +993,7 @@ module tb_ins;
     repeat (3) @(posedge clk);
     u_tss.clear_tables();
     u_act.clear_tables();
+    u_sa.clear();
     model_clear();
     accepted = 0;
     completed = 0;
@@ -1725,6 +1788,97 @@ module tb_ins;
     end_test();
   endtask
 
+  // Only an outbound protect policy has its SA handle checked, after ID_IN_USE and NO_POLICY and
+  // before the expansion, and a refusal fails the batch like any failed staging command
+  task automatic test_sa_handle_check();
+    code_e      got;
+    selector_t  sel;
+    selector_t  inbound;
+    selector_t  wide;
+    sa_handle_t stale;
+    sa_handle_t inbound_sa;
+    sa_handle_t good;
+    int unsigned expansions_before;
+    start_test("sa_handle_check");
+    stale      = '{index: 14'd500, gen: 8'd4};
+    inbound_sa = '{index: 14'd501, gen: 8'd1};
+    good       = '{index: 14'd502, gen: 8'd7};
+    u_sa.refused[stale]      = CODE_STALE_HANDLE;
+    u_sa.refused[inbound_sa] = CODE_WRONG_DIRECTION;
+    sel = host_selector(12, 32'h0A0C_0000, 32'h0A0C_0100, 500);
+    sel.src_hi = 32'h0A0C_00FF;
+    inbound = sel;
+    inbound.dir = DIR_IN;
+    inbound.vrf = 13;
+
+    // add: refused handles fail before anything is expanded
+    expansions_before = u_r2p.expansions;
+    do_add(200, sel, 40, ACTION_PROTECT, stale, 1'b0, got);
+    do_add(200, sel, 40, ACTION_PROTECT, inbound_sa, 1'b0, got);
+    if (u_r2p.expansions != expansions_before) begin
+      tb_error("a refused SA handle reached the expander");
+    end
+    do_check(1'b1);
+    do_commit();
+    do_abort();
+
+    // add: not checked for inbound or non-protect policies, checked after ID_IN_USE
+    do_add(201, inbound, 41, ACTION_PROTECT, stale, 1'b0, got);
+    do_add(202, sel, 42, ACTION_BYPASS, stale, 1'b0, got);
+    do_add(203, sel, 43, ACTION_PROTECT, good, 1'b0, got);
+    do_add(203, sel, 43, ACTION_PROTECT, stale, 1'b0, got);
+    do_abort();
+    do_add(201, inbound, 41, ACTION_PROTECT, stale, 1'b0, got);
+    do_add(202, sel, 42, ACTION_BYPASS, stale, 1'b0, got);
+    do_add(203, sel, 43, ACTION_PROTECT, good, 1'b0, got);
+    do_commit();
+
+    // add: the handle check comes before TOO_MANY_ENTRIES
+    wide = any_selector(14);
+    wide.src_lo = 32'h0000_0001;
+    wide.src_hi = 32'hFFFF_FFFE;
+    wide.dst_port_lo = 1;
+    wide.dst_port_hi = 16'hFFFE;
+    do_add(204, wide, 44, ACTION_PROTECT, inbound_sa, 1'b0, got);
+    do_add(204, wide, 44, ACTION_PROTECT, good, 1'b0, got);
+    do_abort();
+
+    // modify: checked when an outbound policy ends up protect and the action or handle is set
+    do_modify(203, 1'b0, ACTION_BYPASS, 1'b1, stale, 1'b0, 0, CODE_OK);
+    do_modify(203, 1'b0, ACTION_BYPASS, 1'b1, inbound_sa, 1'b1, 77, CODE_OK);
+    do_check(1'b1);
+    do_abort();
+    do_modify(202, 1'b1, ACTION_PROTECT, 1'b0, '0, 1'b0, 0, CODE_OK);
+    do_modify(202, 1'b1, ACTION_PROTECT, 1'b1, good, 1'b1, 78, CODE_OK);
+    do_modify(203, 1'b0, ACTION_BYPASS, 1'b0, '0, 1'b1, 79, CODE_OK);
+    do_modify(203, 1'b1, ACTION_DISCARD, 1'b0, '0, 1'b0, 0, CODE_OK);
+    do_modify(201, 1'b1, ACTION_PROTECT, 1'b1, stale, 1'b0, 0, CODE_OK);
+    do_modify(205, 1'b1, ACTION_PROTECT, 1'b1, stale, 1'b0, 0, CODE_OK);
+    do_check(1'b1);
+    do_abort();
+    do_modify(203, 1'b1, ACTION_PROTECT, 1'b1, good, 1'b1, 80, CODE_OK);
+    do_commit();
+    do_policy_read(202);
+    do_policy_read(203);
+
+    // random handles, refused by rule
+    u_sa.by_rule = 1'b1;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 24; i++) begin
+      sa_handle_t handle;
+      handle = '{index: 14'($urandom), gen: 8'($urandom % 3 == 0 ? 8'hFF : $urandom)};
+      sel.vrf = VrfWidth'(20 + i);
+      do_add(210 + i, sel, 50 + i, ACTION_PROTECT, handle, 1'b0, got);
+      do_modify(203, 1'b0, ACTION_BYPASS, 1'b1, handle, 1'b0, 0, CODE_OK);
+      if ($urandom % 4 == 0) begin
+        do_abort();
+      end
+    end
+    do_commit();
+    do_abort();
+    end_test();
+  endtask
+
   task automatic test_too_many_entries();
     code_e     got;
     selector_t sel;
@@ -1829,6 +1983,7 @@ module tb_ins;
     logic      [2:0] change;
     int              ok_commits;
     start_test($sformatf("random_ops_%0d", count));
+    u_sa.by_rule = 1'b1;
     ok_commits = 0;
     /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
@@ -1975,6 +2130,7 @@ module tb_ins;
     test_retire_blocks_commands();
     test_reset_mid_command();
     test_too_many_entries();
+    test_sa_handle_check();
     test_wide_port_groups();
     test_random_ops(400);
     test_cuckoo_fill(2100);
