@@ -646,17 +646,38 @@ begin
   next_tuple(tup, false);
 end;
 
--- Path executed from its free end. Each move writes the entry the search recorded,
--- and the old copy is overwritten by the next move or, last, by the new entry.
+-- the cell a move reads back against the one its search recorded
+function same_cell(a: cell_t; b: cell_t): boolean;
+begin
+  if isundefined(a.ent) | isundefined(b.ent) then
+    return isundefined(a.ent) & isundefined(b.ent);
+  endif;
+  if a.ent != b.ent then return false; endif;
+  for ep: epoch_t do
+    if a.valid[ep] != b.valid[ep] then return false; endif;
+    if a.valid[ep] & a.prio[ep] != b.prio[ep] then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- Path executed from its free end. Each move reads its slot again, as sme_ins does, and
+-- writes what it finds there. The old copy is overwritten by the next move or, last, by
+-- the new entry. The slot must still hold the entry the search recorded, which the path
+-- rule ensures, because the target bucket was chosen for that entry.
 rule "move"
   ins_state = S_EXEC
 ==>
+var moved: cell_t;
 begin
   if ex > 0 then
+    moved := tbl[path[ex].loc];
+    if !same_cell(moved, path[ex].cell) then
+      error "a move read an entry other than the one its search recorded";
+    endif;
     if ex = plen then
-      tbl[freeloc] := path[ex].cell;
+      tbl[freeloc] := moved;
     else
-      tbl[path[ex + 1].loc] := path[ex].cell;
+      tbl[path[ex + 1].loc] := moved;
     endif;
     ex := ex - 1;
   else

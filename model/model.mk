@@ -18,8 +18,8 @@ MODEL_LIFE := FULL_LOAD:true IB_HARD:2 IB_SOFT:1
 
 $(MODEL_BUILD)/commit.ok: MODEL_SRC := commit
 $(MODEL_BUILD)/commit-path.ok: MODEL_SRC := commit
-$(MODEL_BUILD)/commit-path.ok: MODEL_SET := PATH_GUARD:false TABLE_CHECKS:false
-$(MODEL_BUILD)/commit-path.ok: MODEL_EXPECT := delete or modify did not find a listed policy
+$(MODEL_BUILD)/commit-path.ok: MODEL_SET := PATH_GUARD:false
+$(MODEL_BUILD)/commit-path.ok: MODEL_EXPECT := a move read an entry other than the one its search recorded
 $(MODEL_BUILD)/sapipe-%.ok: MODEL_SRC := sapipe
 $(MODEL_BUILD)/sapipe-ob.ok: MODEL_SET := $(MODEL_OB)
 $(MODEL_BUILD)/sapipe-ib.ok: MODEL_SET := $(MODEL_IB)
