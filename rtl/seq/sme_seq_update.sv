@@ -569,7 +569,9 @@ module sme_seq_update
   `SME_ASSERT(AllocKnown, alloc_valid_i |-> !$isunknown(alloc_i))
   `SME_ASSERT(NoAllocInPhase0, alloc_valid_i |-> phase_i != 2'd0)
   `SME_ASSERT(NoAllocDuringInit, alloc_valid_i |-> !init_write_i)
-  `SME_ASSERT(PhaseCounts, ##1 phase_i == $past(phase_i) + 2'd1)
+  // The release edge itself is not checked, because disable iff sees the new reset value there
+  // while the wheel still holds its reset phase.
+  `SME_ASSERT(PhaseCounts, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
   `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit}))
   `SME_ASSERT(AllocLatencyFixed, alloc_valid_i |-> ##(AllocLatency) alloc_rsp_valid_o)
   `SME_ASSERT(AllocAnsweredOnlyWhenAsked, alloc_rsp_valid_o |-> $past(alloc_valid_i, AllocLatency))
