@@ -38,9 +38,29 @@ rtl/act/sme_act.sv
 rtl/ins/sme_ins_order.sv
 rtl/ins/sme_ins_path.sv
 rtl/ins/sme_ins_journal.sv
+rtl/ins/sme_ins_mnt_client.sv
+rtl/ins/sme_ins_choose.sv
 rtl/ins/sme_ins_walk.sv
 rtl/ins/sme_ins_place.sv
 rtl/ins/sme_ins_retire.sv
+rtl/ins/sme_ins_policy.sv
 rtl/ins/sme_ins_cmd.sv
 rtl/ins/sme_ins.sv
+rtl/common/sme_ram_pingpong.sv
+rtl/sad/sme_sad_pkg.sv
+rtl/sad/sme_sad_hash.sv
+rtl/sad/sme_sad_decode.sv
+rtl/sad/sme_sad_merge.sv
+rtl/sad/sme_sad_path.sv
+rtl/sad/sme_sad_lookup.sv
+rtl/sad/sme_sad_mnt.sv
+rtl/sad/sme_sad.sv
+rtl/seq/sme_seq_pkg.sv
+rtl/life/sme_life.sv
+rtl/seq/sme_seq_compute.sv
+rtl/seq/sme_seq_check.sv
+rtl/seq/sme_seq_commit.sv
+rtl/seq/sme_seq_update.sv
+rtl/seq/sme_seq.sv
+rtl/seq/sme_seq_cmd.sv
 rtl/top/sme_top.sv

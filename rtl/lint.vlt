@@ -5,5 +5,16 @@
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sme_rst_sync.sv" -match "*sync_q*"
 
-// SA table depth of the configuration package, read once the SA side is built.
-lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*" -match "*SadRows*"
+// SA update pipeline. Ops and commands travel as whole records, and each stage or unit reads
+// only its own fields: the compute stage leaves the limits and the scrub flag, sme_life the
+// answer fields, and the write stage the op's inputs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'command_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'read_op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'command_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_update.sv" -match "*'write_q'*"
+
+// Limit compares take only the sign of a three-operand sum, and the window check only the
+// bits of T - S above the window position.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_check.sv" -match "*'back_low'*"

@@ -2,9 +2,11 @@
 //
 // A best hit from sme_pri reads its policy's action row and counter row in the cycle after it
 // arrives, and the row is decoded and resolved against the lookup's own epoch three cycles
-// later. The result then waits in a delay line (where the SA update pipeline will go) and is
-// pushed into the result FIFO of its channel so that it is valid 24 cycles after the lookup was
-// accepted. Maintenance ops use the read stage in the cycles that carry no lookup.
+// later. The result then waits in a delay line and is pushed into the result FIFO of its
+// channel so that it is valid 24 cycles after the lookup was accepted. An outbound protect
+// result asks the SA update pipeline for its sequence number on entering the delay line, and
+// the answer is merged into the result before the push. Maintenance ops use the read stage in
+// the cycles that carry no lookup.
 `include "sme_assert.svh"
 
 module sme_act
@@ -31,6 +33,12 @@ module sme_act
     output logic     ob_credit_o,
     output logic     ib_credit_o,
 
+    // outbound sequence numbers
+    output logic       alloc_valid_o,
+    output alloc_req_t alloc_o,
+    input  logic       alloc_rsp_valid_i,
+    input  alloc_rsp_t alloc_rsp_i,
+
     // maintenance
     input  logic     act_req_valid_i,
     output logic     act_req_ready_o,
@@ -46,8 +54,10 @@ module sme_act
   localparam int unsigned PushStage = LookupLatency - 1;
   localparam int unsigned ResultDelay = PushStage - ResolveStage;
   localparam int unsigned FifoCountWidth = $clog2(ResultFifoDepth + 1);
+  localparam int unsigned MergeIndex = AllocStage + AllocLatency - ResolveStage - 1;
 
-  if (ActionReadStage != BestStage + 1 || ResultDelay < 1) begin : g_timing_check
+  if (ActionReadStage != BestStage + 1 || ResultDelay < 1 || AllocStage != ResolveStage + 1 ||
+      MergeIndex + 1 > ResultDelay - 1) begin : g_timing_check
     $error("sme_act: stage plan does not fit the lookup latency");
   end
 
@@ -59,6 +69,7 @@ module sme_act
 
   typedef struct packed {
     dir_e     dir;
+    logic     alloc;
     sel_res_t res;
   } result_t;
 
@@ -292,6 +303,43 @@ module sme_act
 
   logic    [ResultDelay-1:0] delay_valid_q;
   result_t [ResultDelay-1:0] delay_q;
+  logic    [LengthWidth-1:0] alloc_length_q;
+  logic                      resolve_alloc;
+  result_t                   merged;
+
+  assign resolve_alloc = resolve_q.ctx.dir == DIR_OUT && resolve_res.reason == REASON_MATCH &&
+                         resolve_res.action == ACTION_PROTECT;
+
+  // Sequence number answer
+  // A refused allocation keeps the policy and SA handle so that software can tell which SA
+  // refused the packet.
+  alloc_status_e alloc_status;
+
+  // A missing answer fails closed.
+  assign alloc_status = alloc_rsp_valid_i ? alloc_rsp_i.status : ALLOC_ERROR;
+
+  always_comb begin
+    merged = delay_q[MergeIndex];
+    if (delay_q[MergeIndex].alloc) begin
+      unique case (alloc_status)
+        ALLOC_OK: begin
+          merged.res.seq = alloc_rsp_i.seq;
+        end
+        ALLOC_STOPPED: begin
+          merged.res.action = ACTION_DISCARD;
+          merged.res.reason = REASON_SA_STOPPED;
+        end
+        ALLOC_STALE: begin
+          merged.res.action = ACTION_DISCARD;
+          merged.res.reason = REASON_SA_STALE;
+        end
+        default: begin
+          merged.res.action = ACTION_DISCARD;
+          merged.res.reason = REASON_SA_ERROR;
+        end
+      endcase
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,11 +351,12 @@ module sme_act
 
   always_ff @(posedge clk_i) begin
     if (resolve_valid_q) begin
-      delay_q[0] <= '{dir: resolve_q.ctx.dir, res: resolve_res};
+      delay_q[0]     <= '{dir: resolve_q.ctx.dir, alloc: resolve_alloc, res: resolve_res};
+      alloc_length_q <= resolve_q.ctx.length;
     end
     for (int unsigned stage = 1; stage < ResultDelay; stage++) begin
       if (delay_valid_q[stage-1]) begin
-        delay_q[stage] <= delay_q[stage-1];
+        delay_q[stage] <= stage == MergeIndex + 1 ? merged : delay_q[stage-1];
       end
     end
   end
@@ -318,6 +367,9 @@ module sme_act
   logic                      ib_push_ready;
   logic [FifoCountWidth-1:0] ob_count;
   logic [FifoCountWidth-1:0] ib_count;
+
+  assign alloc_valid_o = delay_valid_q[0] && delay_q[0].alloc;
+  assign alloc_o = '{sa: delay_q[0].res.sa, length: alloc_length_q};
 
   assign ob_push = delay_valid_q[ResultDelay-1] && delay_q[ResultDelay-1].dir == DIR_OUT;
   assign ib_push = delay_valid_q[ResultDelay-1] && delay_q[ResultDelay-1].dir == DIR_IN;
@@ -378,6 +430,11 @@ module sme_act
   `SME_ASSERT(IbNoPushWhenFull, ib_push |-> ib_push_ready)
   `SME_ASSERT(ObCountBound, 32'(ob_count) <= ResultFifoDepth)
   `SME_ASSERT(IbCountBound, 32'(ib_count) <= ResultFifoDepth)
+  `SME_ASSERT_KNOWN(AllocRspValidKnown, alloc_rsp_valid_i)
+  `SME_ASSERT(AllocRspOnTime,
+              alloc_rsp_valid_i == (delay_valid_q[MergeIndex] && delay_q[MergeIndex].alloc))
+  `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_i |-> !$isunknown(alloc_rsp_i))
+  `SME_ASSERT(AllocOnlyOutbound, alloc_valid_o |-> delay_q[0].dir == DIR_OUT)
   `SME_ASSERT(ResultLatency, best_valid_i |-> ##(PushStage-BestStage) (ob_push || ib_push))
   `SME_ASSERT(ObResultHeld, ob_res_valid_o && !ob_res_ready_i |=> ob_res_valid_o && $stable
                             (ob_res_o))

@@ -1,10 +1,10 @@
 // Control unit: AXI4-Lite registers, command queue, sequencer, completion and event queue
 //
 // Software stages a command in the argument words and pushes it into the 64-entry command
-// queue. The sequencer runs one command at a time, answering bad or unbuilt commands itself and
-// passing the rest to sme_ins, and posts one completion per command into the 64-entry
-// completion and event queue, which datapath events share. The interrupt is a registered OR of
-// the enabled status bits.
+// queue. The sequencer runs one command at a time, answering bad commands itself and passing
+// policy commands to sme_ins and SA commands to sme_seq_cmd, and posts one completion per
+// command into the 64-entry completion and event queue, which datapath events share. The
+// interrupt is a registered OR of the enabled status bits.
 `include "sme_assert.svh"
 
 module sme_csr
@@ -41,6 +41,13 @@ module sme_csr
     input  logic cpl_valid_i,
     input  cpl_t cpl_i,
     output logic stage_refused_o,
+
+    // SA commands to sme_seq_cmd
+    output logic sa_cmd_valid_o,
+    input  logic sa_cmd_ready_i,
+    output cmd_t sa_cmd_o,
+    input  logic sa_cpl_valid_i,
+    input  cpl_t sa_cpl_i,
 
     // datapath events
     input  logic evt_valid_i,
@@ -184,6 +191,11 @@ module sme_csr
       .cpl_valid_i             (cpl_valid_i),
       .cpl_i                   (cpl_i),
       .stage_refused_o         (stage_refused_o),
+      .sa_cmd_valid_o          (sa_cmd_valid_o),
+      .sa_cmd_ready_i          (sa_cmd_ready_i),
+      .sa_cmd_o                (sa_cmd_o),
+      .sa_cpl_valid_i          (sa_cpl_valid_i),
+      .sa_cpl_i                (sa_cpl_i),
       .post_valid_o            (post_valid),
       .post_o                  (post),
       .post_taken_i            (post_taken),
@@ -206,7 +218,7 @@ module sme_csr
       .count_o      (evq_count)
   );
 
-  `SME_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o)
+  `SME_ASSERT_KNOWN(CmdValidKnown, {cmd_valid_o, sa_cmd_valid_o})
   `SME_ASSERT_KNOWN(StageRefusedKnown, stage_refused_o)
   `SME_ASSERT_KNOWN(EvtTakenKnown, evt_taken_o)
   `SME_ASSERT_KNOWN(AxiValidsKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o,

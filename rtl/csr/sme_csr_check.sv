@@ -1,8 +1,9 @@
-// Command decode and field checks, ahead of sme_ins
+// Command decode and field checks, ahead of sme_ins and the SA command engine
 //
-// Every opcode that sme_csr answers itself (NOP, SA commands, unknown opcodes) and every
-// failing field check ends here with its code. Checks follow the order of the command tables,
-// and the first failing one gives the code. The remaining policy commands are forwarded.
+// Every opcode that sme_csr answers itself (NOP, unknown opcodes) and every failing field check
+// ends here with its code. Checks follow the order of the command tables, and the first failing
+// one gives the code. Policy commands that pass are forwarded to sme_ins and SA commands to
+// sme_seq_cmd, which makes the checks that need table state.
 module sme_csr_check
   import sme_pkg::*;
   import sme_cfg_pkg::*;
@@ -10,6 +11,7 @@ module sme_csr_check
     input  cmd_t  cmd_i,
     output code_e code_o,
     output logic  forward_o,
+    output logic  sa_o,
     output logic  staging_o
 );
 
@@ -25,6 +27,10 @@ module sme_csr_check
   localparam int unsigned ArgSlotRow = 2;
   localparam int unsigned ArgSlotIndex = 3;
   localparam int unsigned AddrWords = 4;
+  localparam int unsigned SaBitDir = 16;
+  localparam int unsigned ArgSaKey = 2;
+  localparam int unsigned SaBitFamily = 16;
+  localparam int unsigned SaHandleIndex = 8;
 
   logic [CmdArgWords-1:0][31:0] args;
   logic [PolicyIdWidth-1:0] policy_id;
@@ -39,6 +45,9 @@ module sme_csr_check
   logic bad_modify;
   logic bad_tuple;
   logic bad_slot;
+  logic bad_sa_index;
+  logic bad_sa_handle;
+  logic bad_sa_family;
 
   logic [AddrWidth-1:0] src_low;
   logic [AddrWidth-1:0] src_high;
@@ -107,6 +116,13 @@ module sme_csr_check
   assign bad_slot = slot_stash ? slot_index >= StashSlots
                                : slot_row >= BankRows || slot_index >= BucketSlots;
 
+  // SA fields
+  // Only an inbound SA has an outer family.
+  assign bad_sa_index = 32'(args[ArgFlags][SaIndexWidth-1:0]) >= NumSas;
+  assign bad_sa_handle = 32'(args[ArgFlags][SaHandleIndex+:SaIndexWidth]) >= NumSas;
+  assign bad_sa_family = args[ArgFlags][SaBitDir] == DIR_IN &&
+                         args[ArgSaKey][SaBitFamily] == FAMILY_IPV6 && !DualStack;
+
   // the tag only travels with the completion
   logic unused_tag;
   assign unused_tag = ^cmd_i.tag;
@@ -115,6 +131,7 @@ module sme_csr_check
   always_comb begin
     code_o    = CODE_OK;
     forward_o = 1'b0;
+    sa_o      = 1'b0;
     staging_o = 1'b0;
     unique case (cmd_i.opcode)
       OP_NOP: begin
@@ -144,8 +161,14 @@ module sme_csr_check
       OP_SLOT_CLEAR: begin
         code_o = bad_slot ? CODE_BAD_FIELD : CODE_OK;
       end
-      OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_ENGINE_SYNC: begin
-        code_o = CODE_NOT_BUILT;
+      OP_SA_ADD: begin
+        code_o = bad_sa_index ? CODE_BAD_ID : bad_sa_family ? CODE_BAD_FIELD : CODE_OK;
+      end
+      OP_SA_DELETE, OP_SA_MODIFY, OP_SA_READ: begin
+        code_o = bad_sa_handle ? CODE_BAD_ID : CODE_OK;
+      end
+      OP_ENGINE_SYNC: begin
+        code_o = CODE_OK;
       end
       default: begin
         code_o = CODE_BAD_OPCODE;
@@ -156,6 +179,10 @@ module sme_csr_check
       OP_POLICY_ADD, OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_COMMIT, OP_ABORT, OP_TUPLE_SET,
       OP_POLICY_READ, OP_COUNTER_READ, OP_SLOT_CLEAR: begin
         forward_o = code_o == CODE_OK;
+      end
+      OP_SA_ADD, OP_SA_DELETE, OP_SA_MODIFY, OP_SA_READ, OP_ENGINE_SYNC: begin
+        forward_o = code_o == CODE_OK;
+        sa_o      = 1'b1;
       end
       default: begin
         forward_o = 1'b0;

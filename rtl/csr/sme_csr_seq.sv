@@ -1,9 +1,10 @@
 // Command sequencer
 //
 // Once the initialization sweep is done and sme_ins is idle, we pop one command, check it, and
-// either answer it here or hand it to sme_ins and wait for its completion. The completion is
-// then posted to the completion and event queue, and the next command is not popped before it
-// is queued, so completions come out in command order, exactly one per command.
+// either answer it here or hand it to its executor (sme_ins for policy commands, the SA command
+// engine for SA commands) and wait for its completion. The completion is then posted to the
+// completion and event queue, and the next command is not popped before it is queued, so
+// completions come out in command order, exactly one per command.
 `include "sme_assert.svh"
 
 module sme_csr_seq
@@ -29,6 +30,13 @@ module sme_csr_seq
     input  cpl_t cpl_i,
     output logic stage_refused_o,
 
+    // SA command engine
+    output logic sa_cmd_valid_o,
+    input  logic sa_cmd_ready_i,
+    output cmd_t sa_cmd_o,
+    input  logic sa_cpl_valid_i,
+    input  cpl_t sa_cpl_i,
+
     // completion and event queue
     output logic       post_valid_o,
     output evq_entry_t post_o,
@@ -52,20 +60,26 @@ module sme_csr_seq
   logic       uncorrectable_q;
   evq_entry_t post_q;
   logic       stage_refused_q;
+  logic       to_sa_q;
 
   logic       pop;
   code_e      check_code;
   logic       check_forward;
+  logic       check_sa;
+  logic       issue_ready;
+  logic       executor_cpl_valid;
+  cpl_t       executor_cpl;
   logic       check_staging;
   logic       answer_here;
   logic       capture_cpl;
   evq_entry_t local_entry;
-  evq_entry_t ins_entry;
+  evq_entry_t executor_entry;
 
   sme_csr_check u_check (
       .cmd_i    (cmd_q),
       .code_o   (check_code),
       .forward_o(check_forward),
+      .sa_o     (check_sa),
       .staging_o(check_staging)
   );
 
@@ -75,20 +89,24 @@ module sme_csr_seq
   // A command word that could not be corrected is refused, and it also fails the batch because
   // its opcode may have been a staging one.
   assign answer_here = uncorrectable_q || !check_forward;
-  assign capture_cpl = cpl_valid_i && (state_q == SeqWait || (state_q == SeqIssue && cmd_ready_i));
+  assign issue_ready = to_sa_q ? sa_cmd_ready_i : cmd_ready_i;
+  assign executor_cpl_valid = to_sa_q ? sa_cpl_valid_i : cpl_valid_i;
+  assign executor_cpl = to_sa_q ? sa_cpl_i : cpl_i;
+  assign capture_cpl = executor_cpl_valid &&
+                       (state_q == SeqWait || (state_q == SeqIssue && issue_ready));
 
   // Completion entries
   always_comb begin
-    local_entry      = '0;
-    local_entry.kind = cmd_q.opcode;
-    local_entry.tag  = cmd_q.tag;
-    local_entry.code = uncorrectable_q ? CODE_ECC_ERROR : check_code;
+    local_entry         = '0;
+    local_entry.kind    = cmd_q.opcode;
+    local_entry.tag     = cmd_q.tag;
+    local_entry.code    = uncorrectable_q ? CODE_ECC_ERROR : check_code;
 
-    ins_entry        = '0;
-    ins_entry.kind   = cmd_q.opcode;
-    ins_entry.tag    = cmd_q.tag;
-    ins_entry.code   = cpl_i.code;
-    ins_entry.data   = cpl_i.data;
+    executor_entry      = '0;
+    executor_entry.kind = cmd_q.opcode;
+    executor_entry.tag  = cmd_q.tag;
+    executor_entry.code = executor_cpl.code;
+    executor_entry.data = executor_cpl.data;
   end
 
   // State
@@ -104,7 +122,7 @@ module sme_csr_seq
         state_d = answer_here ? SeqPost : SeqIssue;
       end
       SeqIssue: begin
-        if (cmd_ready_i) begin
+        if (issue_ready) begin
           state_d = capture_cpl ? SeqPost : SeqWait;
         end
       end
@@ -129,11 +147,15 @@ module sme_csr_seq
       state_q         <= SeqIdle;
       uncorrectable_q <= 1'b0;
       stage_refused_q <= 1'b0;
+      to_sa_q         <= 1'b0;
     end else begin
       state_q         <= state_d;
       stage_refused_q <= state_q == SeqDecode && answer_here && (uncorrectable_q || check_staging);
       if (pop) begin
         uncorrectable_q <= cmdq_pop_uncorrectable_i;
+      end
+      if (state_q == SeqDecode) begin
+        to_sa_q <= check_sa;
       end
     end
   end
@@ -145,12 +167,14 @@ module sme_csr_seq
     if (state_q == SeqDecode && answer_here) begin
       post_q <= local_entry;
     end else if (capture_cpl) begin
-      post_q <= ins_entry;
+      post_q <= executor_entry;
     end
   end
 
-  assign cmd_valid_o = state_q == SeqIssue;
+  assign cmd_valid_o = state_q == SeqIssue && !to_sa_q;
   assign cmd_o = cmd_q;
+  assign sa_cmd_valid_o = state_q == SeqIssue && to_sa_q;
+  assign sa_cmd_o = cmd_q;
   assign stage_refused_o = stage_refused_q;
   assign post_valid_o = state_q == SeqPost;
   assign post_o = post_q;
@@ -158,13 +182,16 @@ module sme_csr_seq
 
   // Assertions
   `SME_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_i)
-  `SME_ASSERT_KNOWN(CplValidKnown, cpl_valid_i)
+  `SME_ASSERT_KNOWN(CplValidKnown, {cpl_valid_i, sa_cpl_valid_i})
   `SME_ASSERT_KNOWN(BusyKnown, busy_i)
   `SME_ASSERT_KNOWN(StateKnown, state_q)
   `SME_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `SME_ASSERT(CmdKnown, cmd_valid_o |-> !$isunknown(cmd_o))
+  `SME_ASSERT(SaCmdHeld, sa_cmd_valid_o && !sa_cmd_ready_i |=> sa_cmd_valid_o && $stable(sa_cmd_o))
+  `SME_ASSERT(SaCmdKnown, sa_cmd_valid_o |-> !$isunknown(sa_cmd_o))
   `SME_ASSERT(PostHeld, post_valid_o && !post_taken_i |=> post_valid_o && $stable(post_o))
-  `SME_ASSERT(CplOnlyWhenWaiting, cpl_valid_i |-> capture_cpl)
+  `SME_ASSERT(CplOnlyWhenWaiting, cpl_valid_i |-> capture_cpl && !to_sa_q)
+  `SME_ASSERT(SaCplOnlyWhenWaiting, sa_cpl_valid_i |-> capture_cpl && to_sa_q)
   `SME_ASSERT(RefusedOnlyOnce, stage_refused_o |=> !stage_refused_o)
 
 `ifndef SYNTHESIS

@@ -1,8 +1,10 @@
 // Smelter-SPD top level, gw4 build.
 // The classifier runs from the selector channels through sme_tss (wheel, hash, banks, stash),
-// sme_pri (minimum tree, epoch) and sme_act (actions, counters, result queues). Policy
-// commands arrive over AXI4-Lite in sme_csr and are executed by sme_ins, which expands
-// ranges in sme_r2p and maintains the tables through their maintenance ports.
+// sme_pri (minimum tree, epoch) and sme_act (actions, counters, result queues). SA lookups go
+// through sme_sad (SA hash) and sme_seq (window check), and sme_seq also applies commits and
+// hands out outbound sequence numbers to sme_act. Commands arrive over AXI4-Lite in sme_csr.
+// sme_ins executes the policy commands, expanding ranges in sme_r2p, and sme_seq_cmd the SA
+// commands.
 
 `include "sme_assert.svh"
 
@@ -77,7 +79,23 @@ module sme_top
   logic cpl_valid;
   cpl_t cpl;
   logic stage_refused;
-  logic unused_evt_taken;
+  logic sa_cmd_valid;
+  logic sa_cmd_ready;
+  cmd_t sa_cmd;
+  logic sa_cpl_valid;
+  cpl_t sa_cpl;
+
+  // datapath events
+  logic evt_valid;
+  evt_t evt;
+  logic evt_taken;
+
+  // outbound handle check
+  logic       hcheck_valid;
+  logic       hcheck_ready;
+  sa_handle_t hcheck_sa;
+  logic       hcheck_rsp_valid;
+  code_e      hcheck_code;
 
   // range expansion
   logic                                 r2p_start;
@@ -126,13 +144,35 @@ module sme_top
   lookup_ctx_t                       best_ctx;
   logic                              ob_credit;
   logic                              ib_credit;
+  logic        [1:0]                 phase;
+
+  // SA side
+  logic       hit_valid;
+  sad_hit_t   hit;
+  logic       sa_credit;
+  logic       sad_req_valid;
+  logic       sad_req_ready;
+  sad_req_t   sad_req;
+  logic       sad_rsp_valid;
+  sad_rsp_t   sad_rsp;
+  logic       sa_op_valid;
+  logic       sa_op_ready;
+  sa_op_t     sa_op;
+  logic       sa_op_rsp_valid;
+  sa_op_rsp_t sa_op_rsp;
+  logic       alloc_valid;
+  alloc_req_t alloc;
+  logic       alloc_rsp_valid;
+  alloc_rsp_t alloc_rsp;
 
   // initialization
   logic tss_init_done;
   logic act_init_done;
+  logic sad_init_done;
+  logic seq_init_done;
   logic init_done;
 
-  assign init_done = tss_init_done & act_init_done;
+  assign init_done = tss_init_done & act_init_done & sad_init_done & seq_init_done;
 
   sme_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -172,9 +212,14 @@ module sme_top
       .cpl_valid_i    (cpl_valid),
       .cpl_i          (cpl),
       .stage_refused_o(stage_refused),
-      .evt_valid_i    (1'b0),
-      .evt_i          ('0),
-      .evt_taken_o    (unused_evt_taken),
+      .sa_cmd_valid_o (sa_cmd_valid),
+      .sa_cmd_ready_i (sa_cmd_ready),
+      .sa_cmd_o       (sa_cmd),
+      .sa_cpl_valid_i (sa_cpl_valid),
+      .sa_cpl_i       (sa_cpl),
+      .evt_valid_i    (evt_valid),
+      .evt_i          (evt),
+      .evt_taken_o    (evt_taken),
       .init_done_i    (init_done),
       .epoch_i        (epoch),
       .batch_failed_i (batch_failed),
@@ -183,44 +228,49 @@ module sme_top
   );
 
   sme_ins u_ins (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .init_done_i      (init_done),
-      .cmd_valid_i      (cmd_valid),
-      .cmd_ready_o      (cmd_ready),
-      .cmd_i            (cmd),
-      .cpl_valid_o      (cpl_valid),
-      .cpl_o            (cpl),
-      .stage_refused_i  (stage_refused),
-      .r2p_start_o      (r2p_start),
-      .r2p_ready_i      (r2p_ready),
-      .r2p_selector_o   (r2p_selector),
-      .r2p_count_valid_i(r2p_count_valid),
-      .r2p_count_i      (r2p_count),
-      .r2p_too_many_i   (r2p_too_many),
-      .r2p_entry_valid_i(r2p_entry_valid),
-      .r2p_entry_ready_o(r2p_entry_ready),
-      .r2p_entry_i      (r2p_entry),
-      .r2p_entry_last_i (r2p_entry_last),
-      .tuple_write_o    (tuple_write),
-      .tuple_index_o    (tuple_index),
-      .tuple_o          (tuple_value),
-      .tuples_i         (tuples),
-      .mnt_req_valid_o  (mnt_req_valid),
-      .mnt_req_ready_i  (mnt_req_ready),
-      .mnt_req_o        (mnt_req),
-      .mnt_rsp_valid_i  (mnt_rsp_valid),
-      .mnt_rsp_i        (mnt_rsp),
-      .act_req_valid_o  (act_req_valid),
-      .act_req_ready_i  (act_req_ready),
-      .act_req_o        (act_req),
-      .act_rsp_valid_i  (act_rsp_valid),
-      .act_rsp_i        (act_rsp),
-      .epoch_i          (epoch),
-      .flip_o           (flip),
-      .drained_i        (drained),
-      .batch_failed_o   (batch_failed),
-      .busy_o           (ins_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .init_done_i       (init_done),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_o             (cpl),
+      .stage_refused_i   (stage_refused),
+      .r2p_start_o       (r2p_start),
+      .r2p_ready_i       (r2p_ready),
+      .r2p_selector_o    (r2p_selector),
+      .r2p_count_valid_i (r2p_count_valid),
+      .r2p_count_i       (r2p_count),
+      .r2p_too_many_i    (r2p_too_many),
+      .r2p_entry_valid_i (r2p_entry_valid),
+      .r2p_entry_ready_o (r2p_entry_ready),
+      .r2p_entry_i       (r2p_entry),
+      .r2p_entry_last_i  (r2p_entry_last),
+      .tuple_write_o     (tuple_write),
+      .tuple_index_o     (tuple_index),
+      .tuple_o           (tuple_value),
+      .tuples_i          (tuples),
+      .mnt_req_valid_o   (mnt_req_valid),
+      .mnt_req_ready_i   (mnt_req_ready),
+      .mnt_req_o         (mnt_req),
+      .mnt_rsp_valid_i   (mnt_rsp_valid),
+      .mnt_rsp_i         (mnt_rsp),
+      .act_req_valid_o   (act_req_valid),
+      .act_req_ready_i   (act_req_ready),
+      .act_req_o         (act_req),
+      .act_rsp_valid_i   (act_rsp_valid),
+      .act_rsp_i         (act_rsp),
+      .epoch_i           (epoch),
+      .flip_o            (flip),
+      .drained_i         (drained),
+      .batch_failed_o    (batch_failed),
+      .busy_o            (ins_busy),
+      .hcheck_valid_o    (hcheck_valid),
+      .hcheck_ready_i    (hcheck_ready),
+      .hcheck_sa_o       (hcheck_sa),
+      .hcheck_rsp_valid_i(hcheck_rsp_valid),
+      .hcheck_code_i     (hcheck_code)
   );
 
   sme_r2p u_r2p (
@@ -257,6 +307,7 @@ module sme_top
       .init_done_i    (init_done),
       .epoch_i        (epoch),
       .accept_o       (accept),
+      .phase_o        (phase),
       .cand_valid_o   (cand_valid),
       .cand_o         (cand),
       .cand_ctx_o     (cand_ctx),
@@ -287,47 +338,109 @@ module sme_top
   );
 
   sme_act u_act (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_sync_n),
-      .init_done_o    (act_init_done),
-      .best_valid_i   (best_valid),
-      .best_i         (best),
-      .best_ctx_i     (best_ctx),
-      .ob_res_valid_o (ob_res_valid_o),
-      .ob_res_ready_i (ob_res_ready_i),
-      .ob_res_o       (ob_res_o),
-      .ib_res_valid_o (ib_res_valid_o),
-      .ib_res_ready_i (ib_res_ready_i),
-      .ib_res_o       (ib_res_o),
-      .ob_credit_o    (ob_credit),
-      .ib_credit_o    (ib_credit),
-      .act_req_valid_i(act_req_valid),
-      .act_req_ready_o(act_req_ready),
-      .act_req_i      (act_req),
-      .act_rsp_valid_o(act_rsp_valid),
-      .act_rsp_o      (act_rsp)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .init_done_o      (act_init_done),
+      .best_valid_i     (best_valid),
+      .best_i           (best),
+      .best_ctx_i       (best_ctx),
+      .ob_res_valid_o   (ob_res_valid_o),
+      .ob_res_ready_i   (ob_res_ready_i),
+      .ob_res_o         (ob_res_o),
+      .ib_res_valid_o   (ib_res_valid_o),
+      .ib_res_ready_i   (ib_res_ready_i),
+      .ib_res_o         (ib_res_o),
+      .ob_credit_o      (ob_credit),
+      .ib_credit_o      (ib_credit),
+      .alloc_valid_o    (alloc_valid),
+      .alloc_o          (alloc),
+      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_rsp_i      (alloc_rsp),
+      .act_req_valid_i  (act_req_valid),
+      .act_req_ready_o  (act_req_ready),
+      .act_req_i        (act_req),
+      .act_rsp_valid_o  (act_rsp_valid),
+      .act_rsp_o        (act_rsp)
   );
 
   // ---------------------------------------------------------------------------
-  // SA side, not built in this release: the channels never accept
+  // SA side
   // ---------------------------------------------------------------------------
 
-  assign sa_req_ready_o = 1'b0;
-  assign sa_res_valid_o = 1'b0;
-  assign sa_res_o = '0;
-  assign commit_req_ready_o = 1'b0;
-  assign commit_rsp_valid_o = 1'b0;
-  assign commit_rsp_o = '0;
+  sme_sad u_sad (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .init_done_o    (sad_init_done),
+      .init_done_i    (init_done),
+      .sa_req_valid_i (sa_req_valid_i),
+      .sa_req_ready_o (sa_req_ready_o),
+      .sa_req_i       (sa_req_i),
+      .sa_credit_i    (sa_credit),
+      .hit_valid_o    (hit_valid),
+      .hit_o          (hit),
+      .sad_req_valid_i(sad_req_valid),
+      .sad_req_ready_o(sad_req_ready),
+      .sad_req_i      (sad_req),
+      .sad_rsp_valid_o(sad_rsp_valid),
+      .sad_rsp_o      (sad_rsp)
+  );
 
-  logic unused_sa_inputs;
-  assign unused_sa_inputs = ^{
-    sa_req_valid_i,
-    sa_req_i,
-    sa_res_ready_i,
-    commit_req_valid_i,
-    commit_req_i,
-    commit_rsp_ready_i
-  };
+  sme_seq u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .init_done_o       (seq_init_done),
+      .init_done_i       (init_done),
+      .phase_i           (phase),
+      .hit_valid_i       (hit_valid),
+      .hit_i             (hit),
+      .sa_res_valid_o    (sa_res_valid_o),
+      .sa_res_ready_i    (sa_res_ready_i),
+      .sa_res_o          (sa_res_o),
+      .sa_credit_o       (sa_credit),
+      .commit_req_valid_i(commit_req_valid_i),
+      .commit_req_ready_o(commit_req_ready_o),
+      .commit_req_i      (commit_req_i),
+      .commit_rsp_valid_o(commit_rsp_valid_o),
+      .commit_rsp_ready_i(commit_rsp_ready_i),
+      .commit_rsp_o      (commit_rsp_o),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_i           (alloc),
+      .alloc_rsp_valid_o (alloc_rsp_valid),
+      .alloc_rsp_o       (alloc_rsp),
+      .sa_op_valid_i     (sa_op_valid),
+      .sa_op_ready_o     (sa_op_ready),
+      .sa_op_i           (sa_op),
+      .sa_op_rsp_valid_o (sa_op_rsp_valid),
+      .sa_op_rsp_o       (sa_op_rsp),
+      .evt_valid_o       (evt_valid),
+      .evt_o             (evt),
+      .evt_taken_i       (evt_taken)
+  );
+
+  sme_seq_cmd u_seq_cmd (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .cmd_valid_i       (sa_cmd_valid),
+      .cmd_ready_o       (sa_cmd_ready),
+      .cmd_i             (sa_cmd),
+      .cpl_valid_o       (sa_cpl_valid),
+      .cpl_o             (sa_cpl),
+      .hcheck_valid_i    (hcheck_valid),
+      .hcheck_ready_o    (hcheck_ready),
+      .hcheck_sa_i       (hcheck_sa),
+      .hcheck_rsp_valid_o(hcheck_rsp_valid),
+      .hcheck_code_o     (hcheck_code),
+      .sad_req_valid_o   (sad_req_valid),
+      .sad_req_ready_i   (sad_req_ready),
+      .sad_req_o         (sad_req),
+      .sad_rsp_valid_i   (sad_rsp_valid),
+      .sad_rsp_i         (sad_rsp),
+      .sa_op_valid_o     (sa_op_valid),
+      .sa_op_ready_i     (sa_op_ready),
+      .sa_op_o           (sa_op),
+      .sa_op_rsp_valid_i (sa_op_rsp_valid),
+      .sa_op_rsp_i       (sa_op_rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -336,5 +449,7 @@ module sme_top
   `SME_ASSERT_CLK(ObReqHeld, ob_req_valid_i && !ob_req_ready_o |=> ob_req_valid_i, clk_i, rst_sync_n)
   `SME_ASSERT_CLK(ObResStable, ob_res_valid_o && !ob_res_ready_i |=> ob_res_valid_o && $stable(ob_res_o), clk_i, rst_sync_n)
   `SME_ASSERT_CLK(IbResStable, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable(ib_res_o), clk_i, rst_sync_n)
+  `SME_ASSERT_CLK(SaResStable, sa_res_valid_o && !sa_res_ready_i |=> sa_res_valid_o && $stable(sa_res_o), clk_i, rst_sync_n)
+  `SME_ASSERT_CLK(CommitRspStable, commit_rsp_valid_o && !commit_rsp_ready_i |=> commit_rsp_valid_o && $stable(commit_rsp_o), clk_i, rst_sync_n)
 
 endmodule
