@@ -11,6 +11,8 @@ rtl/common/sme_fifo.sv
 rtl/common/sme_fifo_ram.sv
 rtl/common/sme_rr_arb.sv
 rtl/common/sme_rst_sync.sv
+rtl/ecc/sme_ecc_log.sv
+rtl/ecc/sme_ecc_evt_merge.sv
 rtl/csr/sme_csr_axi.sv
 rtl/csr/sme_csr_regs.sv
 rtl/csr/sme_csr_cmdq.sv
@@ -28,6 +30,9 @@ rtl/tss/sme_tss_stash.sv
 rtl/tss/sme_tss_match.sv
 rtl/tss/sme_tss_update.sv
 rtl/tss/sme_tss_mnt.sv
+rtl/tss/sme_tss_scrub.sv
+rtl/tss/sme_tss_arb.sv
+rtl/tss/sme_tss_report.sv
 rtl/tss/sme_tss.sv
 rtl/pri/sme_pri_group.sv
 rtl/pri/sme_pri.sv

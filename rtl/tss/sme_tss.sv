@@ -3,8 +3,9 @@
 // A lookup accepted in cycle c is hashed under all 8 tuples in c+1 and c+2, addresses all 16
 // banks in c+3, reads them in c+4, registers the rows in c+5, corrects them in c+6 and matches
 // every bank and stash entry in c+7, so its 128 candidates leave in c+8. Phase-3 slots carry the
-// maintenance operations, which therefore never collide with a lookup at any stage. After reset
-// an init sweep writes every row of every bank empty before init_done_o rises.
+// maintenance operations of the inserter and the scrubber, which therefore never collide with a
+// lookup at any stage. After reset an init sweep writes every row of every bank empty before
+// init_done_o rises.
 `include "sme_assert.svh"
 
 module sme_tss
@@ -17,17 +18,18 @@ module sme_tss
     output logic init_done_o,
 
     // selector channels
-    input  logic     ob_req_valid_i,
-    output logic     ob_req_ready_o,
-    input  sel_req_t ob_req_i,
-    input  logic     ib_req_valid_i,
-    output logic     ib_req_ready_o,
-    input  sel_req_t ib_req_i,
-    input  logic     ob_credit_i,
-    input  logic     ib_credit_i,
-    input  logic     init_done_i,
-    input  logic     epoch_i,
-    output logic     accept_o,
+    input  logic           ob_req_valid_i,
+    output logic           ob_req_ready_o,
+    input  sel_req_t       ob_req_i,
+    input  logic           ib_req_valid_i,
+    output logic           ib_req_ready_o,
+    input  sel_req_t       ib_req_i,
+    input  logic           ob_credit_i,
+    input  logic           ib_credit_i,
+    input  logic           init_done_i,
+    input  logic           epoch_i,
+    output logic           accept_o,
+    output logic     [1:0] phase_o,
 
     // candidates
     output logic                            cand_valid_o,
@@ -45,16 +47,30 @@ module sme_tss
     output logic     mnt_req_ready_o,
     input  mnt_req_t mnt_req_i,
     output logic     mnt_rsp_valid_o,
-    output mnt_rsp_t mnt_rsp_o
+    output mnt_rsp_t mnt_rsp_o,
+
+    // uncorrectable words read by lookups and found by the scrubber
+    output logic           lookup_error_valid_o,
+    output table_e         lookup_error_table_o,
+    output error_address_t lookup_error_address_o,
+    output logic           scrub_error_valid_o,
+    output table_e         scrub_error_table_o,
+    output error_address_t scrub_error_address_o
 );
 
+  if (BankRowWidth > AddressBankLsb - AddressRowLsb) begin : g_row_check
+    $error("sme_tss: the bank row does not fit its field of the error address");
+  end
+
   // init sweep
-  logic                                              init_done_q;
-  logic        [ BankRowWidth-1:0]                   sweep_row_q;
-  code_t                                             empty_code;
+  logic                     init_done_q;
+  logic  [BankRowWidth-1:0] sweep_row_q;
+  code_t                    empty_code;
 
   // wheel
-  logic        [              1:0]                   phase;
+  logic  [             1:0] phase;
+
+  assign phase_o = phase;
   logic                                              accept;
   key_t                                              accept_key;
   lookup_ctx_t                                       accept_ctx;
@@ -79,7 +95,24 @@ module sme_tss
   logic        [     NumBanks-1:0][BankRowWidth-1:0] bank_addr;
   logic        [     NumBanks-1:0][    RowWidth-1:0] bank_wdata;
   word_t       [     NumBanks-1:0][ BucketSlots-1:0] bank_word;
+  logic        [     NumBanks-1:0][BankRowWidth-1:0] bank_row;
   word_t       [   StashSlots-1:0]                   stash_word;
+
+  // maintenance arbiter
+  logic                                              engine_valid;
+  logic                                              engine_ready;
+  mnt_req_t                                          engine_req;
+  logic                                              engine_scrub;
+
+  // scrubber
+  logic                                              scrub_valid;
+  mnt_req_t                                          scrub_req;
+  logic                                              scrub_grant;
+  logic                                              scrub_active;
+  logic                                              scrub_op;
+  logic                                              scrub_done;
+  logic        [  BankEntries-1:0]                   scrub_find;
+  logic                                              scrub_pass_done;
 
   // maintenance
   logic                                              inject;
@@ -237,7 +270,8 @@ module sme_tss
         .we_i   (bank_we[bank]),
         .addr_i (bank_addr[bank]),
         .wdata_i(bank_wdata[bank]),
-        .word_o (bank_word[bank])
+        .word_o (bank_word[bank]),
+        .row_o  (bank_row[bank])
     );
   end
 
@@ -281,6 +315,60 @@ module sme_tss
   );
 
   // ---------------------------------------------------------------------------
+  // Lookup error reports
+  // ---------------------------------------------------------------------------
+
+  sme_tss_report u_report (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_i        (match_slot.valid && !match_slot.maint),
+      .bank_word_i     (bank_word),
+      .bank_row_i      (bank_row),
+      .stash_word_i    (stash_word),
+      .report_valid_o  (lookup_error_valid_o),
+      .report_table_o  (lookup_error_table_o),
+      .report_address_o(lookup_error_address_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scrubber and maintenance arbiter
+  // ---------------------------------------------------------------------------
+
+  sme_tss_scrub u_scrub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_q),
+      .req_valid_o     (scrub_valid),
+      .req_o           (scrub_req),
+      .grant_i         (scrub_grant),
+      .active_o        (scrub_active),
+      .done_i          (scrub_done),
+      .find_i          (scrub_find),
+      .report_valid_o  (scrub_error_valid_o),
+      .report_table_o  (scrub_error_table_o),
+      .report_address_o(scrub_error_address_o),
+      .pass_done_o     (scrub_pass_done)
+  );
+
+  sme_tss_arb u_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase),
+      .ins_valid_i   (mnt_req_valid_i),
+      .ins_ready_o   (mnt_req_ready_o),
+      .ins_req_i     (mnt_req_i),
+      .scrub_valid_i (scrub_valid),
+      .scrub_grant_o (scrub_grant),
+      .scrub_req_i   (scrub_req),
+      .scrub_active_i(scrub_active),
+      .engine_valid_o(engine_valid),
+      .engine_ready_i(engine_ready),
+      .engine_req_o  (engine_req),
+      .engine_scrub_o(engine_scrub),
+      .scrub_inject_i(inject && scrub_op)
+  );
+
+  // ---------------------------------------------------------------------------
   // Maintenance
   // ---------------------------------------------------------------------------
 
@@ -288,14 +376,16 @@ module sme_tss
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done_q),
-      .mnt_req_valid_i(mnt_req_valid_i),
-      .mnt_req_ready_o(mnt_req_ready_o),
-      .mnt_req_i      (mnt_req_i),
+      .mnt_req_valid_i(engine_valid),
+      .mnt_req_ready_o(engine_ready),
+      .mnt_req_i      (engine_req),
+      .mnt_scrub_i    (engine_scrub),
       .mnt_rsp_valid_o(mnt_rsp_valid_o),
       .mnt_rsp_o      (mnt_rsp_o),
       .phase_i        (phase),
       .inject_o       (inject),
       .op_o           (op),
+      .scrub_o        (scrub_op),
       .address_stage_i(mnt_address),
       .row_i          (hash_row),
       .match_stage_i  (mnt_match),
@@ -306,12 +396,18 @@ module sme_tss
       .bank_write_o   (mnt_write),
       .bank_enable_o  (mnt_bank),
       .word_o         (mnt_word),
-      .stash_write_o  (stash_write)
+      .stash_write_o  (stash_write),
+      .scrub_done_o   (scrub_done),
+      .scrub_find_o   (scrub_find)
   );
 
   // Masked keys are not needed: the match compares the full key under each entry's own lengths.
   logic unused_masked_key;
   assign unused_masked_key = ^masked_key;
+
+  // The pass end is watched by the testbench only.
+  logic unused_scrub_pass_done;
+  assign unused_scrub_pass_done = scrub_pass_done;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -329,5 +425,7 @@ module sme_tss
   `SME_ASSERT(ObReqHeld, ob_req_valid_i && !ob_req_ready_o |=> ob_req_valid_i)
   `SME_ASSERT(IbReqHeld, ib_req_valid_i && !ib_req_ready_o |=> ib_req_valid_i)
   `SME_ASSERT(ReadyAfterInit, ob_req_ready_o || ib_req_ready_o |-> init_done_i && init_done_q)
+  `SME_ASSERT(MntReqHeld, mnt_req_valid_i && !mnt_req_ready_o |=> mnt_req_valid_i && $stable
+                          (mnt_req_i))
 
 endmodule

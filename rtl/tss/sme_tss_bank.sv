@@ -2,7 +2,8 @@
 //
 // The caller presents the address stage. We register it into the RAM, register the read row,
 // and decode its four entries in the next stage, so word_o holds the row four cycles after the
-// address stage. A cycle without a read leaves word_o alone.
+// address stage. A cycle without a read leaves word_o alone. row_o travels with word_o and
+// gives the row it was read from, for error reports.
 `include "sme_assert.svh"
 
 module sme_tss_bank
@@ -20,7 +21,8 @@ module sme_tss_bank
     input logic [    RowWidth-1:0] wdata_i,
 
     // ECC stage
-    output word_t [BucketSlots-1:0] word_o
+    output word_t [ BucketSlots-1:0] word_o,
+    output logic  [BankRowWidth-1:0] row_o
 );
 
   logic                    req_q;
@@ -31,6 +33,8 @@ module sme_tss_bank
   logic                    read_q;
   logic                    loaded_q;
   logic [    RowWidth-1:0] rdata_q;
+  logic [BankRowWidth-1:0] read_row_q;
+  logic [BankRowWidth-1:0] loaded_row_q;
 
   // address register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,8 +75,15 @@ module sme_tss_bank
 
   // RAM output register
   always_ff @(posedge clk_i) begin
+    if (req_q && !we_q) begin
+      read_row_q <= addr_q;
+    end
     if (read_q) begin
-      rdata_q <= rdata;
+      rdata_q      <= rdata;
+      loaded_row_q <= read_row_q;
+    end
+    if (loaded_q) begin
+      row_o <= loaded_row_q;
     end
   end
 
@@ -96,6 +107,7 @@ module sme_tss_bank
 
     always_ff @(posedge clk_i) begin
       if (loaded_q) begin
+        word_o[slot].corrected     <= single;
         word_o[slot].uncorrectable <= double;
         word_o[slot].check         <= code[CodeWidth-1:EntryWidth];
         word_o[slot].entry         <= data;
@@ -105,9 +117,6 @@ module sme_tss_bank
     // Write-back of an uncorrectable word rebuilds it from these fields, so the decoder
     // must leave the data of such a word as it was read.
     `SME_ASSERT(UncorrectableDataRaw, loaded_q && double |-> data == code[EntryWidth-1:0])
-
-    logic unused_single;
-    assign unused_single = single;
   end
 
   `SME_ASSERT_KNOWN(ReqKnown, req_i)

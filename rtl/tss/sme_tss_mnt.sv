@@ -8,7 +8,8 @@
 // Every operation has the same latency: the response is valid 8 cycles after the phase-3 cycle
 // in which the operation enters, which is 9 to 12 cycles after the accepting cycle. A bank write
 // reaches the RAM in the response cycle, and the next request is accepted in that cycle at the
-// earliest.
+// earliest. A scrub operation gives no response and instead hands its uncorrectable words to
+// the scrubber in the match stage.
 `include "sme_assert.svh"
 
 module sme_tss_mnt
@@ -23,6 +24,7 @@ module sme_tss_mnt
     input  logic     mnt_req_valid_i,
     output logic     mnt_req_ready_o,
     input  mnt_req_t mnt_req_i,
+    input  logic     mnt_scrub_i,
     output logic     mnt_rsp_valid_o,
     output mnt_rsp_t mnt_rsp_o,
 
@@ -30,6 +32,7 @@ module sme_tss_mnt
     input  logic     [         1:0]                   phase_i,
     output logic                                      inject_o,
     output mnt_req_t                                  op_o,
+    output logic                                      scrub_o,
     input  logic                                      address_stage_i,
     input  logic     [NumBanks-1:0][BankRowWidth-1:0] row_i,
     input  logic                                      match_stage_i,
@@ -44,10 +47,15 @@ module sme_tss_mnt
     output logic                    bank_write_o,
     output logic  [   NumBanks-1:0] bank_enable_o,
     output code_t [BankEntries-1:0] word_o,
-    output logic  [ StashSlots-1:0] stash_write_o
+    output logic  [ StashSlots-1:0] stash_write_o,
+
+    // scrub completion
+    output logic                   scrub_done_o,
+    output logic [BankEntries-1:0] scrub_find_o
 );
 
   mnt_req_t                                    op_q;
+  logic                                        scrub_q;
   logic                                        busy_q;
   logic                                        pending_q;
   logic                                        accept;
@@ -65,15 +73,18 @@ module sme_tss_mnt
   assign accept          = mnt_req_valid_i && mnt_req_ready_o;
   assign inject_o        = pending_q && phase_i == 2'd3;
   assign op_o            = op_q;
+  assign scrub_o         = scrub_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q    <= 1'b0;
       pending_q <= 1'b0;
+      scrub_q   <= 1'b0;
     end else begin
       if (accept) begin
         busy_q    <= 1'b1;
         pending_q <= 1'b1;
+        scrub_q   <= mnt_scrub_i;
       end else begin
         if (inject_o) begin
           pending_q <= 1'b0;
@@ -97,6 +108,7 @@ module sme_tss_mnt
   // write-back
   sme_tss_update u_update (
       .op_i         (op_q),
+      .scrub_i      (scrub_q),
       .bank_word_i  (bank_word_i),
       .stash_word_i (stash_word_i),
       .refused_o    (refused),
@@ -172,16 +184,24 @@ module sme_tss_mnt
     endcase
   end
 
+  // scrub finds
+  assign scrub_done_o = match_stage_i && scrub_q;
+
+  for (genvar index = 0; index < BankEntries; index++) begin : g_find
+    assign scrub_find_o[index] = op_q.stash ? stash_word_i[index].uncorrectable :
+                                              bank_word_i[index].uncorrectable;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mnt_rsp_valid_o <= 1'b0;
     end else begin
-      mnt_rsp_valid_o <= match_stage_i;
+      mnt_rsp_valid_o <= match_stage_i && !scrub_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (match_stage_i) begin
+    if (match_stage_i && !scrub_q) begin
       mnt_rsp_o <= rsp;
     end
   end
@@ -202,6 +222,7 @@ module sme_tss_mnt
   `SME_ASSERT(AddressWhileBusy, address_stage_i |-> busy_q && !pending_q)
   `SME_ASSERT(RspOnePulse, mnt_rsp_valid_o |=> !mnt_rsp_valid_o)
   `SME_ASSERT(RspAfterMatch, mnt_rsp_valid_o |-> $past(match_stage_i))
+  `SME_ASSERT(ScrubIsRowRead, accept && mnt_scrub_i |-> mnt_req_i.op == MNT_RETIRE)
   `SME_ASSERT_KNOWN(RspKnown, mnt_rsp_valid_o ? mnt_rsp_o : '0)
 
 endmodule

@@ -45,13 +45,11 @@ module sme_tss_stash
     );
 
     always_ff @(posedge clk_i) begin
+      word_o[slot].corrected     <= single;
       word_o[slot].uncorrectable <= double;
       word_o[slot].check         <= stash_q[slot][CodeWidth-1:EntryWidth];
       word_o[slot].entry         <= data;
     end
-
-    logic unused_single;
-    assign unused_single = single;
 
     `SME_ASSERT_KNOWN(WriteKnown, write_i[slot])
     `SME_ASSERT_KNOWN(WordKnown, write_i[slot] ? word_i[slot] : '0)

@@ -1,10 +1,11 @@
-// Write-back words of a maintenance write or retire
+// Write-back words of a maintenance write, retire or scrub
 //
 // A bank operation rewrites whole rows, because the RAM has no write mask, while the stash is
 // written per entry. Every word that the operation does not change is written back corrected
 // when it is correctable and bit for bit as read when it is not, so an uncorrectable word never
-// gets a valid code. The 64 encoders serve the 16 bank rows (4 entries each) or the 64 stash
-// entries, whichever the operation addresses.
+// gets a valid code. A scrub writes only the rows and stash entries that hold an error, with
+// the corrected word or the poison pattern. The 64 encoders serve the 16 bank rows (4 entries
+// each) or the 64 stash entries, whichever the operation addresses.
 `include "sme_assert.svh"
 
 module sme_tss_update
@@ -15,6 +16,7 @@ module sme_tss_update
     /* verilator lint_off UNUSEDSIGNAL */
     input mnt_req_t                   op_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       scrub_i,
     input word_t    [BankEntries-1:0] bank_word_i,
     input word_t    [ StashSlots-1:0] stash_word_i,
 
@@ -39,9 +41,11 @@ module sme_tss_update
   logic                   overwrite;
   logic                   new_epoch;
   logic                   old_epoch;
+  logic [BankEntries-1:0] scrub_fix;
 
   assign write_op = op_i.op == MNT_WRITE;
-  assign retire_op = op_i.op == MNT_RETIRE;
+  // a scrub travels as a retire of its row, which addresses the same banks
+  assign retire_op = op_i.op == MNT_RETIRE && !scrub_i;
   assign new_epoch = op_i.epoch;
   assign old_epoch = !op_i.epoch;
 
@@ -92,8 +96,12 @@ module sme_tss_update
         .code_o(code)
     );
 
+    assign scrub_fix[index] = scrub_i && (source.corrected || source.uncorrectable);
+
     always_comb begin
-      if (is_target && op_i.write_mode == WRITE_POISON) begin
+      if (scrub_i && source.uncorrectable) begin
+        word_o[index] = PoisonWord;
+      end else if (is_target && op_i.write_mode == WRITE_POISON) begin
         word_o[index] = PoisonWord;
       end else if (source.uncorrectable && !(is_target && overwrite)) begin
         word_o[index] = {source.check, source.entry};
@@ -104,14 +112,15 @@ module sme_tss_update
 
     assign stash_write_o[index] = op_i.stash &&
                                   ((retire_op && !source.uncorrectable) ||
-                                   (is_target && !refused_o));
+                                   (is_target && !refused_o) || scrub_fix[index]);
   end
 
   // whole rows
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     assign bank_write_o[bank] = !op_i.stash &&
                                 (retire_op ||
-                                 (write_op && op_i.bank == BankWidth'(bank) && !refused_o));
+                                 (write_op && op_i.bank == BankWidth'(bank) && !refused_o) ||
+                                 |scrub_fix[bank*BucketSlots+:BucketSlots]);
   end
 
 endmodule

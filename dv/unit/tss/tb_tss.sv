@@ -43,34 +43,96 @@ module tb_tss;
   logic                         mnt_rsp_valid;
   mnt_rsp_t                     mnt_rsp;
 
+  logic                         lookup_error_valid;
+  table_e                       lookup_error_table;
+  logic        [          31:0] lookup_error_address;
+  logic                         scrub_error_valid;
+  table_e                       scrub_error_table;
+  logic        [          31:0] scrub_error_address;
+
   sme_tss u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .init_done_o    (init_done),
-      .ob_req_valid_i (ob_valid),
-      .ob_req_ready_o (ob_ready),
-      .ob_req_i       (ob_req),
-      .ib_req_valid_i (ib_valid),
-      .ib_req_ready_o (ib_ready),
-      .ib_req_i       (ib_req),
-      .ob_credit_i    (ob_credit),
-      .ib_credit_i    (ib_credit),
-      .init_done_i    (init_done_in),
-      .epoch_i        (epoch),
-      .accept_o       (accept),
-      .cand_valid_o   (cand_valid),
-      .cand_o         (cand),
-      .cand_ctx_o     (cand_ctx),
-      .tuple_write_i  (tuple_write),
-      .tuple_index_i  (tuple_index),
-      .tuple_i        (tuple_value),
-      .tuples_o       (tuples),
-      .mnt_req_valid_i(mnt_valid),
-      .mnt_req_ready_o(mnt_ready),
-      .mnt_req_i      (mnt_req),
-      .mnt_rsp_valid_o(mnt_rsp_valid),
-      .mnt_rsp_o      (mnt_rsp)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .init_done_o           (init_done),
+      .ob_req_valid_i        (ob_valid),
+      .ob_req_ready_o        (ob_ready),
+      .ob_req_i              (ob_req),
+      .ib_req_valid_i        (ib_valid),
+      .ib_req_ready_o        (ib_ready),
+      .ib_req_i              (ib_req),
+      .ob_credit_i           (ob_credit),
+      .ib_credit_i           (ib_credit),
+      .init_done_i           (init_done_in),
+      .epoch_i               (epoch),
+      .accept_o              (accept),
+      .cand_valid_o          (cand_valid),
+      .cand_o                (cand),
+      .cand_ctx_o            (cand_ctx),
+      .tuple_write_i         (tuple_write),
+      .tuple_index_i         (tuple_index),
+      .tuple_i               (tuple_value),
+      .tuples_o              (tuples),
+      .mnt_req_valid_i       (mnt_valid),
+      .mnt_req_ready_o       (mnt_ready),
+      .mnt_req_i             (mnt_req),
+      .mnt_rsp_valid_o       (mnt_rsp_valid),
+      .mnt_rsp_o             (mnt_rsp),
+      .lookup_error_valid_o  (lookup_error_valid),
+      .lookup_error_table_o  (lookup_error_table),
+      .lookup_error_address_o(lookup_error_address),
+      .scrub_error_valid_o   (scrub_error_valid),
+      .scrub_error_table_o   (scrub_error_table),
+      .scrub_error_address_o (scrub_error_address)
   );
+
+  // ---------------------------------------------------------------------------
+  // Error log on the two report ports, for the hot-slot test
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LogEntries = 16;
+
+  logic               log_evt_valid;
+  evt_t               log_evt;
+  logic               log_evt_ready;
+  logic               log_clear;
+  logic        [ 3:0] log_index;
+  logic               log_read_valid;
+  table_e             log_read_table;
+  logic        [31:0] log_read_address;
+  logic        [15:0] log_read_count;
+  logic        [ 4:0] log_level;
+  logic        [31:0] log_full;
+  int unsigned        log_ready_rate;
+  evt_t               log_events       [$];
+
+  sme_ecc_log #(
+      .NumSources(2),
+      .Entries   (LogEntries)
+  ) u_log (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .report_valid_i  ({scrub_error_valid, lookup_error_valid}),
+      .report_table_i  ({scrub_error_table, lookup_error_table}),
+      .report_address_i({scrub_error_address, lookup_error_address}),
+      .evt_valid_o     (log_evt_valid),
+      .evt_o           (log_evt),
+      .evt_ready_i     (log_evt_ready),
+      .clear_i         (log_clear),
+      .read_index_i    (log_index),
+      .read_valid_o    (log_read_valid),
+      .read_table_o    (log_read_table),
+      .read_address_o  (log_read_address),
+      .read_count_o    (log_read_count),
+      .level_o         (log_level),
+      .full_count_o    (log_full)
+  );
+
+  always @(negedge clk) log_evt_ready = log_evt_valid && chance(log_ready_rate);
+
+  always @(posedge clk) begin
+    if (!rst_n) log_events.delete();
+    else if (log_evt_valid && log_evt_ready) log_events.push_back(log_evt);
+  end
 
   // ---------------------------------------------------------------------------
   // Reference hashes: the bucket rows of accepted lookups, and of keys to place
@@ -146,6 +208,7 @@ module tb_tss;
   endtask
 
   task automatic verdict();
+    $display("%s: %0d cycles", test_name, cycle - test_start);
     if (test_errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
@@ -232,6 +295,60 @@ module tb_tss;
       end
     end
   endfunction
+
+  // the first uncorrectable word a lookup on these rows reads, banks first
+  function automatic site_t model_first_bad(rows_t rows);
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+        if (model_bad[bank][rows[bank]][slot]) return bank_site(bank, rows[bank], slot);
+      end
+    end
+    for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+      if (stash_bad[slot]) return stash_site(slot);
+    end
+    return '0;
+  endfunction
+
+  function automatic logic model_bad_at(site_t site);
+    if (site.table_id == TABLE_STASH) return stash_bad[site.address];
+    return model_bad[site.address[19:16]][site.address[15:8]][site.address[1:0]];
+  endfunction
+
+  // A scrub rewrites a single-bit word corrected and an uncorrectable one as poison, and
+  // reports each uncorrectable word in bank and slot order.
+  int unsigned scrub_fixed;
+  int unsigned scrub_poisoned;
+  site_t       scrub_expected [$];
+  site_t       scrub_reports  [$];
+  site_t       lookup_reports [$];
+
+  task automatic model_scrub(logic stash, int unsigned row);
+    if (stash) begin
+      for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+        if (stash_bad[slot]) begin
+          scrub_expected.push_back(stash_site(slot));
+          if (stash_raw[slot] != Poison) scrub_poisoned++;
+          set_stash_word(slot, Poison);
+        end else if (stash_raw[slot] != tb_encode(stash_entry[slot])) begin
+          scrub_fixed++;
+          set_stash_word(slot, tb_encode(stash_entry[slot]));
+        end
+      end
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+          if (model_bad[bank][row][slot]) begin
+            scrub_expected.push_back(bank_site(bank, row, slot));
+            if (model_raw[bank][row][slot] != Poison) scrub_poisoned++;
+            set_bank_word(bank, row, slot, Poison);
+          end else if (model_raw[bank][row][slot] != tb_encode(model_entry[bank][row][slot])) begin
+            scrub_fixed++;
+            set_bank_word(bank, row, slot, tb_encode(model_entry[bank][row][slot]));
+          end
+        end
+      end
+    end
+  endtask
 
   // response that the specification gives for a probe or read, before the operation
   function automatic mnt_rsp_t model_response(mnt_req_t req, rows_t rows);
@@ -367,6 +484,106 @@ module tb_tss;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scrubber: walk order, write-back, finds and timing
+  // ---------------------------------------------------------------------------
+
+  // The scrubber runs by itself, so we watch its operations inside the DUT. All of an
+  // operation's writes have landed one cycle after its match stage, and the model takes them
+  // then, from the words as they stood when it read them.
+  logic            scrub_apply;
+  logic            scrub_apply_stash;
+  int unsigned     scrub_apply_row;
+  logic            scrub_next_stash;
+  int unsigned     scrub_next_row;
+  int unsigned     scrub_ops;
+  int unsigned     scrub_passes;
+  longint unsigned scrub_pass_cycle  [$];
+  int unsigned     slots_since_scrub;
+  int unsigned     scrub_gap_max;
+  logic            scrub_gap_on;
+
+  // a scrub operation between its read and its write-back
+  function automatic logic scrub_window();
+    return (u_dut.u_mnt.busy_q && u_dut.u_mnt.scrub_q && !u_dut.u_mnt.pending_q) || scrub_apply;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_apply       = 1'b0;
+      scrub_next_stash  = 1'b0;
+      scrub_next_row    = 0;
+      slots_since_scrub = 0;
+      scrub_expected.delete();
+    end else begin
+      // finds, in order
+      if (scrub_error_valid) begin
+        site_t got;
+        got = '{table_id: scrub_error_table, address: scrub_error_address};
+        scrub_reports.push_back(got);
+        if (scrub_expected.size() == 0) begin
+          fail($sformatf("scrub reported %s %h unexpectedly", got.table_id.name(), got.address));
+        end else if (got != scrub_expected[0]) begin
+          fail($sformatf(
+               "scrub reported %s %h, expected %s %h",
+               got.table_id.name(),
+               got.address,
+               scrub_expected[0].table_id.name(),
+               scrub_expected[0].address
+               ));
+          void'(scrub_expected.pop_front());
+        end else begin
+          void'(scrub_expected.pop_front());
+        end
+      end
+
+      if (scrub_apply) begin
+        model_scrub(scrub_apply_stash, scrub_apply_row);
+        scrub_apply = 1'b0;
+      end
+
+      // rows in order, then the stash
+      if (u_dut.scrub_done) begin
+        logic        stash;
+        int unsigned row;
+        stash = u_dut.op.stash;
+        row   = u_dut.op.row;
+        if (stash !== scrub_next_stash || (!stash && row != scrub_next_row)) begin
+          fail($sformatf(
+               "scrub of %s row %0d, expected %s row %0d",
+               stash ? "stash" : "bank",
+               row,
+               scrub_next_stash ? "stash" : "bank",
+               scrub_next_row
+               ));
+        end
+        if (scrub_next_stash) begin
+          scrub_next_stash = 1'b0;
+          scrub_next_row   = 0;
+          scrub_passes++;
+          scrub_pass_cycle.push_back(cycle);
+        end else if (scrub_next_row == BankRows - 1) begin
+          scrub_next_stash = 1'b1;
+        end else begin
+          scrub_next_row++;
+        end
+        scrub_apply       = 1'b1;
+        scrub_apply_stash = stash;
+        scrub_apply_row   = row;
+        scrub_ops++;
+      end
+
+      // maintenance slots from one scrub operation to the next
+      if (u_dut.phase == 2'd3) begin
+        slots_since_scrub++;
+        if (u_dut.inject && u_dut.scrub_op) begin
+          if (scrub_gap_on && slots_since_scrub > scrub_gap_max) scrub_gap_max = slots_since_scrub;
+          slots_since_scrub = 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Backdoor: the behavioural RAM arrays and the stash flops, for tests only
   // ---------------------------------------------------------------------------
 
@@ -468,6 +685,9 @@ module tb_tss;
       wait (backdoor_valid);
       backdoor_valid = 1'b0;
       @(negedge clk);
+      // A flip between a scrub's read and its write-back would be written over in the RAM
+      // but not in the model, so the backdoor waits for the scrubber to be outside that span.
+      while (scrub_window()) @(negedge clk);
       mask = '0;
       while ($countones(mask) < backdoor_bits) mask[pick(CodeBits)] = 1'b1;
       case (backdoor_op)
@@ -613,6 +833,7 @@ module tb_tss;
     rows_t           rows;
     cands_t          prior;
     logic            prior_ecc;
+    site_t           prior_site;
   } lookup_t;
 
   lookup_t     hashing    [$];
@@ -703,6 +924,7 @@ module tb_tss;
           lookup = hashing.pop_front();
           lookup.rows = lookup_rows;
           model_cands(lookup.key, lookup.ctx.epoch, lookup.rows, lookup.prior, lookup.prior_ecc);
+          lookup.prior_site = model_first_bad(lookup.rows);
           pending.push_back(lookup);
         end
       end
@@ -717,9 +939,19 @@ module tb_tss;
           logic        after_ecc;
           lookup_ctx_t expected;
           cands_t      got;
+          site_t       after_site;
+          site_t       expected_site;
+          logic        either_site;
+          site_t       reported_site;
           lookup = pending.pop_front();
           model_cands(lookup.key, lookup.ctx.epoch, lookup.rows, after, after_ecc);
+          after_site = model_first_bad(lookup.rows);
+          expected_site = lookup.prior_site;
           got = normalize(cand);
+          // A flip between the two snapshots may leave the candidates alone and still move
+          // the first bad word, so then either report is right.
+          either_site = got == lookup.prior && got == after && lookup.prior_ecc == after_ecc;
+          reported_site = '{table_id: lookup_error_table, address: lookup_error_address};
           if (after != lookup.prior || after_ecc != lookup.prior_ecc) raced++;
           if (cycle != lookup.cycle + TssLatency) begin
             fail($sformatf(
@@ -733,6 +965,7 @@ module tb_tss;
             expected.ecc_error = lookup.prior_ecc;
           end else if (got == after && cand_ctx.ecc_error == after_ecc) begin
             expected.ecc_error = after_ecc;
+            expected_site = after_site;
             seen_after++;
           end else begin
             for (int unsigned index = 0; index < NumCandidates; index++) begin
@@ -763,12 +996,34 @@ module tb_tss;
             if (got[index].hit) hits_seen++;
           end
           if (cand_ctx.ecc_error) ecc_seen++;
+          // the report names the first bad word, banks before the stash
+          if (lookup_error_valid !== expected.ecc_error) begin
+            fail($sformatf(
+                 "lookup from cycle %0d: error report %0b, expected %0b",
+                 lookup.cycle,
+                 lookup_error_valid,
+                 expected.ecc_error
+                 ));
+          end else if (lookup_error_valid && reported_site != expected_site &&
+                       !(either_site && reported_site == after_site)) begin
+            fail($sformatf(
+                 "lookup from cycle %0d: reported %s %h, expected %s %h",
+                 lookup.cycle,
+                 lookup_error_table.name(),
+                 lookup_error_address,
+                 expected_site.table_id.name(),
+                 expected_site.address
+                 ));
+          end
+          if (lookup_error_valid)
+            lookup_reports.push_back('{lookup_error_table, lookup_error_address});
           checked++;
         end
       end else if (pending.size() > 0 && pending[0].cycle + TssLatency <= cycle) begin
         void'(pending.pop_front());
         fail("lookup without candidates");
       end
+      if (lookup_error_valid && !cand_valid) fail("error report without a lookup");
     end
   end
 
@@ -1640,6 +1895,321 @@ module tb_tss;
     verdict();
   endtask
 
+  // wait until the scrubber has been once round every row and the stash, with random
+  // maintenance going on when asked
+  task automatic one_scrub_round(logic maintenance);
+    int unsigned target;
+    target = scrub_ops + BankRows + 1;
+    while (scrub_ops < target) begin
+      if (maintenance) begin
+        random_operation();
+        repeat (pick(40)) @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // every stored word clean: a valid code, or the poison pattern over an uncorrectable one
+  task automatic check_clean();
+    int unsigned dirty;
+    dirty = 0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned row = 0; row < BankRows; row++) begin
+        for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
+          if (model_bad[bank][row][slot] ? model_raw[bank][row][slot] != Poison :
+              model_raw[bank][row][slot] != tb_encode(
+                  model_entry[bank][row][slot]
+              )) begin
+            dirty++;
+          end
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+      if (stash_bad[slot] ? stash_raw[slot] != Poison : stash_raw[slot] != tb_encode(
+              stash_entry[slot]
+          )) begin
+        dirty++;
+      end
+    end
+    if (dirty != 0) fail($sformatf("%0d words still hold an error after a scrub pass", dirty));
+  endtask
+
+  // single and double errors in banks and stash, under full lookup load and maintenance
+  task automatic test_scrub_errors();
+    site_t doubles[$];
+    start_test("tss_scrub_errors");
+    reset_dut();
+    wait_init();
+    place_random(100);
+    stash_random(10);
+    traffic_on      = 1'b1;
+    valid_rate      = 100;
+    credit_rate     = '{100, 100};
+    epoch_flip_rate = 3;
+    scrub_fixed     = 0;
+    scrub_poisoned  = 0;
+    scrub_reports.delete();
+    for (int unsigned index = 0; index < 48; index++) begin
+      position_t   position;
+      int unsigned bits;
+      position = placed[pick(placed.size())];
+      if (chance(30)) begin
+        position.stash = 1'b0;
+        position.bank  = pick(NumBanks);
+        position.row   = pick(BankRows);
+        position.slot  = pick(BucketSlots);
+      end
+      bits = index % 4 == 3 ? 2 : 1;
+      if (position.stash) begin
+        flip_stash_word(position.slot, bits);
+        if (bits == 2) doubles.push_back(stash_site(position.slot));
+      end else begin
+        flip_bank_word(position.bank, position.row, position.slot, bits);
+        if (bits == 2) doubles.push_back(bank_site(position.bank, position.row, position.slot));
+      end
+      random_operation();
+    end
+    one_scrub_round(1'b1);
+    drain();
+    check_tables();
+    check_clean();
+    foreach (doubles[index]) begin
+      logic found;
+      found = 1'b0;
+      foreach (scrub_reports[report]) if (scrub_reports[report] == doubles[index]) found = 1'b1;
+      // a later write of the slot may have replaced the bad word before the scrubber came by
+      if (!found && model_bad_at(doubles[index])) begin
+        fail($sformatf(
+             "double error at %s %h never reported by the scrubber",
+             doubles[index].table_id.name(),
+             doubles[index].address
+             ));
+      end
+    end
+    $display(
+        "tss_scrub_errors: %0d words corrected and %0d poisoned by the scrubber, %0d finds, %0d lookups checked, %0d with an error",
+        scrub_fixed, scrub_poisoned, scrub_reports.size(), checked, ecc_seen);
+    if (scrub_fixed == 0 || scrub_poisoned == 0) fail("the scrubber corrected or poisoned nothing");
+    verdict();
+  endtask
+
+  // a single-bit error in a row that the inserter writes while the scrubber is on that row
+  task automatic test_scrub_race();
+    int unsigned scrub_first;
+    int unsigned writer_first;
+    start_test("tss_scrub_race");
+    reset_dut();
+    wait_init();
+    place_random(40);
+    traffic_on   = 1'b1;
+    valid_rate   = 100;
+    credit_rate  = '{100, 100};
+    scrub_first  = 0;
+    writer_first = 0;
+    scrub_fixed  = 0;
+    for (int unsigned round = 0; round < 24; round++) begin
+      int unsigned bank;
+      int unsigned row;
+      int unsigned slot;
+      int unsigned other_bank;
+      int unsigned ops_before;
+      // a row a few operations ahead of the scrubber
+      while (scrub_next_stash || scrub_next_row + 6 >= BankRows) @(posedge clk);
+      row        = scrub_next_row + 4;
+      bank       = pick(NumBanks);
+      slot       = pick(BucketSlots);
+      other_bank = (bank + 1 + pick(NumBanks - 1)) % NumBanks;
+      flip_bank_word(bank, row, slot, 1);
+      flip_bank_word(other_bank, row, pick(BucketSlots), 1);
+      // even rounds: the scrub of this row is in flight; odd rounds: the one before it is
+      while (!(scrub_next_row == row - (round % 2) && !scrub_next_stash &&
+               u_dut.u_scrub.busy_q)) begin
+        @(posedge clk);
+      end
+      ops_before = scrub_ops + (round % 2);
+      write_bank(bank, row, (slot + 1) % BucketSlots, random_entry(
+                 random_key(), covering_lens(ref_tuples[bank/2].lens)));
+      if (scrub_ops > ops_before) scrub_first++;
+      else writer_first++;
+      while (scrub_next_row <= row && !scrub_next_stash) @(posedge clk);
+      repeat (2) @(posedge clk);
+      check_tables();
+    end
+    drain();
+    check_tables();
+    check_clean();
+    $display(
+        "tss_scrub_race: scrub of the row before the write %0d times, after it %0d times, %0d words corrected by the scrubber",
+        scrub_first, writer_first, scrub_fixed);
+    if (scrub_first == 0 || writer_first == 0)
+      fail("the scrub and the write met in one order only");
+    if (scrub_fixed < 24)
+      fail("the scrubber corrected fewer words than were flipped in other banks");
+    verdict();
+  endtask
+
+  // a poisoned stash slot read by every lookup and a poisoned bank slot every lookup aims at
+  task automatic test_scrub_hot();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    entry_t      entry;
+    site_t       hot    [2];
+    int unsigned reports[2];
+    logic        seen   [2];
+    start_test("tss_scrub_hot");
+    reset_dut();
+    wait_init();
+    place_random(30);
+    place(pick(NumTuples), bank, row, slot, entry);
+    targets.delete();
+    targets.push_back('{key: entry.key, lens: entry.lens});
+    write_bank(bank, row, slot, '0, WRITE_POISON);
+    write_stash(7, '0, WRITE_POISON);
+    hot[0] = bank_site(bank, row, slot);
+    hot[1] = stash_site(7);
+    lookup_reports.delete();
+    scrub_reports.delete();
+    log_ready_rate = 30;
+    traffic_on     = 1'b1;
+    valid_rate     = 100;
+    credit_rate    = '{100, 100};
+    one_scrub_round(1'b0);
+    drain();
+    repeat (4) @(negedge clk);
+    if (ecc_seen != checked) fail($sformatf("%0d of %0d lookups saw an error", ecc_seen, checked));
+    reports = '{0, 0};
+    foreach (lookup_reports[index]) begin
+      for (int unsigned which = 0; which < 2; which++) begin
+        if (lookup_reports[index] == hot[which]) reports[which]++;
+      end
+    end
+    foreach (scrub_reports[index]) begin
+      for (int unsigned which = 0; which < 2; which++) begin
+        if (scrub_reports[index] == hot[which]) reports[which]++;
+      end
+    end
+    if (reports[0] + reports[1] != lookup_reports.size() + scrub_reports.size()) begin
+      fail("a report named neither poisoned slot");
+    end
+    if (reports[0] == 0 || reports[1] < checked / 2) fail("too few reports of the hot slots");
+    if (log_level != 2) fail($sformatf("log holds %0d entries, expected 2", log_level));
+    seen = '{0, 0};
+    for (int unsigned index = 0; index < LogEntries; index++) begin
+      log_index = 4'(index);
+      @(negedge clk);
+      if (log_read_valid != (index < 2)) begin
+        fail($sformatf("log entry %0d valid %0b", index, log_read_valid));
+      end
+      for (int unsigned which = 0; which < 2; which++) begin
+        if (log_read_valid && log_read_table == hot[which].table_id &&
+            log_read_address == hot[which].address) begin
+          if (seen[which]) fail("an address logged twice");
+          seen[which] = 1'b1;
+          if (log_read_count != 16'(reports[which] - 1)) begin
+            fail($sformatf(
+                 "log counts %0d repeats of %s %h, expected %0d",
+                 log_read_count,
+                 hot[which].table_id.name(),
+                 hot[which].address,
+                 reports[which] - 1
+                 ));
+          end
+        end
+      end
+    end
+    if (!seen[0] || !seen[1]) fail("a poisoned slot is missing from the log");
+    if (log_full != 0) fail("the log counted a refusal");
+    if (log_events.size() != 2) fail($sformatf("%0d ECC events, expected 2", log_events.size()));
+    foreach (log_events[index]) begin
+      site_t site;
+      site = '{
+          table_id: table_e'(log_events[index].data[0][3:0]),
+          address: log_events[index].data[1]
+      };
+      if (log_events[index].kind != EVENT_ECC_UNCORRECTABLE ||
+          log_events[index].data[0][31:4] != '0 || (site != hot[0] && site != hot[1])) begin
+        fail($sformatf("event %h", log_events[index]));
+      end
+    end
+    $display("tss_scrub_hot: %0d lookups, %0d and %0d reports of the two slots, log of %0d entries",
+             checked, reports[0], reports[1], log_level);
+    log_ready_rate = 100;
+    verdict();
+  endtask
+
+  // The worst case for the scrubber is an inserter that asks again in the very cycle the engine
+  // frees up, which the one-operation-at-a-time server above cannot do. Flooding holds a read
+  // request on the port without a break, and reads change no table.
+  logic        flood_on;
+  int unsigned flood_ops;
+
+  always @(posedge clk) begin
+    if (flood_on && mnt_valid && mnt_ready) flood_ops++;
+  end
+
+  task automatic flood(logic on);
+    @(negedge clk);
+    flood_on  = on;
+    flood_ops = 0;
+    mnt_req   = base_request(MNT_READ);
+    mnt_valid = on;
+  endtask
+
+  // scrub pass time under full lookup load with the inserter busy, and the scrubber's share
+  task automatic test_scrub_pass();
+    longint unsigned flood_pass;
+    longint unsigned idle_pass;
+    longint unsigned start;
+    int unsigned     flood_gap;
+    int unsigned     flooded;
+    int unsigned     passes;
+    start_test("tss_scrub_pass");
+    reset_dut();
+    traffic_on  = 1'b1;
+    valid_rate  = 100;
+    credit_rate = '{100, 100};
+
+    // inserter asking without a break from the end of the sweep, over the first pass
+    flood(1'b1);
+    while (!init_done) @(posedge clk);
+    start = cycle;
+    @(negedge clk);
+    slots_since_scrub = 0;
+    scrub_gap_max     = 0;
+    scrub_gap_on      = 1'b1;
+    passes            = scrub_passes;
+    while (scrub_passes == passes) @(posedge clk);
+    scrub_gap_on = 1'b0;
+    flooded      = flood_ops;
+    flood(1'b0);
+    flood_pass = scrub_pass_cycle[$] - start;
+    flood_gap  = scrub_gap_max;
+
+    // inserter idle
+    passes     = scrub_passes;
+    while (scrub_passes == passes) @(posedge clk);
+    idle_pass = scrub_pass_cycle[$] - scrub_pass_cycle[$-1];
+    drain();
+    check_tables();
+
+    $display("tss_scrub_pass: one pass over %0d bank rows and the stash under full lookup load",
+             BankRows);
+    $display(
+        "tss_scrub_pass:   inserter asking every cycle: %0d cycles (%0d ns at 400 MHz), %0d inserter operations, longest run %0d maintenance slots",
+        flood_pass, flood_pass * 5 / 2, flooded, flood_gap);
+    $display("tss_scrub_pass:   inserter idle: %0d cycles", idle_pass);
+    if (flood_gap > 16) fail($sformatf("the scrubber waited %0d maintenance slots", flood_gap));
+    if (flood_gap < 12) begin
+      fail($sformatf("the scrubber took slots from the inserter (run of %0d)", flood_gap));
+    end
+    if (flood_pass > 400000) fail("scrub pass longer than 1 ms at 400 MHz");
+    if (flooded < 4 * (BankRows + 1)) fail("the inserter was not kept busy");
+    verdict();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1649,19 +2219,26 @@ module tb_tss;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_tss: seed %0d", seed);
-    rst_n         = 1'b0;
-    epoch         = 1'b0;
-    ob_valid      = 1'b0;
-    ib_valid      = 1'b0;
-    ob_req        = '0;
-    ib_req        = '0;
-    ob_credit     = 1'b0;
-    ib_credit     = 1'b0;
-    ob_fired      = 1'b0;
-    ib_fired      = 1'b0;
-    held          = '{0, 0};
-    init_delay_on = 1'b0;
-    total_failed  = 0;
+    rst_n          = 1'b0;
+    epoch          = 1'b0;
+    ob_valid       = 1'b0;
+    ib_valid       = 1'b0;
+    ob_req         = '0;
+    ib_req         = '0;
+    ob_credit      = 1'b0;
+    ib_credit      = 1'b0;
+    ob_fired       = 1'b0;
+    ib_fired       = 1'b0;
+    held           = '{0, 0};
+    init_delay_on  = 1'b0;
+    total_failed   = 0;
+    scrub_apply    = 1'b0;
+    scrub_gap_on   = 1'b0;
+    scrub_gap_max  = 0;
+    flood_on       = 1'b0;
+    log_ready_rate = 100;
+    log_clear      = 1'b0;
+    log_index      = '0;
     idle_inputs();
     repeat (2) @(negedge clk);
 
@@ -1677,6 +2254,10 @@ module tb_tss;
     test_probe();
     test_race();
     test_reset();
+    test_scrub_errors();
+    test_scrub_race();
+    test_scrub_hot();
+    test_scrub_pass();
 
     if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
     $finish;

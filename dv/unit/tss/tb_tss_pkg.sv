@@ -100,6 +100,23 @@ package tb_tss_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Error report addresses, as the specification packs them
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    table_e      table_id;
+    logic [31:0] address;
+  } site_t;
+
+  function automatic site_t bank_site(int unsigned bank, int unsigned row, int unsigned slot);
+    return '{table_id: TABLE_BANK, address: 32'(bank * 65536 + row * 256 + slot)};
+  endfunction
+
+  function automatic site_t stash_site(int unsigned slot);
+    return '{table_id: TABLE_STASH, address: 32'(slot)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Random values
   // ---------------------------------------------------------------------------
 

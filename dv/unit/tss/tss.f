@@ -15,6 +15,10 @@ rtl/tss/sme_tss_stash.sv
 rtl/tss/sme_tss_match.sv
 rtl/tss/sme_tss_update.sv
 rtl/tss/sme_tss_mnt.sv
+rtl/tss/sme_tss_scrub.sv
+rtl/tss/sme_tss_arb.sv
+rtl/tss/sme_tss_report.sv
 rtl/tss/sme_tss.sv
+rtl/ecc/sme_ecc_log.sv
 dv/unit/tss/tb_tss_pkg.sv
 dv/unit/tss/tb_tss.sv

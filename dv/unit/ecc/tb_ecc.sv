@@ -1,0 +1,469 @@
+// Unit testbench of the error log and the event merge
+`timescale 1ns / 1ps
+
+module tb_ecc;
+  import sme_pkg::*;
+
+  localparam int unsigned Sources = 3;
+  localparam int unsigned Entries = 16;
+  localparam int unsigned TestCycleLimit = 200000;
+  localparam int unsigned CountMax = 65535;
+
+  typedef struct packed {
+    table_e      table_id;
+    logic [31:0] address;
+  } site_t;
+
+  // ---------------------------------------------------------------------------
+  // DUTs
+  // ---------------------------------------------------------------------------
+
+  logic                       clk;
+  logic                       rst_n;
+
+  logic   [Sources-1:0]       report_valid;
+  table_e [Sources-1:0]       report_table;
+  logic   [Sources-1:0][31:0] report_address;
+  logic                       evt_valid;
+  evt_t                       evt;
+  logic                       evt_ready;
+  logic                       clear;
+  logic   [        3:0]       read_index;
+  logic                       read_valid;
+  table_e                     read_table;
+  logic   [       31:0]       read_address;
+  logic   [       15:0]       read_count;
+  logic   [        4:0]       level;
+  logic   [       31:0]       full_count;
+
+  sme_ecc_log #(
+      .NumSources(Sources),
+      .Entries   (Entries)
+  ) u_log (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .report_valid_i  (report_valid),
+      .report_table_i  (report_table),
+      .report_address_i(report_address),
+      .evt_valid_o     (evt_valid),
+      .evt_o           (evt),
+      .evt_ready_i     (evt_ready),
+      .clear_i         (clear),
+      .read_index_i    (read_index),
+      .read_valid_o    (read_valid),
+      .read_table_o    (read_table),
+      .read_address_o  (read_address),
+      .read_count_o    (read_count),
+      .level_o         (level),
+      .full_count_o    (full_count)
+  );
+
+  logic [1:0] src_valid;
+  evt_t [1:0] src_evt;
+  logic [1:0] src_grant;
+  logic [1:0] src_taken;
+  logic       merged_valid;
+  evt_t       merged;
+  logic       queue_taken;
+
+  sme_ecc_evt_merge #(
+      .NumSources(2)
+  ) u_merge (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .src_valid_i(src_valid),
+      .src_evt_i  (src_evt),
+      .src_grant_o(src_grant),
+      .src_taken_o(src_taken),
+      .evt_valid_o(merged_valid),
+      .evt_o      (merged),
+      .evt_taken_i(queue_taken)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock and bookkeeping
+  // ---------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  string           test_name;
+  int unsigned     test_errors;
+  int unsigned     total_failed;
+  longint unsigned test_start;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    if (test_errors < 10) $error("%s: %s (cycle %0d)", test_name, what, cycle);
+    test_errors++;
+  endtask
+
+  task automatic start_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    test_start  = cycle;
+  endtask
+
+  task automatic verdict();
+    if (test_errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, test_errors);
+      total_failed++;
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    test_start = 0;
+    test_name = "setup";
+    forever begin
+      @(posedge clk);
+      if (cycle - test_start > TestCycleLimit) begin
+        $display("FAIL %s: watchdog, no end after %0d cycles", test_name, TestCycleLimit);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  function automatic int unsigned pick(int unsigned limit);
+    return limit == 0 ? 0 : $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic logic chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Log model: entries in order of first occurrence, repeats, refusals, owed events
+  // ---------------------------------------------------------------------------
+
+  site_t                         model_site    [$];
+  int unsigned                   model_count   [$];
+  logic                          model_owed    [$];
+  longint unsigned               model_full;
+  int unsigned                   events_seen;
+  int unsigned                   refusals_seen;
+
+  // a report shows in the log two clock edges after it is presented
+  logic            [Sources-1:0] stage_valid;
+  site_t           [Sources-1:0] stage_site;
+
+  function automatic int model_find(site_t site);
+    foreach (model_site[index]) if (model_site[index] == site) return index;
+    return -1;
+  endfunction
+
+  function automatic int model_first_owed();
+    foreach (model_owed[index]) if (model_owed[index]) return index;
+    return -1;
+  endfunction
+
+  task automatic model_reset();
+    model_site.delete();
+    model_count.delete();
+    model_owed.delete();
+    model_full  = 0;
+    stage_valid = '0;
+  endtask
+
+  // one clock edge: event taken, clear, then the staged reports in source order
+  task automatic model_edge(logic taken, logic cleared);
+    int owed;
+    owed = model_first_owed();
+    if (taken && owed >= 0) model_owed[owed] = 1'b0;
+    if (cleared) begin
+      model_site.delete();
+      model_count.delete();
+      model_owed.delete();
+      model_full = 0;
+    end
+    for (int unsigned source = 0; source < Sources; source++) begin
+      if (stage_valid[source]) begin
+        int found;
+        found = model_find(stage_site[source]);
+        if (found >= 0) begin
+          if (model_count[found] < CountMax) model_count[found]++;
+        end else if (model_site.size() < Entries) begin
+          model_site.push_back(stage_site[source]);
+          model_count.push_back(0);
+          model_owed.push_back(1'b1);
+        end else begin
+          model_full++;
+          refusals_seen++;
+        end
+      end
+    end
+    for (int unsigned source = 0; source < Sources; source++) begin
+      stage_valid[source] = report_valid[source];
+      stage_site[source]  = '{table_id: report_table[source], address: report_address[source]};
+    end
+  endtask
+
+  // every output against the model, just before an edge
+  task automatic check_outputs();
+    int owed;
+    owed = model_first_owed();
+    if (level !== 5'(model_site.size())) begin
+      fail($sformatf("level %0d, expected %0d", level, model_site.size()));
+    end
+    if (full_count !== 32'(model_full)) begin
+      fail($sformatf("full count %0d, expected %0d", full_count, model_full));
+    end
+    if (evt_valid !== (owed >= 0)) begin
+      fail($sformatf("event valid %0b, expected %0b", evt_valid, owed >= 0));
+    end else if (owed >= 0) begin
+      if (evt.kind !== EVENT_ECC_UNCORRECTABLE || evt.data[0] !== 32'(model_site[owed].table_id) ||
+          evt.data[1] !== model_site[owed].address || evt.data[2] !== '0 || evt.data[3] !== '0) begin
+        fail($sformatf(
+             "event %h, expected entry %0d %s %h",
+             evt,
+             owed,
+             model_site[owed].table_id.name(),
+             model_site[owed].address
+             ));
+      end
+    end
+    if (read_index < model_site.size()) begin
+      if (read_valid !== 1'b1 || read_table !== model_site[read_index].table_id ||
+          read_address !== model_site[read_index].address ||
+          read_count !== 16'(model_count[read_index])) begin
+        fail($sformatf(
+             "entry %0d reads %0b %s %h count %0d, expected %s %h count %0d",
+             read_index,
+             read_valid,
+             read_table.name(),
+             read_address,
+             read_count,
+             model_site[read_index].table_id.name(),
+             model_site[read_index].address,
+             model_count[read_index]
+             ));
+      end
+    end else if (read_valid !== 1'b0 || read_address !== '0 || read_count !== '0) begin
+      fail($sformatf("unused entry %0d reads valid %0b", read_index, read_valid));
+    end
+  endtask
+
+  // Stimulus changes at the falling edge, the model and checks run just before each rising edge.
+  int unsigned ready_rate;
+  int unsigned clear_rate;
+  int unsigned report_rate;
+  int unsigned pool;
+  logic        log_checks_on;
+  logic        read_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else if (log_checks_on) begin
+      check_outputs();
+      if (evt_valid && evt_ready) events_seen++;
+      model_edge(evt_valid && evt_ready, clear);
+    end
+  end
+
+  function automatic site_t pool_site(int unsigned index);
+    site_t site;
+    site.table_id = index % 3 == 0 ? TABLE_STASH : TABLE_BANK;
+    site.address  = 32'(index * 32'h0001_0101);
+    return site;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      site_t site;
+      site = pool_site(pick(pool));
+      report_valid[source] = log_checks_on && chance(report_rate);
+      report_table[source] = site.table_id;
+      report_address[source] = site.address;
+    end
+    evt_ready = evt_valid && chance(ready_rate);
+    clear     = log_checks_on && chance(clear_rate);
+    if (!read_hold) read_index = 4'(pick(Entries));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Log tests
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_log(string name, int unsigned cycles, int unsigned sites, int unsigned rate,
+                         int unsigned ready, int unsigned clears);
+    start_test(name);
+    log_checks_on = 1'b0;
+    reset_dut();
+    events_seen   = 0;
+    refusals_seen = 0;
+    pool          = sites;
+    report_rate   = rate;
+    ready_rate    = ready;
+    clear_rate    = clears;
+    @(negedge clk);
+    log_checks_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    log_checks_on = 1'b0;
+    $display("%s: %0d events, %0d refusals, %0d entries at the end", name, events_seen,
+             refusals_seen, model_site.size());
+  endtask
+
+  // few addresses: many repeats and same-cycle duplicates, the log never fills
+  task automatic test_log_repeats();
+    run_log("ecc_log_repeats", 4000, 6, 40, 50, 0);
+    if (model_site.size() != 6) fail("not every address was logged");
+    if (events_seen != 6) fail($sformatf("%0d events for 6 addresses", events_seen));
+    verdict();
+  endtask
+
+  // more addresses than entries: refusals counted, clears now and then, events held back
+  task automatic test_log_full();
+    run_log("ecc_log_full", 6000, 40, 30, 20, 1);
+    if (refusals_seen == 0) fail("the log never filled");
+    if (events_seen < Entries) fail("too few events");
+    verdict();
+  endtask
+
+  // one hot address from every source until its count saturates
+  task automatic test_log_saturate();
+    run_log("ecc_log_saturate", CountMax / Sources + 200, 1, 100, 100, 0);
+    read_hold  = 1'b1;
+    read_index = '0;
+    @(negedge clk);
+    if (read_count !== 16'(CountMax)) fail($sformatf("count %0d, expected saturation", read_count));
+    read_hold = 1'b0;
+    if (events_seen != 1) fail($sformatf("%0d events for one address", events_seen));
+    verdict();
+  endtask
+
+  // reports in the cycle of a clear go into the emptied log
+  task automatic test_log_clear();
+    start_test("ecc_log_clear");
+    log_checks_on = 1'b0;
+    reset_dut();
+    pool        = 30;
+    report_rate = 60;
+    ready_rate  = 10;
+    clear_rate  = 0;
+    @(negedge clk);
+    log_checks_on = 1'b1;
+    for (int unsigned round = 0; round < 40; round++) begin
+      repeat (20 + pick(30)) @(posedge clk);
+      @(negedge clk);
+      // a clear with all sources reporting, and again in the next cycle
+      clear = 1'b1;
+      report_valid = '1;
+      @(negedge clk);
+      clear = chance(50);
+    end
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    log_checks_on = 1'b0;
+    verdict();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Merge test
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] src_valid_prev;
+
+  // Each source's event names the source, and the queue takes or drops at random.
+  task automatic test_merge();
+    int unsigned grants[2];
+    int unsigned both;
+    logic [1:0] last_grant;
+    start_test("ecc_merge");
+    reset_dut();
+    grants     = '{0, 0};
+    both       = 0;
+    last_grant = '0;
+    for (int unsigned step = 0; step < 4000; step++) begin
+      @(negedge clk);
+      for (int unsigned source = 0; source < 2; source++) begin
+        src_valid[source]       = chance(step < 2000 ? 60 : 100);
+        src_evt[source]         = '0;
+        src_evt[source].kind    = source == 0 ? EVENT_SA_SOFT_LIMIT : EVENT_ECC_UNCORRECTABLE;
+        src_evt[source].data[0] = $urandom();
+        src_evt[source].data[3] = 32'(source);
+      end
+      #1;
+      queue_taken = merged_valid && chance(70);
+      #1;
+      if (merged_valid !== |src_valid) fail("merged valid differs from the sources");
+      if (!$onehot0(src_grant) || (src_grant & ~src_valid) != '0) begin
+        fail($sformatf("grant %b for valid %b", src_grant, src_valid));
+      end
+      if (src_valid != '0 && src_grant == '0) fail("no grant with a valid source");
+      if (src_taken !== (queue_taken ? src_grant : 2'b00)) fail("taken not the granted source's");
+      for (int unsigned source = 0; source < 2; source++) begin
+        if (src_grant[source]) begin
+          grants[source]++;
+          if (merged !== src_evt[source]) fail("merged event is not the granted source's");
+        end
+      end
+      // fairness: with both valid, the source that lost last time wins
+      if (src_valid == 2'b11) begin
+        both++;
+        if (last_grant != '0 && src_grant == last_grant && src_valid_prev == 2'b11) begin
+          fail("one source won twice in a row against the other");
+        end
+      end
+      src_valid_prev = src_valid;
+      if (src_grant != '0) last_grant = src_grant;
+    end
+    @(negedge clk);
+    src_valid = '0;
+    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid", grants[0], grants[1],
+             both);
+    if (both < 1000) fail("too few contended cycles");
+    verdict();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ecc: seed %0d", seed);
+    rst_n          = 1'b0;
+    log_checks_on  = 1'b0;
+    read_hold      = 1'b0;
+    report_valid   = '0;
+    report_table   = '{default: TABLE_BANK};
+    report_address = '0;
+    evt_ready      = 1'b0;
+    clear          = 1'b0;
+    read_index     = '0;
+    src_valid      = '0;
+    src_valid_prev = '0;
+    src_evt        = '0;
+    queue_taken    = 1'b0;
+    total_failed   = 0;
+    pool           = 1;
+    report_rate    = 0;
+    ready_rate     = 0;
+    clear_rate     = 0;
+    repeat (2) @(negedge clk);
+
+    test_log_repeats();
+    test_log_full();
+    test_log_clear();
+    test_log_saturate();
+    test_merge();
+
+    if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
+    $finish;
+  end
+
+endmodule
