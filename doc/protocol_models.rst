@@ -33,10 +33,10 @@ last. ABORT runs the same scan the other way and then completes.
 A new entry goes to a free slot in the most specific tuple it fits that has one, way 0
 before way 1. When no tuple it fits has a free slot, the inserter searches a move path in
 each of them in turn, one probe per step, and may pick any occupied slot of the bucket it
-probes as the next victim. That covers every
-search order the RTL may use. The path is executed from its free end. Each move writes the
-entry that the search recorded for its slot, and the old copy is overwritten by the next
-move or, last, by the new entry. An entry that finds no place in any tuple goes to the
+probes as the next victim. The path is executed from its free end. Each move reads its
+slot again and writes the entry it finds there, as sme_ins does, and the old copy is
+overwritten by the next move or, last, by the new entry. An assertion checks that the
+entry read back is the one the search recorded for that slot. An entry that finds no place in any tuple goes to the
 stash, and when the stash is full the policy is rolled back: its own staged entries are
 freed and the moves of other entries stay. A lookup takes E when it is accepted, may wait
 any number of steps, and then reads one bucket per bank and the whole stash in one step.
@@ -84,13 +84,15 @@ The run checks the following:
   agree and no entry is left that is valid in neither.
 * Every entry sits in a bucket that its key reaches, or in the stash.
 * A POLICY_DELETE or POLICY_MODIFY of a listed policy finds every entry.
+* Every move reads back the entry that the search recorded for its slot.
 * Every command completes and the inserter returns to idle (liveness).
 * Covers: a lookup in flight across a flip, a lookup during a move, a retire under a
   lookup, a move path at the bound, a rollback after an entry was placed, an entry in the
   second tuple, a full stash, an empty COMMIT and a refused COMMIT.
 
 The model leaves out SECDED words and poisoning, the scrubber, the skip of a full group of
-equal masked keys, the per-epoch action table and counters, TUPLE_SET, the range-to-prefix
+equal masked keys, a victim's move into another tuple that it fits (sme_ins may make one,
+the model keeps every victim in the tuple being searched), the per-epoch action table and counters, TUPLE_SET, the range-to-prefix
 expander (each policy's entries are fixed), more than one lookup in flight and the wheel
 (a lookup may be accepted at any step). The host sends only commands that pass
 validation, and reuses a policy id only after the retire of its delete. A path search
@@ -101,15 +103,17 @@ SA pipeline model
 =================
 
 The SA update pipeline has six stages: issue, RAM, RAM register, ECC, compute and write.
-The 16-slot schedule gives slots 0 to 2, 4 to 6, 8 to 10 and 12 to 14 to outbound
-allocations, slots 3 and 11 to commits, slot 7 to SA commands and slot 15 to the scrubber.
-A commit takes any allocation slot without an allocation and slot 7 when no command waits.
-An operation reads the master row in the RAM stage, before a write in the same cycle lands,
-and computes with the row as written by every older operation on the same SA. It writes the
-master row and, for an inbound SA, the check replica in the write stage, where it also
-answers and posts its events. The scrub operation rewrites the replica from the master and,
-in the fixed design, posts any limit event that the row shows as reached but not yet
-reported.
+Allocations arrive in wheel phases 1 to 3, so the 16-slot schedule gives slots 1 to 3, 5 to
+7, 9 to 11 and 13 to 15 to outbound allocations. Of the phase-0 slots, 0 and 8 go to
+commits, 4 to SA commands and 12 to the scrubber. A commit takes any allocation slot
+without an allocation and slot 4 when no command waits. An operation reads the master row
+in the RAM stage, before a write in the same cycle lands, and computes with the row as
+written by every older operation on the same SA. It writes the master row and, for an
+inbound SA, the check replica in the write stage, where it also answers and posts at most
+one owed event, the soft one first. The scrub operation rewrites the replica from the
+master and, in the fixed design, posts a limit event that the row shows as reached but not
+yet reported. The pipeline never stalls. Commits wait in their queue, and the model's crypto
+engine sends a commit only in a slot open to commits.
 
 The check path matches the SA's key, then reads the replica, infers the high bits as in
 RFC 4303, Appendix A, and applies the window. The two are separate steps, so an SA delete
@@ -121,8 +125,10 @@ and then sends an operation that invalidates the rows and increments the generat
 reset clears the pipeline, the queue and every row (generation 0) and raises the fence.
 The crypto engine is not reset, keeps what it holds and may send again a commit whose
 answer the reset discarded. Until ENGINE_SYNC every commit is answered ``STALE`` and SA_ADD
-is refused. An event is recorded in the row only when it is queued, and every allocation or
-commit on a live row posts an event still owed.
+is refused. A commit takes the fence as it stood when it was sent, because the RTL marks
+each commit with the ENGINE_SYNC state as it enters the commit queue. An event is recorded
+in the row only when it is queued, and every allocation or commit on a live row posts an
+event still owed.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -150,7 +156,7 @@ schedule and the event queue, so each side runs alone and keeps both of those. `
 ob`` runs the outbound SA with an allocation possible in every allocation slot, deletes and
 a reset. ``sapipe-ib`` runs one inbound SA with commits free to take every open slot, back
 to back, and no delete or reset. ``sapipe-life`` runs the inbound SA with deletes and a
-reset under full allocation load, so commits only get slots 3, 11 and 7. A commit orphaned
+reset under full allocation load, so commits only get slots 0, 8 and 4. A commit orphaned
 by a delete or a reset keeps its handle, but its number is set to 1, since the fixed design
 refuses it whatever its number.
 
@@ -179,17 +185,25 @@ The runs check the following:
 The model leaves out byte limits, sequence-number limits other than exhaustion, numbers
 without extended sequence numbers, SECDED words (the uncorrectable flag and stop on error),
 the SA hash (one key per SA), rekey and the policy's owner check, the limits table as a RAM
-of its own, and the policy counters. The window is 2 bits rather than 4 to keep the runs
-short. In ``sapipe-ib`` deletes and resets are left out, and in ``sapipe-life`` the window
-sees at most two passing packets per SA.
+of its own with the scrubber's write-back of it, and the policy counters. The commit queue
+is left out too, so a commit enters the pipeline when the crypto engine sends it. The
+exhaustion event shares the hard-limit flag of the row, where the RTL keeps a flag of its
+own. The model shifts the window map, while the RTL keeps it in place and indexes it by
+the low bits of the number, which is the same set of numbers. The window is 2 bits rather
+than 4 to keep the runs short. In ``sapipe-ib`` deletes and resets are left out, and in
+``sapipe-life`` the window sees at most two passing packets per SA.
 
 Results
 =======
 
-The figures are from one ``make model`` on a machine shared with other jobs, with two
+The figures are from ``make model`` on a machine shared with other jobs, with two
 verifier threads for a run that must pass and one for a run that must fail. The states,
 rules and seconds are the verifier's own figures, and the seconds include the liveness
-pass. The whole target took 7 min 19 s of wall time, compiling included.
+pass. The two commit rows come from a later run than the SA pipeline rows. The whole target
+took 7 min 19 s of wall time in the earlier run, compiling included. The rows of the
+SA pipeline model come from a later run of its six targets of ``make model``, after the
+model took the slot plan and commit queue rule of the RTL. That machine ran about five
+jobs per core, so those seconds are longer than on a quiet machine.
 
 .. list-table::
    :header-rows: 1
@@ -205,49 +219,49 @@ pass. The whole target took 7 min 19 s of wall time, compiling included.
      - no error
      - 1,340,482
      - 3,900,458
-     - 104
+     - 136
    * - ``commit-path``
-     - path rule off, table checks off
-     - POLICY_MODIFY finds an entry missing
-     - 47,369
-     - 130,781
+     - path rule off
+     - a move reads back an entry other than the one its search recorded
+     - 18,697
+     - 49,560
      - 1
    * - ``sapipe-ob``
      - outbound SA
      - no error
-     - 455,796
-     - 1,357,434
-     - 11
+     - 455,742
+     - 1,357,335
+     - 57
    * - ``sapipe-ib``
      - inbound SA, no delete or reset
      - no error
-     - 1,015,950
-     - 2,465,250
-     - 24
+     - 1,015,941
+     - 2,465,235
+     - 114
    * - ``sapipe-life``
      - inbound SA, deletes and reset, full load
      - no error
-     - 2,792,362
-     - 9,520,516
-     - 103
+     - 2,791,969
+     - 9,520,060
+     - 99
    * - ``sapipe-forward``
      - outbound, forwarding from the write stage only
      - an outbound number issued twice
-     - 945
-     - 1,769
+     - 927
+     - 1,730
      - 0
    * - ``sapipe-fence``
      - as ``sapipe-life``, no fence after reset
      - a commit accepted for a packet not checked on its SA
-     - 12,549
-     - 34,017
+     - 5,245
+     - 12,388
      - 0
    * - ``sapipe-scrub``
      - as ``sapipe-ib``, scrub raises no events
      - liveness of limit events violated
-     - 1,015,950
-     - 2,465,250
-     - 35
+     - 1,015,941
+     - 2,465,235
+     - 99
 
 Every run ended as expected. Each run that must fail stops on its first error, which is
 why it explores few states, except ``sapipe-scrub``, whose liveness check runs after the
@@ -267,16 +281,19 @@ port events with the expected outcome of the fixed design.
      - Rule that prevents it
    * - ``model_path_revisit``
      - Policy 2's entry finds both buckets full. The search picks C, A, C again and then B,
-       and the free end is in row 1 of way 1. Executed backwards, the path writes C into
-       two slots and loses A, and the later POLICY_MODIFY of policy 0 cannot find A. Run by
-       hand with every error counted rather than the first, the same variant also gives
-       lookup results that differ from the committed list.
+       and the free end is in row 1 of way 1. Executed backwards with moves that write the
+       search's record, the path writes C into two slots and loses A, and the later
+       POLICY_MODIFY of policy 0 cannot find A. Run by hand with every error counted rather
+       than the first, the same variant also gave lookup results that differ from the
+       committed list. Now that each move reads its slot again, the run with the path rule
+       off stops on the same path, where the last move reads back A in place of C.
      - The move search never picks a slot that is already on its path.
    * - ``model_forward_gap``
-     - Two allocations on one outbound SA, in slots 14 and 1 with the scrub slot between.
+     - Two allocations on one outbound SA, in slots 11 and 14 with the scrub slot between.
        The second reads the row before the first writes it and computes after the first
        has left the pipeline. With forwarding from the write stage alone it issues the same
-       number.
+       number. The first version of the model, with allocations in phases 0 to 2, found the
+       same case in slots 14 and 1.
      - Every operation is forwarded from every older operation on its SA whose write lands
        after its read, which in this pipeline reaches four slots back.
    * - ``model_reset_stale_commit``
@@ -308,17 +325,19 @@ Writing the models forced the following choices. Each is given as the rule it be
   result is the first match of that epoch's list (as the interface specification already
   states). A lookup accepted after a COMMIT completion always uses the new list, because
   the completion is posted after the flip.
-* The move search never picks a slot already on its path. The path stack records each
-  victim as the search saw it, and a move writes that record. Re-reading the slot at the
-  move would not remove the hazard: the entry found there would be written into the bucket
-  planned for another entry, which its key does not reach once a bank has more than two
-  rows. This last point is reasoning, not a run.
+* The move search never picks a slot already on its path. A move reads its slot again and
+  writes what it finds, so a word that turned uncorrectable after the search is seen and
+  left in place, and with the path rule the slot still holds the victim the search
+  recorded. The re-read alone would not remove the hazard of a path that returns to a
+  slot: the entry found there would be written into the bucket planned for another entry,
+  which its key does not reach once a bank has more than two rows. This last point is
+  reasoning, not a run.
 * A POLICY_DELETE or POLICY_MODIFY that finds an entry of a listed policy missing ends with
   a completion code of its own and marks the batch failed. The interface specification
   has no code for this yet.
 * A policy id is reused only after the retire of its delete.
-* Of the four phase-3 slots, slots 3 and 11 go to commits, slot 7 to SA commands and slot 15
-  to the scrubber.
+* Allocations arrive in wheel phases 1 to 3. Of the four phase-0 slots, slots 0 and 8 go to
+  commits, slot 4 to SA commands and slot 12 to the scrubber.
 * A commit is judged in this order: ``STALE`` (generation mismatch, or no ENGINE_SYNC since
   the reset), ``STOPPED``, ``ICV_FAIL``, then the window (``TOO_OLD``, ``DUPLICATE`` or
   accepted).
@@ -335,3 +354,7 @@ Writing the models forced the following choices. Each is given as the rule it be
   such a commit again, and it is answered ``STALE`` until ENGINE_SYNC.
 * The operation that reaches a hard limit completes normally and stops the SA, and a
   commit answered ``STOPPED`` still posts an event that its row owes.
+* The write stage posts at most one event per operation. When an operation reaches the soft
+  and the hard limit at once, the soft event goes first and the hard one stays owed.
+* A commit is judged ``STALE`` by the ENGINE_SYNC state of the cycle in which it was taken
+  into the commit queue.

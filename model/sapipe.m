@@ -68,6 +68,7 @@ type
     issued: obseq_t;
     soft_ev: boolean;
     hard_ev: boolean;
+    fenced: boolean;
   end;
 
   bag_state_t: enum { B_FREE, B_HELD, B_SENT };
@@ -248,7 +249,7 @@ begin
         o.hard_ev := r.stopped & !r.hard_rep;
       endif;
     case OP_COMMIT:
-      if fence | !live then
+      if o.fenced | !live then
         o.res := RES_STALE;
       elsif r.stopped then
         o.res := RES_STOPPED;
@@ -262,10 +263,11 @@ begin
           if r.pkts = IB_HARD then r.stopped := true; endif;
         endif;
       endif;
-      if live & !fence then
+      if live & !o.fenced then
         o.soft_ev := r.pkts >= IB_SOFT & !r.soft_rep;
         o.hard_ev := r.pkts >= IB_HARD & !r.hard_rep;
       endif;
+      undefine o.fenced;
     case OP_ADD:
       r.valid := true;
       r.stopped := false;
@@ -294,13 +296,13 @@ begin
   o.next := r;
 end;
 
--- an event is recorded in the row only once it is queued
+-- An event is recorded in the row only once it is queued. The write stage posts at most one
+-- event, the soft one first, and a second owed event waits for a later op or the scrubber.
 procedure post_events(var o: op_t);
 begin
   if o.soft_ev then
     if evq < EVQ then evq := evq + 1; o.next.soft_rep := true; endif;
-  endif;
-  if o.hard_ev then
+  elsif o.hard_ev then
     if evq < EVQ then evq := evq + 1; o.next.hard_rep := true; endif;
   endif;
   undefine o.soft_ev;
@@ -420,15 +422,17 @@ begin
   for i: bit_t do ib_seen[i] := false; endfor;
 end;
 
--- one clock: read, compute with forwarding, write, then issue by the 16-slot schedule;
--- under full load the allocation slots carry allocations for SAs outside the model
+-- One clock: read, compute with forwarding, write, then issue by the 16-slot schedule.
+-- Allocations arrive in wheel phases 1 to 3. Of the phase-0 slots, 0 and 8 go to commits, 4 to
+-- the SA command and 12 to the scrubber, and commits take every slot left free. Under full load
+-- the allocation slots carry allocations for SAs outside the model.
 
 ruleset alloc: boolean; cb: bagsel_t; icv: boolean do
   rule "clock"
-    (!alloc | (phase() != 3 & !isundefined(ob_handle))) &
+    (!alloc | (phase() != 0 & !isundefined(ob_handle))) &
     (cb = NBAG -> icv) &
     (cb < NBAG -> bag[cb].state = B_HELD &
-      ((phase() != 3 & !alloc & !FULL_LOAD) | cycle = 3 | cycle = 11 | (cycle = 7 & !op_ready)))
+      ((phase() != 0 & !alloc & !FULL_LOAD) | cycle = 0 | cycle = 8 | (cycle = 4 & !op_ready)))
   ==>
   var o: op_t; input: row_t;
   begin
@@ -464,12 +468,12 @@ ruleset alloc: boolean; cb: bagsel_t; icv: boolean do
       o.kind := OP_ALLOC;
       o.sa := OB;
       o.gen := ob_handle;
-    elsif cycle = 7 & op_ready then
+    elsif cycle = 4 & op_ready then
       o.busy := true;
       o.kind := cmd_kind = K_ADD ? OP_ADD : OP_INVAL;
       o.sa := cmd_sa;
       op_ready := false;
-    elsif cycle = 15 then
+    elsif cycle = 12 then
       o.busy := true;
       o.kind := OP_SCRUB;
       o.sa := scrub_ptr;
@@ -480,6 +484,7 @@ ruleset alloc: boolean; cb: bagsel_t; icv: boolean do
       o.sa := IB;
       o.gen := bag[cb].gen;
       o.bag := cb;
+      o.fenced := fence;
       bag[cb].state := B_SENT;
       bag[cb].icv := icv;
       sent[nsent] := cb;
