@@ -27,6 +27,13 @@
 #define SME_EVQ_HEAD0 0x0C0u
 #define SME_EVQ_HEAD(n) (SME_EVQ_HEAD0 + 4u * (uint32_t)(n))
 #define SME_EVQ_POP 0x0E0u
+#define SME_ECC_LOG_LEVEL 0x100u
+#define SME_ECC_LOG_FULL 0x104u
+#define SME_ECC_LOG_CLEAR 0x108u
+#define SME_ECC_LOG_INFO0 0x180u
+#define SME_ECC_LOG_INFO(n) (SME_ECC_LOG_INFO0 + 8u * (uint32_t)(n))
+#define SME_ECC_LOG_ADDR0 0x184u
+#define SME_ECC_LOG_ADDR(n) (SME_ECC_LOG_ADDR0 + 8u * (uint32_t)(n))
 
 #define SME_CMD_ARG_WORDS 24u
 #define SME_EVQ_HEAD_WORDS 6u
@@ -34,6 +41,7 @@
 #define SME_EVQ_DEPTH 64u
 /* datapath events never take the last entry of the completion and event queue */
 #define SME_EVQ_EVENT_LIMIT 63u
+#define SME_ECC_LOG_ENTRIES 16u
 
 /* ID */
 #define SME_ID_MAGIC_MASK 0xFFFF0000u
@@ -73,6 +81,17 @@
 /* CMDQ_LEVEL and EVQ_LEVEL */
 #define SME_LEVEL_MASK 0x0000007Fu
 #define SME_LEVEL_SHIFT 0
+
+/* ECC_LOG_LEVEL: entries in use, 0 to 16 */
+#define SME_ECC_LOG_LEVEL_MASK 0x0000001Fu
+#define SME_ECC_LOG_LEVEL_SHIFT 0
+
+/* ECC_LOG_INFO(n), all zero for an entry not in use; the count stops at 65,535 */
+#define SME_ECC_LOG_INFO_USED (1u << 31)
+#define SME_ECC_LOG_INFO_TABLE_MASK 0x000F0000u
+#define SME_ECC_LOG_INFO_TABLE_SHIFT 16
+#define SME_ECC_LOG_INFO_COUNT_MASK 0x0000FFFFu
+#define SME_ECC_LOG_INFO_COUNT_SHIFT 0
 
 /* CMD_PUSH */
 #define SME_CMD_PUSH_OPCODE_MASK 0x000000FFu
@@ -155,6 +174,16 @@
 #define SME_TABLE_SA_LIMITS 8u
 #define SME_TABLE_COMMAND_QUEUE 9u
 #define SME_TABLE_COMPLETION_QUEUE 10u
+
+/* ECC_UNCORRECTABLE data 1 and ECC_LOG_ADDR(n): the address of a bank or stash word */
+#define SME_ERROR_ADDR_BANK_MASK 0x000F0000u
+#define SME_ERROR_ADDR_BANK_SHIFT 16
+#define SME_ERROR_ADDR_ROW_MASK 0x0000FF00u
+#define SME_ERROR_ADDR_ROW_SHIFT 8
+#define SME_ERROR_ADDR_SLOT_MASK 0x00000003u
+#define SME_ERROR_ADDR_SLOT_SHIFT 0
+#define SME_ERROR_ADDR_STASH_SLOT_MASK 0x0000003Fu
+#define SME_ERROR_ADDR_STASH_SLOT_SHIFT 0
 
 /* ------------------------------------------------------------------------- */
 /* Field values                                                              */

@@ -4,12 +4,17 @@
 // queue. The sequencer runs one command at a time, answering bad commands itself and passing
 // policy commands to sme_ins and SA commands to sme_seq_cmd, and posts one completion per
 // command into the 64-entry completion and event queue, which datapath events share. The
-// interrupt is a registered OR of the enabled status bits.
+// interrupt is a registered OR of the enabled status bits. The error log stays outside, and its
+// entries are read through an index that the register block drives from the read address.
 `include "sme_assert.svh"
 
 module sme_csr
   import sme_pkg::*;
-(
+#(
+    parameter  int unsigned LogEntries    = 16,
+    localparam int unsigned LogIndexWidth = $clog2(LogEntries),
+    localparam int unsigned LogLevelWidth = $clog2(LogEntries + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -53,6 +58,16 @@ module sme_csr
     input  logic evt_valid_i,
     input  evt_t evt_i,
     output logic evt_taken_o,
+
+    // error log
+    output logic                       log_clear_o,
+    output logic   [LogIndexWidth-1:0] log_read_index_o,
+    input  logic                       log_read_valid_i,
+    input  table_e                     log_read_table_i,
+    input  logic   [             31:0] log_read_address_i,
+    input  logic   [             15:0] log_read_count_i,
+    input  logic   [LogLevelWidth-1:0] log_level_i,
+    input  logic   [             31:0] log_full_i,
 
     // status
     input logic init_done_i,
@@ -136,31 +151,40 @@ module sme_csr
   );
 
   sme_csr_regs #(
-      .WordAddrWidth(WordAddrWidth)
+      .WordAddrWidth(WordAddrWidth),
+      .LogEntries   (LogEntries)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .reg_write_i      (reg_write),
-      .reg_write_addr_i (reg_write_addr),
-      .reg_write_data_i (reg_write_data),
-      .reg_write_strb_i (reg_write_strb),
-      .reg_write_error_o(reg_write_error),
-      .reg_read_addr_i  (reg_read_addr),
-      .reg_read_data_o  (reg_read_data),
-      .cmdq_push_valid_o(cmdq_push_valid),
-      .cmdq_push_ready_i(cmdq_push_ready),
-      .cmdq_push_o      (cmdq_push),
-      .cmdq_count_i     (cmdq_count),
-      .evq_head_valid_i (evq_head_valid),
-      .evq_head_i       (evq_head),
-      .evq_pop_o        (evq_pop),
-      .evq_count_i      (evq_count),
-      .evt_dropped_i    (evt_dropped),
-      .init_done_i      (init_done_i),
-      .busy_i           (busy),
-      .epoch_i          (epoch_i),
-      .batch_failed_i   (batch_failed_i),
-      .irq_o            (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reg_write_i       (reg_write),
+      .reg_write_addr_i  (reg_write_addr),
+      .reg_write_data_i  (reg_write_data),
+      .reg_write_strb_i  (reg_write_strb),
+      .reg_write_error_o (reg_write_error),
+      .reg_read_addr_i   (reg_read_addr),
+      .reg_read_data_o   (reg_read_data),
+      .cmdq_push_valid_o (cmdq_push_valid),
+      .cmdq_push_ready_i (cmdq_push_ready),
+      .cmdq_push_o       (cmdq_push),
+      .cmdq_count_i      (cmdq_count),
+      .evq_head_valid_i  (evq_head_valid),
+      .evq_head_i        (evq_head),
+      .evq_pop_o         (evq_pop),
+      .evq_count_i       (evq_count),
+      .evt_dropped_i     (evt_dropped),
+      .log_clear_o       (log_clear_o),
+      .log_read_index_o  (log_read_index_o),
+      .log_read_valid_i  (log_read_valid_i),
+      .log_read_table_i  (log_read_table_i),
+      .log_read_address_i(log_read_address_i),
+      .log_read_count_i  (log_read_count_i),
+      .log_level_i       (log_level_i),
+      .log_full_i        (log_full_i),
+      .init_done_i       (init_done_i),
+      .busy_i            (busy),
+      .epoch_i           (epoch_i),
+      .batch_failed_i    (batch_failed_i),
+      .irq_o             (irq_o)
   );
 
   sme_csr_cmdq u_cmdq (
@@ -221,6 +245,7 @@ module sme_csr
   `SME_ASSERT_KNOWN(CmdValidKnown, {cmd_valid_o, sa_cmd_valid_o})
   `SME_ASSERT_KNOWN(StageRefusedKnown, stage_refused_o)
   `SME_ASSERT_KNOWN(EvtTakenKnown, evt_taken_o)
+  `SME_ASSERT_KNOWN(LogClearKnown, log_clear_o)
   `SME_ASSERT_KNOWN(AxiValidsKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o,
                                      s_axi_arready_o, s_axi_rvalid_o})
 

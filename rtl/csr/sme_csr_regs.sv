@@ -6,8 +6,11 @@ module sme_csr_regs
   import sme_cfg_pkg::*;
 #(
     parameter  int unsigned WordAddrWidth = 10,
+    parameter  int unsigned LogEntries    = 16,
     localparam int unsigned CmdCountWidth = $clog2(CmdFifoDepth + 1),
-    localparam int unsigned EvqCountWidth = $clog2(EvqDepth + 1)
+    localparam int unsigned EvqCountWidth = $clog2(EvqDepth + 1),
+    localparam int unsigned LogIndexWidth = $clog2(LogEntries),
+    localparam int unsigned LogLevelWidth = $clog2(LogEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,6 +37,16 @@ module sme_csr_regs
     input  logic       [EvqCountWidth-1:0] evq_count_i,
     input  logic                           evt_dropped_i,
 
+    // error log
+    output logic                       log_clear_o,
+    output logic   [LogIndexWidth-1:0] log_read_index_o,
+    input  logic                       log_read_valid_i,
+    input  table_e                     log_read_table_i,
+    input  logic   [             31:0] log_read_address_i,
+    input  logic   [             15:0] log_read_count_i,
+    input  logic   [LogLevelWidth-1:0] log_level_i,
+    input  logic   [             31:0] log_full_i,
+
     // status
     input logic init_done_i,
     input logic busy_i,
@@ -57,8 +70,20 @@ module sme_csr_regs
   localparam logic [WordAddrWidth-1:0] AddrCmdPush = WordAddrWidth'('h0A0 >> 2);
   localparam logic [WordAddrWidth-1:0] AddrEvqHead0 = WordAddrWidth'('h0C0 >> 2);
   localparam logic [WordAddrWidth-1:0] AddrEvqPop = WordAddrWidth'('h0E0 >> 2);
+  localparam logic [WordAddrWidth-1:0] AddrLogLevel = WordAddrWidth'('h100 >> 2);
+  localparam logic [WordAddrWidth-1:0] AddrLogFull = WordAddrWidth'('h104 >> 2);
+  localparam logic [WordAddrWidth-1:0] AddrLogClear = WordAddrWidth'('h108 >> 2);
+  localparam logic [WordAddrWidth-1:0] AddrLogInfo0 = WordAddrWidth'('h180 >> 2);
 
   localparam int unsigned EvqHeadWords = 6;
+
+  // The log window holds two words per entry, info at 0x180 + 8n and address at 0x184 + 8n.
+  localparam int unsigned LogWindowEntries = 16;
+  localparam int unsigned LogWindowWords = 2 * LogWindowEntries;
+
+  if (LogEntries < 2 || LogEntries > LogWindowEntries) begin : g_log_check
+    $error("sme_csr_regs: the error log window holds 2 to 16 entries");
+  end
 
   // Fixed values
   localparam logic [7:0] IdVersion = 8'h01;
@@ -78,29 +103,36 @@ module sme_csr_regs
   localparam int unsigned IrqEventDropped = 2;
   localparam int unsigned IrqBits = 3;
 
-  logic [            31:0]       write_mask;
-  logic                          write_irq_status;
-  logic                          write_irq_enable;
-  logic                          write_status;
-  logic                          write_event_drops;
-  logic                          write_scratch;
-  logic                          push_request;
-  logic                          cmd_overflow;
-  logic [ CmdArgWords-1:0]       write_arg;
-  logic [            31:0]       event_drops_kept;
-  logic [            31:0]       event_drops_d;
-  logic [     IrqBits-1:0]       irq_status;
-  logic [            31:0]       read_data;
-  logic [EvqHeadWords-1:0][31:0] head_words;
+  logic [             31:0]       write_mask;
+  logic                           write_irq_status;
+  logic                           write_irq_enable;
+  logic                           write_status;
+  logic                           write_event_drops;
+  logic                           write_scratch;
+  logic                           push_request;
+  logic                           cmd_overflow;
+  logic [  CmdArgWords-1:0]       write_arg;
+  logic [             31:0]       event_drops_kept;
+  logic [             31:0]       event_drops_d;
+  logic [      IrqBits-1:0]       irq_status;
+  logic [             31:0]       read_data;
+  logic [ EvqHeadWords-1:0][31:0] head_words;
+  logic                           write_log_clear;
+  logic                           log_window;
+  logic [WordAddrWidth-1:0]       log_offset;
+  logic                           log_entry_mapped;
+  logic [             31:0]       log_info_word;
+  logic [             31:0]       log_address_word;
+  logic                           log_clear_q;
 
-  logic [ CmdArgWords-1:0][31:0] arg_q;
-  logic [            31:0]       scratch_q;
-  logic [            31:0]       event_drops_q;
-  logic [     IrqBits-1:0]       irq_enable_q;
-  logic                          status_overflow_q;
-  logic                          irq_overflow_q;
-  logic                          irq_dropped_q;
-  logic                          irq_q;
+  logic [  CmdArgWords-1:0][31:0] arg_q;
+  logic [             31:0]       scratch_q;
+  logic [             31:0]       event_drops_q;
+  logic [      IrqBits-1:0]       irq_enable_q;
+  logic                           status_overflow_q;
+  logic                           irq_overflow_q;
+  logic                           irq_dropped_q;
+  logic                           irq_q;
 
   // Write decode
   always_comb begin
@@ -116,6 +148,7 @@ module sme_csr_regs
   assign write_scratch = reg_write_i && reg_write_addr_i == AddrScratch;
   assign push_request = reg_write_i && reg_write_addr_i == AddrCmdPush;
   assign evq_pop_o = reg_write_i && reg_write_addr_i == AddrEvqPop;
+  assign write_log_clear = reg_write_i && reg_write_addr_i == AddrLogClear;
 
   for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write
     assign write_arg[a] = reg_write_i && reg_write_addr_i == AddrCmdArg0 + WordAddrWidth'(a);
@@ -214,6 +247,37 @@ module sme_csr_regs
 
   assign irq_o = irq_q;
 
+  // Error log clear
+  // Any write clears, whatever its strobes, as for EVQ_POP.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_clear_q <= 1'b0;
+    end else begin
+      log_clear_q <= write_log_clear;
+    end
+  end
+
+  assign log_clear_o = log_clear_q;
+
+  // Error log entry words
+  // Bit 0 of the word address picks the info or the address word, the bits above it the entry.
+  assign log_offset = reg_read_addr_i - AddrLogInfo0;
+  assign log_window = reg_read_addr_i >= AddrLogInfo0 &&
+                      reg_read_addr_i < AddrLogInfo0 + WordAddrWidth'(LogWindowWords);
+  assign log_read_index_o = LogIndexWidth'(log_offset >> 1);
+  assign log_entry_mapped = 32'(log_offset >> 1) < LogEntries && log_read_valid_i;
+
+  always_comb begin
+    log_info_word    = '0;
+    log_address_word = '0;
+    if (log_entry_mapped) begin
+      log_info_word[31]    = 1'b1;
+      log_info_word[19:16] = log_read_table_i;
+      log_info_word[15:0]  = log_read_count_i;
+      log_address_word     = log_read_address_i;
+    end
+  end
+
   // Queue head words
   always_comb begin
     head_words = '0;
@@ -242,6 +306,9 @@ module sme_csr_regs
         read_data = head_words[w];
       end
     end
+    if (log_window) begin
+      read_data = log_offset[0] ? log_address_word : log_info_word;
+    end
     unique case (reg_read_addr_i)
       AddrId:         read_data = IdValue;
       AddrConfig:     read_data = ConfigValue;
@@ -258,6 +325,8 @@ module sme_csr_regs
       AddrEvqLevel:   read_data[EvqCountWidth-1:0] = evq_count_i;
       AddrEventDrops: read_data = event_drops_q;
       AddrScratch:    read_data = scratch_q;
+      AddrLogLevel:   read_data[LogLevelWidth-1:0] = log_level_i;
+      AddrLogFull:    read_data = log_full_i;
       default:        ;
     endcase
   end

@@ -4,7 +4,8 @@
 // through sme_sad (SA hash) and sme_seq (window check), and sme_seq also applies commits and
 // hands out outbound sequence numbers to sme_act. Commands arrive over AXI4-Lite in sme_csr.
 // sme_ins executes the policy commands, expanding ranges in sme_r2p, and sme_seq_cmd the SA
-// commands.
+// commands. Uncorrectable words found by lookups and by the scrubber go to the error log, whose
+// events share the event input of sme_csr with those of sme_seq.
 
 `include "sme_assert.svh"
 
@@ -70,6 +71,10 @@ module sme_top
     output logic irq_o
 );
 
+  localparam int unsigned LogEntries = 16;
+  localparam int unsigned LogIndexWidth = $clog2(LogEntries);
+  localparam int unsigned LogLevelWidth = $clog2(LogEntries + 1);
+
   logic rst_sync_n;
 
   // commands
@@ -86,9 +91,33 @@ module sme_top
   cpl_t sa_cpl;
 
   // datapath events
-  logic evt_valid;
-  evt_t evt;
-  logic evt_taken;
+  logic       evt_valid;
+  evt_t       evt;
+  logic       evt_taken;
+  logic       seq_evt_valid;
+  evt_t       seq_evt;
+  logic       seq_evt_taken;
+  logic [1:0] merge_grant;
+  logic [1:0] merge_taken;
+
+  // error reports and log
+  logic                       lookup_error_valid;
+  table_e                     lookup_error_table;
+  logic   [             31:0] lookup_error_address;
+  logic                       scrub_error_valid;
+  table_e                     scrub_error_table;
+  logic   [             31:0] scrub_error_address;
+  logic                       log_evt_valid;
+  evt_t                       log_evt;
+  logic                       log_evt_ready;
+  logic                       log_clear;
+  logic   [LogIndexWidth-1:0] log_read_index;
+  logic                       log_read_valid;
+  table_e                     log_read_table;
+  logic   [             31:0] log_read_address;
+  logic   [             15:0] log_read_count;
+  logic   [LogLevelWidth-1:0] log_level;
+  logic   [             31:0] log_full;
 
   // outbound handle check
   logic       hcheck_valid;
@@ -184,47 +213,57 @@ module sme_top
   // Control
   // ---------------------------------------------------------------------------
 
-  sme_csr u_csr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_sync_n),
-      .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
-      .s_axi_awaddr_i (s_axi_awaddr_i),
-      .s_axi_awprot_i (s_axi_awprot_i),
-      .s_axi_wvalid_i (s_axi_wvalid_i),
-      .s_axi_wready_o (s_axi_wready_o),
-      .s_axi_wdata_i  (s_axi_wdata_i),
-      .s_axi_wstrb_i  (s_axi_wstrb_i),
-      .s_axi_bvalid_o (s_axi_bvalid_o),
-      .s_axi_bready_i (s_axi_bready_i),
-      .s_axi_bresp_o  (s_axi_bresp_o),
-      .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
-      .s_axi_araddr_i (s_axi_araddr_i),
-      .s_axi_arprot_i (s_axi_arprot_i),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
-      .s_axi_rready_i (s_axi_rready_i),
-      .s_axi_rdata_o  (s_axi_rdata_o),
-      .s_axi_rresp_o  (s_axi_rresp_o),
-      .cmd_valid_o    (cmd_valid),
-      .cmd_ready_i    (cmd_ready),
-      .cmd_o          (cmd),
-      .cpl_valid_i    (cpl_valid),
-      .cpl_i          (cpl),
-      .stage_refused_o(stage_refused),
-      .sa_cmd_valid_o (sa_cmd_valid),
-      .sa_cmd_ready_i (sa_cmd_ready),
-      .sa_cmd_o       (sa_cmd),
-      .sa_cpl_valid_i (sa_cpl_valid),
-      .sa_cpl_i       (sa_cpl),
-      .evt_valid_i    (evt_valid),
-      .evt_i          (evt),
-      .evt_taken_o    (evt_taken),
-      .init_done_i    (init_done),
-      .epoch_i        (epoch),
-      .batch_failed_i (batch_failed),
-      .busy_i         (ins_busy),
-      .irq_o          (irq_o)
+  sme_csr #(
+      .LogEntries(LogEntries)
+  ) u_csr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .s_axi_awvalid_i   (s_axi_awvalid_i),
+      .s_axi_awready_o   (s_axi_awready_o),
+      .s_axi_awaddr_i    (s_axi_awaddr_i),
+      .s_axi_awprot_i    (s_axi_awprot_i),
+      .s_axi_wvalid_i    (s_axi_wvalid_i),
+      .s_axi_wready_o    (s_axi_wready_o),
+      .s_axi_wdata_i     (s_axi_wdata_i),
+      .s_axi_wstrb_i     (s_axi_wstrb_i),
+      .s_axi_bvalid_o    (s_axi_bvalid_o),
+      .s_axi_bready_i    (s_axi_bready_i),
+      .s_axi_bresp_o     (s_axi_bresp_o),
+      .s_axi_arvalid_i   (s_axi_arvalid_i),
+      .s_axi_arready_o   (s_axi_arready_o),
+      .s_axi_araddr_i    (s_axi_araddr_i),
+      .s_axi_arprot_i    (s_axi_arprot_i),
+      .s_axi_rvalid_o    (s_axi_rvalid_o),
+      .s_axi_rready_i    (s_axi_rready_i),
+      .s_axi_rdata_o     (s_axi_rdata_o),
+      .s_axi_rresp_o     (s_axi_rresp_o),
+      .cmd_valid_o       (cmd_valid),
+      .cmd_ready_i       (cmd_ready),
+      .cmd_o             (cmd),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_i             (cpl),
+      .stage_refused_o   (stage_refused),
+      .sa_cmd_valid_o    (sa_cmd_valid),
+      .sa_cmd_ready_i    (sa_cmd_ready),
+      .sa_cmd_o          (sa_cmd),
+      .sa_cpl_valid_i    (sa_cpl_valid),
+      .sa_cpl_i          (sa_cpl),
+      .evt_valid_i       (evt_valid),
+      .evt_i             (evt),
+      .evt_taken_o       (evt_taken),
+      .log_clear_o       (log_clear),
+      .log_read_index_o  (log_read_index),
+      .log_read_valid_i  (log_read_valid),
+      .log_read_table_i  (log_read_table),
+      .log_read_address_i(log_read_address),
+      .log_read_count_i  (log_read_count),
+      .log_level_i       (log_level),
+      .log_full_i        (log_full),
+      .init_done_i       (init_done),
+      .epoch_i           (epoch),
+      .batch_failed_i    (batch_failed),
+      .busy_i            (ins_busy),
+      .irq_o             (irq_o)
   );
 
   sme_ins u_ins (
@@ -293,33 +332,39 @@ module sme_top
   // ---------------------------------------------------------------------------
 
   sme_tss u_tss (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_sync_n),
-      .init_done_o    (tss_init_done),
-      .ob_req_valid_i (ob_req_valid_i),
-      .ob_req_ready_o (ob_req_ready_o),
-      .ob_req_i       (ob_req_i),
-      .ib_req_valid_i (ib_req_valid_i),
-      .ib_req_ready_o (ib_req_ready_o),
-      .ib_req_i       (ib_req_i),
-      .ob_credit_i    (ob_credit),
-      .ib_credit_i    (ib_credit),
-      .init_done_i    (init_done),
-      .epoch_i        (epoch),
-      .accept_o       (accept),
-      .phase_o        (phase),
-      .cand_valid_o   (cand_valid),
-      .cand_o         (cand),
-      .cand_ctx_o     (cand_ctx),
-      .tuple_write_i  (tuple_write),
-      .tuple_index_i  (tuple_index),
-      .tuple_i        (tuple_value),
-      .tuples_o       (tuples),
-      .mnt_req_valid_i(mnt_req_valid),
-      .mnt_req_ready_o(mnt_req_ready),
-      .mnt_req_i      (mnt_req),
-      .mnt_rsp_valid_o(mnt_rsp_valid),
-      .mnt_rsp_o      (mnt_rsp)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .init_done_o           (tss_init_done),
+      .ob_req_valid_i        (ob_req_valid_i),
+      .ob_req_ready_o        (ob_req_ready_o),
+      .ob_req_i              (ob_req_i),
+      .ib_req_valid_i        (ib_req_valid_i),
+      .ib_req_ready_o        (ib_req_ready_o),
+      .ib_req_i              (ib_req_i),
+      .ob_credit_i           (ob_credit),
+      .ib_credit_i           (ib_credit),
+      .init_done_i           (init_done),
+      .epoch_i               (epoch),
+      .accept_o              (accept),
+      .phase_o               (phase),
+      .cand_valid_o          (cand_valid),
+      .cand_o                (cand),
+      .cand_ctx_o            (cand_ctx),
+      .tuple_write_i         (tuple_write),
+      .tuple_index_i         (tuple_index),
+      .tuple_i               (tuple_value),
+      .tuples_o              (tuples),
+      .mnt_req_valid_i       (mnt_req_valid),
+      .mnt_req_ready_o       (mnt_req_ready),
+      .mnt_req_i             (mnt_req),
+      .mnt_rsp_valid_o       (mnt_rsp_valid),
+      .mnt_rsp_o             (mnt_rsp),
+      .lookup_error_valid_o  (lookup_error_valid),
+      .lookup_error_table_o  (lookup_error_table),
+      .lookup_error_address_o(lookup_error_address),
+      .scrub_error_valid_o   (scrub_error_valid),
+      .scrub_error_table_o   (scrub_error_table),
+      .scrub_error_address_o (scrub_error_address)
   );
 
   sme_pri u_pri (
@@ -412,9 +457,9 @@ module sme_top
       .sa_op_i           (sa_op),
       .sa_op_rsp_valid_o (sa_op_rsp_valid),
       .sa_op_rsp_o       (sa_op_rsp),
-      .evt_valid_o       (evt_valid),
-      .evt_o             (evt),
-      .evt_taken_i       (evt_taken)
+      .evt_valid_o       (seq_evt_valid),
+      .evt_o             (seq_evt),
+      .evt_taken_i       (seq_evt_taken)
   );
 
   sme_seq_cmd u_seq_cmd (
@@ -441,6 +486,55 @@ module sme_top
       .sa_op_rsp_valid_i (sa_op_rsp_valid),
       .sa_op_rsp_i       (sa_op_rsp)
   );
+
+  // ---------------------------------------------------------------------------
+  // Error log and events
+  // ---------------------------------------------------------------------------
+
+  sme_ecc_log #(
+      .NumSources(2),
+      .Entries   (LogEntries)
+  ) u_ecc_log (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .report_valid_i  ({scrub_error_valid, lookup_error_valid}),
+      .report_table_i  ({scrub_error_table, lookup_error_table}),
+      .report_address_i({scrub_error_address, lookup_error_address}),
+      .evt_valid_o     (log_evt_valid),
+      .evt_o           (log_evt),
+      .evt_ready_i     (log_evt_ready),
+      .clear_i         (log_clear),
+      .read_index_i    (log_read_index),
+      .read_valid_o    (log_read_valid),
+      .read_table_o    (log_read_table),
+      .read_address_o  (log_read_address),
+      .read_count_o    (log_read_count),
+      .level_o         (log_level),
+      .full_count_o    (log_full)
+  );
+
+  // source 0 sme_seq, source 1 the log
+  sme_ecc_evt_merge #(
+      .NumSources(2)
+  ) u_evt_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .src_valid_i({log_evt_valid, seq_evt_valid}),
+      .src_evt_i  ({log_evt, seq_evt}),
+      .src_grant_o(merge_grant),
+      .src_taken_o(merge_taken),
+      .evt_valid_o(evt_valid),
+      .evt_o      (evt),
+      .evt_taken_i(evt_taken)
+  );
+
+  // The log lets its event go on the grant, queued or dropped, while sme_seq raises a dropped
+  // event again and so needs taken.
+  assign seq_evt_taken = merge_taken[0];
+  assign log_evt_ready = merge_grant[1];
+
+  logic unused_merge;
+  assign unused_merge = ^{merge_grant[0], merge_taken[1]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1,4 +1,5 @@
-// Unit testbench of sme_csr, with an AXI4-Lite host, a stand-in for sme_ins and an event source
+// Unit testbench of sme_csr, with an AXI4-Lite host, stand-ins for sme_ins, sme_seq_cmd and the
+// error log, and an event source
 `timescale 1ns / 1ps
 
 module tb_csr;
@@ -25,6 +26,11 @@ module tb_csr;
   localparam logic [11:0] AddrCmdPush = 12'h0A0;
   localparam logic [11:0] AddrEvqHead0 = 12'h0C0;
   localparam logic [11:0] AddrEvqPop = 12'h0E0;
+  localparam logic [11:0] AddrLogLevel = 12'h100;
+  localparam logic [11:0] AddrLogFull = 12'h104;
+  localparam logic [11:0] AddrLogClear = 12'h108;
+  localparam logic [11:0] AddrLogInfo0 = 12'h180;
+  localparam logic [11:0] AddrLogAddr0 = 12'h184;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -40,6 +46,7 @@ module tb_csr;
 
   localparam int unsigned QueueDepth = 64;
   localparam int unsigned EventLimit = 63;
+  localparam int unsigned LogEntries = 16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the design
@@ -57,77 +64,104 @@ module tb_csr;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
+  logic          awvalid;
+  logic          awready;
+  logic   [11:0] awaddr;
+  logic   [ 2:0] awprot;
+  logic          wvalid;
+  logic          wready;
+  logic   [31:0] wdata;
+  logic   [ 3:0] wstrb;
+  logic          bvalid;
+  logic          bready;
+  logic   [ 1:0] bresp;
+  logic          arvalid;
+  logic          arready;
+  logic   [11:0] araddr;
+  logic   [ 2:0] arprot;
+  logic          rvalid;
+  logic          rready;
+  logic   [31:0] rdata;
+  logic   [ 1:0] rresp;
 
-  logic        cmd_valid;
-  logic        cmd_ready;
-  cmd_t        cmd;
-  logic        cpl_valid;
-  cpl_t        cpl;
-  logic        stage_refused;
-  logic        evt_valid;
-  evt_t        evt;
-  logic        evt_taken;
-  logic        init_done;
-  logic        epoch;
-  logic        batch_failed;
-  logic        busy;
-  logic        irq;
+  logic          cmd_valid;
+  logic          cmd_ready;
+  cmd_t          cmd;
+  logic          cpl_valid;
+  cpl_t          cpl;
+  logic          stage_refused;
+  logic          sa_cmd_valid;
+  logic          sa_cmd_ready;
+  cmd_t          sa_cmd;
+  logic          sa_cpl_valid;
+  cpl_t          sa_cpl;
+  logic          evt_valid;
+  evt_t          evt;
+  logic          evt_taken;
+  logic          init_done;
+  logic          epoch;
+  logic          batch_failed;
+  logic          busy;
+  logic          irq;
+
+  logic          log_clear;
+  logic   [ 3:0] log_read_index;
+  logic          log_read_valid;
+  table_e        log_read_table;
+  logic   [31:0] log_read_address;
+  logic   [15:0] log_read_count;
+  logic   [ 4:0] log_level;
+  logic   [31:0] log_full;
 
   sme_csr u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awprot_i (awprot),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (wstrb),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arprot_i (arprot),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .cmd_valid_o    (cmd_valid),
-      .cmd_ready_i    (cmd_ready),
-      .cmd_o          (cmd),
-      .cpl_valid_i    (cpl_valid),
-      .cpl_i          (cpl),
-      .stage_refused_o(stage_refused),
-      .evt_valid_i    (evt_valid),
-      .evt_i          (evt),
-      .evt_taken_o    (evt_taken),
-      .init_done_i    (init_done),
-      .epoch_i        (epoch),
-      .batch_failed_i (batch_failed),
-      .busy_i         (busy),
-      .irq_o          (irq)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .s_axi_awvalid_i   (awvalid),
+      .s_axi_awready_o   (awready),
+      .s_axi_awaddr_i    (awaddr),
+      .s_axi_awprot_i    (awprot),
+      .s_axi_wvalid_i    (wvalid),
+      .s_axi_wready_o    (wready),
+      .s_axi_wdata_i     (wdata),
+      .s_axi_wstrb_i     (wstrb),
+      .s_axi_bvalid_o    (bvalid),
+      .s_axi_bready_i    (bready),
+      .s_axi_bresp_o     (bresp),
+      .s_axi_arvalid_i   (arvalid),
+      .s_axi_arready_o   (arready),
+      .s_axi_araddr_i    (araddr),
+      .s_axi_arprot_i    (arprot),
+      .s_axi_rvalid_o    (rvalid),
+      .s_axi_rready_i    (rready),
+      .s_axi_rdata_o     (rdata),
+      .s_axi_rresp_o     (rresp),
+      .cmd_valid_o       (cmd_valid),
+      .cmd_ready_i       (cmd_ready),
+      .cmd_o             (cmd),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_i             (cpl),
+      .stage_refused_o   (stage_refused),
+      .sa_cmd_valid_o    (sa_cmd_valid),
+      .sa_cmd_ready_i    (sa_cmd_ready),
+      .sa_cmd_o          (sa_cmd),
+      .sa_cpl_valid_i    (sa_cpl_valid),
+      .sa_cpl_i          (sa_cpl),
+      .evt_valid_i       (evt_valid),
+      .evt_i             (evt),
+      .evt_taken_o       (evt_taken),
+      .log_clear_o       (log_clear),
+      .log_read_index_o  (log_read_index),
+      .log_read_valid_i  (log_read_valid),
+      .log_read_table_i  (log_read_table),
+      .log_read_address_i(log_read_address),
+      .log_read_count_i  (log_read_count),
+      .log_level_i       (log_level),
+      .log_full_i        (log_full),
+      .init_done_i       (init_done),
+      .epoch_i           (epoch),
+      .batch_failed_i    (batch_failed),
+      .busy_i            (busy),
+      .irq_o             (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -194,13 +228,15 @@ module tb_csr;
   // ---------------------------------------------------------------------------
 
   function automatic logic [7:0] model_code(input cmd_t command, output bit forward,
-                                            output bit staging);
+                                            output bit staging, output bit to_sa);
     /* verilator no_inline_task */
     logic [CmdArgWords-1:0][31:0] a;
     logic [7:0] opcode;
     bit id_bad;
     bit action_bad;
     bit ranges_bad;
+    bit sa_index_bad;
+    bit sa_handle_bad;
     logic [7:0] code;
 
     a = command.args;
@@ -209,7 +245,10 @@ module tb_csr;
     action_bad = a[0][17:16] == 2'd3;
     ranges_bad = a[6] > a[10] || a[14] > a[18] || a[4][15:0] > a[4][31:16] ||
         a[5][15:0] > a[5][31:16];
+    sa_index_bad = 32'(a[0][13:0]) >= NumSas;
+    sa_handle_bad = 32'(a[0][21:8]) >= NumSas;
     staging = opcode inside {8'h01, 8'h02, 8'h03};
+    to_sa = opcode inside {[8'h10 : 8'h14]};
     forward = 1'b0;
     code = 8'h00;
 
@@ -243,7 +282,16 @@ module tb_csr;
         if (a[0][0] ? a[3] > 32'd63 : (a[2] >= BankRows || a[3] > 32'd3)) code = 8'h02;
         else forward = 1'b1;
       end
-      8'h10, 8'h11, 8'h12, 8'h13: code = 8'h0B;
+      8'h10: begin
+        if (sa_index_bad) code = 8'h03;
+        else if (a[0][16] && a[2][16] && !DualStack) code = 8'h02;
+        else forward = 1'b1;
+      end
+      8'h11, 8'h12, 8'h14: begin
+        if (sa_handle_bad) code = 8'h03;
+        else forward = 1'b1;
+      end
+      8'h13: forward = 1'b1;
       default: code = 8'h01;
     endcase
     return code;
@@ -281,6 +329,7 @@ module tb_csr;
   bit evt_manual;
 
   cmd_t ins_expected[$];
+  cmd_t sa_expected[$];
   evq_entry_t cpl_expected[$];
   evq_entry_t evt_expected[$];
   logic [23:0] refused_expected[$];
@@ -291,6 +340,7 @@ module tb_csr;
 
   task automatic clear_expectations();
     ins_expected.delete();
+    sa_expected.delete();
     cpl_expected.delete();
     evt_expected.delete();
     refused_expected.delete();
@@ -303,11 +353,12 @@ module tb_csr;
   function automatic void expect_command(input cmd_t command);
     bit forward;
     bit staging;
+    bit to_sa;
     logic [7:0] code;
     evq_entry_t entry;
     cpl_t answer;
 
-    code = model_code(command, forward, staging);
+    code = model_code(command, forward, staging, to_sa);
     entry = '0;
     entry.kind = command.opcode;
     entry.tag = command.tag;
@@ -315,7 +366,8 @@ module tb_csr;
       answer = ins_answer(command);
       entry.code = answer.code;
       entry.data = answer.data;
-      ins_expected.push_back(command);
+      if (to_sa) sa_expected.push_back(command);
+      else ins_expected.push_back(command);
     end else begin
       entry.code = code;
       if (staging) refused_expected.push_back({command.opcode, command.tag});
@@ -673,6 +725,8 @@ module tb_csr;
           ));
     check(ins_expected.size() == 0, $sformatf(
           "%s: %0d commands never reached sme_ins", what, ins_expected.size()));
+    check(sa_expected.size() == 0, $sformatf(
+          "%s: %0d commands never reached sme_seq_cmd", what, sa_expected.size()));
     check(refused_expected.size() == 0, $sformatf(
           "%s: %0d refused staging commands not signalled", what, refused_expected.size()));
     if (evt_percent == 0 && !evt_valid) begin
@@ -791,6 +845,111 @@ module tb_csr;
   end
 
   // ---------------------------------------------------------------------------
+  // Stand-in for sme_seq_cmd
+  // ---------------------------------------------------------------------------
+
+  bit sa_busy;
+  int unsigned sa_delay;
+  cmd_t sa_held;
+  int unsigned sa_received;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_busy      <= 1'b0;
+      sa_cmd_ready <= 1'b0;
+      sa_cpl_valid <= 1'b0;
+      sa_cpl       <= '0;
+      sa_delay     <= 0;
+    end else begin
+      sa_cpl_valid <= 1'b0;
+      if (!sa_busy) begin
+        sa_cmd_ready <= below(100) < ins_ready_percent;
+        if (sa_cmd_valid && sa_cmd_ready) begin
+          sa_received <= sa_received + 1;
+          check(sa_expected.size() > 0, $sformatf(
+                "sme_seq_cmd got opcode 0x%02x tag 0x%04x, none expected", sa_cmd.opcode, sa_cmd.tag
+                ));
+          if (sa_expected.size() > 0) begin
+            check(sa_cmd == sa_expected[0], $sformatf(
+                  "sme_seq_cmd got opcode 0x%02x tag 0x%04x, expected 0x%02x 0x%04x",
+                  sa_cmd.opcode,
+                  sa_cmd.tag,
+                  sa_expected[0].opcode,
+                  sa_expected[0].tag
+                  ));
+            void'(sa_expected.pop_front());
+          end
+          sa_held      <= sa_cmd;
+          sa_delay     <= below(ins_max_delay + 1);
+          sa_busy      <= 1'b1;
+          sa_cmd_ready <= 1'b0;
+        end
+      end else begin
+        check(!sa_cmd_valid && !cmd_valid, "command offered while sme_seq_cmd is busy");
+        if (sa_delay == 0) begin
+          sa_cpl_valid <= 1'b1;
+          sa_cpl       <= ins_answer(sa_held);
+          sa_busy      <= 1'b0;
+        end else begin
+          sa_delay <= sa_delay - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stand-in for the error log read port
+  // ---------------------------------------------------------------------------
+
+  // Unused entries drive junk, which the registers must not show.
+  logic [LogEntries-1:0][3:0] log_table;
+  logic [LogEntries-1:0][31:0] log_address;
+  logic [LogEntries-1:0][15:0] log_count;
+  int unsigned log_entries_used;
+  logic [31:0] log_full_count;
+  int unsigned log_clears;
+
+  assign log_read_valid = 32'(log_read_index) < log_entries_used;
+  assign log_read_table = table_e'(log_table[log_read_index]);
+  assign log_read_address = log_address[log_read_index];
+  assign log_read_count = log_count[log_read_index];
+  assign log_level = 5'(log_entries_used);
+  assign log_full = log_full_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_entries_used <= 0;
+      log_full_count   <= 0;
+      log_clears       <= 0;
+    end else if (log_clear) begin
+      log_entries_used <= 0;
+      log_full_count   <= 0;
+      log_clears       <= log_clears + 1;
+    end
+  end
+
+  task automatic log_fill(input int unsigned level);
+    @(negedge clk);
+    for (int unsigned entry = 0; entry < LogEntries; entry++) begin
+      log_table[entry]   = 4'(random_word());
+      log_address[entry] = random_word();
+      log_count[entry]   = 16'(random_word());
+    end
+    log_entries_used = level;
+    log_full_count   = below(4) == 0 ? 32'hFFFF_FFFF : random_word() >> below(32);
+  endtask
+
+  function automatic logic [31:0] log_info_expected(input int unsigned entry);
+    if (entry >= log_entries_used) return 0;
+    return {1'b1, 11'd0, log_table[entry], log_count[entry]};
+  endfunction
+
+  function automatic logic [31:0] log_addr_expected(input int unsigned entry);
+    if (entry >= log_entries_used) return 0;
+    return log_address[entry];
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Event source
   // ---------------------------------------------------------------------------
 
@@ -862,7 +1021,8 @@ module tb_csr;
       @(posedge clk);
       check(!awready && !wready && !arready && !bvalid && !rvalid,
             "AXI handshake signals active in reset");
-      check(!cmd_valid && !stage_refused && !irq, "control outputs active in reset");
+      check(!cmd_valid && !sa_cmd_valid && !stage_refused && !irq && !log_clear,
+            "control outputs active in reset");
       @(negedge clk);
     end
     clear_expectations();
@@ -888,6 +1048,7 @@ module tb_csr;
     set_defaults();
     reset_dut();
     ins_received = 0;
+    sa_received  = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -919,6 +1080,13 @@ module tb_csr;
       expect_reg(AddrEvqHead0 + 12'(4 * w), 0, $sformatf("%s, EVQ_HEAD%0d", what, w));
     end
     expect_reg(AddrEvqPop, 0, {what, ", EVQ_POP"});
+    expect_reg(AddrLogLevel, 0, {what, ", ECC_LOG_LEVEL"});
+    expect_reg(AddrLogFull, 0, {what, ", ECC_LOG_FULL"});
+    expect_reg(AddrLogClear, 0, {what, ", ECC_LOG_CLEAR"});
+    for (int unsigned entry = 0; entry < LogEntries; entry++) begin
+      expect_reg(AddrLogInfo0 + 12'(8 * entry), 0, $sformatf("%s, ECC_LOG_INFO%0d", what, entry));
+      expect_reg(AddrLogAddr0 + 12'(8 * entry), 0, $sformatf("%s, ECC_LOG_ADDR%0d", what, entry));
+    end
   endtask
 
   task automatic test_reset_values();
@@ -931,7 +1099,7 @@ module tb_csr;
         12'h0D8,
         12'h0DC,
         12'h0E4,
-        12'h100,
+        12'h10C,
         12'hFFC
     };
     start_test("reset_values");
@@ -1082,8 +1250,8 @@ module tb_csr;
     // opcodes
     directed_command(8'h00, 0, 0);
     for (int unsigned op = 8'h0A; op < 8'h10; op++) directed_command(8'(op), 0, 0);
-    for (int unsigned op = 8'h10; op < 8'h14; op++) directed_command(8'(op), 0, 0);
-    directed_command(8'h14, 0, 0);
+    for (int unsigned op = 8'h10; op <= 8'h14; op++) directed_command(8'(op), 0, 0);
+    directed_command(8'h15, 0, 0);
     directed_command(8'h80, 0, 0);
     directed_command(8'hFF, 0, 0);
 
@@ -1127,6 +1295,18 @@ module tb_csr;
     directed_command(8'h06, 1, 32'h0000_FF00);
     directed_command(8'h06, 1, 32'h1F00_0000);
     directed_command(8'h06, 0, 32'hFFFF_FFFF, 1, 32'h8000_0000);
+
+    // SA index, handle and outer family
+    directed_command(8'h10, 0, 32'(NumSas - 1));
+    directed_command(8'h10, 0, 32'h3FFF);
+    directed_command(8'h10, 0, 32'h0001_0005, 2, 32'h0001_0000);
+    directed_command(8'h10, 0, 32'h0000_0005, 2, 32'h0001_0000);
+    directed_command(8'h10, 0, 32'h0001_0005, 2, 32'h0000_0FFF);
+    for (int unsigned op = 8'h11; op <= 8'h14; op++) begin
+      directed_command(8'(op), 0, 32'(NumSas - 1) << 8);
+      directed_command(8'(op), 0, 32'h3FFF << 8);
+      directed_command(8'(op), 0, 32'hFFC0_00FF);
+    end
 
     // SLOT_CLEAR ranges
     directed_command(8'h09, 2, 32'(BankRows - 1), 3, 3);
@@ -1462,6 +1642,56 @@ module tb_csr;
     end_test();
   endtask
 
+  // The log registers show the stand-in's entries through the read index, and every write to
+  // ECC_LOG_CLEAR, whatever its strobes, gives exactly one clear before its response
+  task automatic test_error_log();
+    logic [11:0] unmapped[5] = '{12'h10C, 12'h110, 12'h17C, 12'h200, 12'h204};
+    logic [3:0] strb;
+    int unsigned level;
+    int unsigned clears;
+
+    start_test("error_log");
+    for (int unsigned round = 0; round < 12; round++) begin
+      level = round < 2 ? round * LogEntries : below(LogEntries + 1);
+      log_fill(level);
+      expect_reg(AddrLogLevel, level, "ECC_LOG_LEVEL");
+      expect_reg(AddrLogFull, log_full_count, "ECC_LOG_FULL");
+      for (int unsigned entry = 0; entry < LogEntries; entry++) begin
+        expect_reg(AddrLogInfo0 + 12'(8 * entry), log_info_expected(entry), $sformatf(
+                   "ECC_LOG_INFO%0d of %0d", entry, level));
+        expect_reg(AddrLogAddr0 + 12'(8 * entry), log_addr_expected(entry), $sformatf(
+                   "ECC_LOG_ADDR%0d of %0d", entry, level));
+      end
+
+      // read-only and unmapped words take no clear
+      clears = log_clears;
+      reg_write(AddrLogLevel, random_word());
+      reg_write(AddrLogFull, random_word());
+      reg_write(AddrLogInfo0 + 12'(8 * below(LogEntries)), random_word());
+      reg_write(AddrLogAddr0 + 12'(8 * below(LogEntries)), random_word());
+      reg_write(unmapped[below(5)], random_word());
+      repeat (3) @(negedge clk);
+      check(log_clears == clears, "a write to another word cleared the log");
+      expect_reg(AddrLogLevel, level, "ECC_LOG_LEVEL after writes to other words");
+
+      strb = 4'(below(16));
+      reg_write(AddrLogClear, random_word(), strb);
+      expect_reg(AddrLogLevel, 0, "ECC_LOG_LEVEL after the clear");
+      expect_reg(AddrLogFull, 0, "ECC_LOG_FULL after the clear");
+      expect_reg(AddrLogInfo0, 0, "ECC_LOG_INFO0 after the clear");
+      repeat (3) @(negedge clk);
+      check(log_clears == clears + 1, $sformatf(
+            "%0d clears for one write with strobes %b", log_clears - clears, strb));
+      expect_reg(AddrLogClear, 0, "ECC_LOG_CLEAR reads 0");
+    end
+
+    log_fill(LogEntries);
+    for (int unsigned u = 0; u < 5; u++) begin
+      expect_reg(unmapped[u], 0, $sformatf("unmapped 0x%03x next to the log", unmapped[u]));
+    end
+    end_test();
+  endtask
+
   // Random commands, fields near their limits, events, pops and backpressure
   function automatic logic [31:0] near(input logic [31:0] limit);
     unique case (below(
@@ -1483,7 +1713,7 @@ module tb_csr;
 
     kind = below(20);
     if (kind < 14) opcode = 8'(kind % 10);
-    else if (kind < 16) opcode = 8'h10 + 8'(below(4));
+    else if (kind < 16) opcode = 8'h10 + 8'(below(5));
     else opcode = 8'(random_word());
     command = make_command(opcode, tag);
 
@@ -1646,6 +1876,7 @@ module tb_csr;
       end
       clear_expectations();
       ins_received = 0;
+      sa_received = 0;
       evt_valid = 1'b0;
       rst_n = 1'b1;
 
@@ -1684,7 +1915,8 @@ module tb_csr;
         expect_reg(AddrCmdArg0 + 12'(4 * a), 0, $sformatf("CMD_ARG%0d after reset", a));
       end
       repeat (30) @(negedge clk);
-      check(ins_received == 0, "a command from before the reset reached sme_ins");
+      check(ins_received == 0 && sa_received == 0,
+            "a command from before the reset reached sme_ins or sme_seq_cmd");
       expect_reg(AddrEvqLevel, 0, "no completion from before the reset");
 
       command = make_command(8'h02, 16'(round));
@@ -1748,6 +1980,7 @@ module tb_csr;
     test_completion_first();
     test_interrupt();
     test_ecc();
+    test_error_log();
     test_random(600);
     test_reset_traffic();
 
