@@ -21,7 +21,8 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth model clean
 all: ci
 
-ci: lint test elab mutants
+# The long jobs go first so that make -j starts them early
+ci: mutants elab lint test
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
