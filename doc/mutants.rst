@@ -2,8 +2,8 @@ Mutation testing
 ================
 
 Every row of the table below is a deliberate test bug. It changes one line of the RTL, and
-``dv/mutants/run`` applies it to a copy of the repository's tracked files under
-``build/mutants/`` and runs the row's test there with the simulator only. The product sources
+``dv/mutants/run`` applies it to a copy of the repository's tracked files in ``mutants/`` under
+the build folder and runs the row's test there with the simulator only. The product sources
 never carry a mutant.
 
 The lines are drawn by ``dv/mutants/draw`` with ``shuf`` and a fixed seed, half from control
@@ -63,7 +63,7 @@ Mutants
      - killed
    * - m002
      - tss
-     - ``rtl/tss/sme_tss.sv:218``
+     - ``rtl/tss/sme_tss.sv:251``
      - control
      - ``bank_req[bank]  = mnt_bank[bank];``
      - ``bank_req[bank-1]  = mnt_bank[bank];``
@@ -79,7 +79,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:540``
+     - ``rtl/ins/sme_ins_place.sv:505``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -87,7 +87,7 @@ Mutants
      - killed
    * - m005
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:120``
+     - ``rtl/csr/sme_csr_regs.sv:153``
      - control
      - ``for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write``
      - ``for (genvar a = 0; a <= CmdArgWords; a++) begin : g_arg_write``
@@ -95,7 +95,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m005.eqy
    * - m006
      - ins
-     - ``rtl/ins/sme_ins_place.sv:551``
+     - ``rtl/ins/sme_ins_mnt_client.sv:34``
      - control
      - ``end else if (mnt_req_valid_o && mnt_req_ready_i) begin``
      - ``end else if (mnt_req_valid_o || mnt_req_ready_i) begin``
@@ -103,7 +103,7 @@ Mutants
      - killed
    * - m007
      - ins
-     - ``rtl/ins/sme_ins_place.sv:218``
+     - ``rtl/ins/sme_ins_choose.sv:42``
      - control
      - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s]);``
      - ``free_count[b] = free_count[b] + (BucketSlotWidth + 1)'(bank_free[b][s+1]);``
@@ -111,7 +111,7 @@ Mutants
      - killed
    * - m008
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:177``
+     - ``rtl/csr/sme_csr_regs.sv:210``
      - control
      - ``status_overflow_q <= 1'b1;``
      - ``status_overflow_q <= 1'b0;``
@@ -127,7 +127,7 @@ Mutants
      - killed
    * - m010
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:145``
+     - ``rtl/csr/sme_csr_regs.sv:178``
      - control
      - ``if (write_arg[a]) begin``
      - ``if (write_arg[a-1]) begin``
@@ -135,7 +135,7 @@ Mutants
      - killed
    * - m011
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:144``
+     - ``rtl/csr/sme_csr_regs.sv:177``
      - control
      - ``for (int unsigned a = 0; a < CmdArgWords; a++) begin``
      - ``for (int unsigned a = 0; a <= CmdArgWords; a++) begin``
@@ -151,7 +151,7 @@ Mutants
      - waived: the change only alters the one-row macro tiling, where the mutated line does not compile, and no build has a one-row macro RAM
    * - m013
      - ins
-     - ``rtl/ins/sme_ins_walk.sv:202``
+     - ``rtl/ins/sme_ins_walk.sv:209``
      - control
      - ``fail    = mode_q == WALK_EPOCH && suspect_q;``
      - ``fail    = mode_q != WALK_EPOCH && suspect_q;``
@@ -167,7 +167,7 @@ Mutants
      - killed
    * - m015
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:132``
+     - ``rtl/csr/sme_csr_regs.sv:165``
      - control
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] & write_mask[7:0]);``
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
@@ -183,12 +183,12 @@ Mutants
      - killed
    * - m017
      - ins
-     - ``rtl/ins/sme_ins.sv:285``
+     - ``rtl/ins/sme_ins.sv:327``
      - data
      - ``entries_open_q     <= 1'b0;``
      - ``entries_open_q     <= 1'b1;``
      - ``test-ins``
-     - survived
+     - equivalent: dv/mutants/proofs/m017.eqy
    * - m018
      - hash
      - ``rtl/hash/sme_hash.sv:69``
@@ -199,7 +199,7 @@ Mutants
      - killed
    * - m019
      - csr
-     - ``rtl/csr/sme_csr_check.sv:74``
+     - ``rtl/csr/sme_csr_check.sv:83``
      - data
      - ``assign family = args[ArgFlags][21];``
      - ``assign family = args[ArgFlags-1][21];``
@@ -215,7 +215,7 @@ Mutants
      - killed
    * - m021
      - tss
-     - ``rtl/tss/sme_tss_update.sv:72``
+     - ``rtl/tss/sme_tss_update.sv:76``
      - data
      - ``entry.prio[old_epoch]  = source.entry.prio[new_epoch];``
      - ``entry.prio[old_epoch-1]  = source.entry.prio[new_epoch];``
@@ -239,7 +239,7 @@ Mutants
      - killed
    * - m024
      - ins
-     - ``rtl/ins/sme_ins_cmd.sv:579``
+     - ``rtl/ins/sme_ins_cmd.sv:233``
      - data
      - ``finish      = 1'b1;``
      - ``finish      = 1'b0;``
@@ -255,7 +255,7 @@ Mutants
      - waived: issued_all_q is cleared in the Count state, which always precedes Emit, the only state that reads it, so the reset value is never observed (read, not proved)
    * - m026
      - tss
-     - ``rtl/tss/sme_tss_stash.sv:50``
+     - ``rtl/tss/sme_tss_stash.sv:51``
      - data
      - ``word_o[slot].entry         <= data;``
      - ``word_o[slot-1].entry         <= data;``
@@ -263,7 +263,7 @@ Mutants
      - killed
    * - m027
      - tss
-     - ``rtl/tss/sme_tss_update.sv:101``
+     - ``rtl/tss/sme_tss_update.sv:109``
      - data
      - ``word_o[index] = code;``
      - ``word_o[index+1] = code;``
@@ -271,7 +271,7 @@ Mutants
      - killed
    * - m028
      - ins
-     - ``rtl/ins/sme_ins_place.sv:230``
+     - ``rtl/ins/sme_ins_choose.sv:54``
      - data
      - ``tuple = order_i[r];``
      - ``tuple = order_i[r+1];``
@@ -279,7 +279,7 @@ Mutants
      - killed
    * - m029
      - csr
-     - ``rtl/csr/sme_csr_check.sv:106``
+     - ``rtl/csr/sme_csr_check.sv:115``
      - data
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``

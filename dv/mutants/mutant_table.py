@@ -14,8 +14,8 @@ Mutation testing
 ================
 
 Every row of the table below is a deliberate test bug. It changes one line of the RTL, and
-``dv/mutants/run`` applies it to a copy of the repository's tracked files under
-``build/mutants/`` and runs the row's test there with the simulator only. The product sources
+``dv/mutants/run`` applies it to a copy of the repository's tracked files in ``mutants/`` under
+the build folder and runs the row's test there with the simulator only. The product sources
 never carry a mutant.
 
 The lines are drawn by ``dv/mutants/draw`` with ``shuf`` and a fixed seed, half from control

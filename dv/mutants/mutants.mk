@@ -8,4 +8,4 @@ MUTANT_TIMEOUT ?= 600
 .PHONY: mutants
 mutants:
 	dv/mutants/run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) all
+	  --timeout $(MUTANT_TIMEOUT) --work $(BUILD_DIR)/mutants all
