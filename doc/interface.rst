@@ -389,6 +389,57 @@ no allocation or command uses, so they are applied at 200 M a second or more whi
 selector channels run at full rate. Responses leave in request order through a 32-entry
 queue, and a commit is taken only while that queue has room for its response.
 
+SA hash
+-------
+
+The SA hash maps the key of an inbound SA (VRF, family, outer destination, SPI) to its
+index. It is a cuckoo table of 2 ways, each of ``SadRows`` buckets of 5 slots, and every
+slot holds one key with its index under its own SECDED code. A key can live in exactly one
+bucket of each way, and an SA lookup reads both of its buckets in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Buckets per way
+     - Slots
+     - Slots used with every SA inbound
+   * - gw4
+     - 2,048
+     - 2 x 2,048 x 5 = 20,480
+     - 80%
+   * - gw4 quarter size
+     - 512
+     - 2 x 512 x 5 = 5,120
+     - 80%
+
+The bucket of key k in way w is computed as under Bucket hash, with m the packed
+``sa_key_t`` (VRF at the top, SPI in bits 31:0) zero-extended to W = 80 bits (176 in
+gw46), B = log2 of the buckets per way, and the seed of the way. The seeds are fixed and
+cannot be changed by software: ``6a09e667f3bcc908`` for way 0 and ``bb67ae8584caa73b`` for
+way 1. For example, the key with VRF 5, IPv4, destination 10.0.0.1 and SPI 0x1000 (packed
+``000a0a00000100001000``) lands in bucket 711 of way 0 and bucket 0d7 of way 1 in gw4, and
+in buckets 1a3 and 123 in the quarter-size build (hexadecimal).
+
+SA_ADD of an inbound SA places the key in a free slot of either bucket. When both are full,
+it searches for a path of moves that ends in a free slot, where each move shifts a key to
+its bucket in the other way. A path has at most 64 moves and never uses a slot twice. It is
+found before anything is written and then executed from its free end backwards, each key
+written into its new slot before its old slot is overwritten, so SA lookups never miss a
+key while it moves. The SA hash refuses the key, and SA_ADD completes with
+``TABLE_FULL``, only when both buckets are full and no such path is found. An add whose
+buckets hold a free slot and no uncorrectable word is therefore never refused. The key
+moved at each step is chosen pseudo-randomly, so whether an add at high load is refused
+cannot be predicted. In the unit test (``make test-sad``, tests ``sad_fill`` and
+``sad_full``) no add was refused up to 80% of the slots, and the first refusal came at
+about 95% of the slots.
+
+A slot that holds an uncorrectable word counts as occupied. It is never moved and never
+given a new code, so it stays detected until the sweep after a reset clears it. An SA
+lookup of any key whose two buckets hold such a slot gets the verdict ``ERROR``, whether or
+not the key is held elsewhere, and an add whose two buckets hold one is refused, because
+that slot could hold the same key.
+
 Registers
 =========
 
@@ -517,6 +568,79 @@ entry that events cannot take.
      - 31:0
      - result data 0 to 3
      - event data 0 to 3
+
+Error log
+---------
+
+The error log records where uncorrectable words were found, once per address. Lookups
+report the words they read, and the scrubber reports the words it finds on its walk over the
+tables. A lookup that reads several uncorrectable words reports only the first of them, bank
+words before stash words and lower banks and slots first. The scrubber reports every one.
+
+The log has 16 entries, which fill in the order in which addresses first occur. A report of
+an address that is already logged adds one to that entry's repeat count, which stops at
+65,535. A report of a new address takes the next free entry and posts one
+``ECC_UNCORRECTABLE`` event, with the table in data 0 and the address in data 1. Because a
+poisoned word is found again by every lookup that reads it and on every scrub pass, its
+count keeps rising until SLOT_CLEAR frees the slot, while it posts a single event. An event
+that finds no room in the queue is dropped and counted in ``EVENT_DROPS`` like any datapath
+event, and its log entry stays. When all 16 entries are in use, a new address is neither
+logged nor posted, and ``ECC_LOG_FULL`` counts it.
+
+Software reads the entries and then writes ``ECC_LOG_CLEAR``, which empties the log and
+zeroes ``ECC_LOG_FULL``. An address found again after the clear gets a new entry and a new
+event. Reports that arrive in the same cycle as the clear go into the emptied log. An entry
+made in the last few cycles before the clear may still be waiting to post its event, and
+that event is then not posted.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x100
+     - ``ECC_LOG_LEVEL``
+     - RO
+     - 0
+     - Bits 4:0 entries in use, 0 to 16.
+   * - 0x104
+     - ``ECC_LOG_FULL``
+     - RO
+     - 0
+     - New addresses that found the log full, saturating at 2^32-1.
+   * - 0x108
+     - ``ECC_LOG_CLEAR``
+     - WO
+     - 
+     - Any write empties the log and zeroes ``ECC_LOG_FULL``.
+   * - 0x180 + 8n
+     - ``ECC_LOG_INFO0`` to ``ECC_LOG_INFO15``
+     - RO
+     - 0
+     - Entry n: bit 31 in use, bits 19:16 table (as in ``ECC_UNCORRECTABLE``), bits 15:0 repeat count. All zero when the entry is not in use.
+   * - 0x184 + 8n
+     - ``ECC_LOG_ADDR0`` to ``ECC_LOG_ADDR15``
+     - RO
+     - 0
+     - Entry n: the address.
+
+The address of a classifier word uses the fields that SLOT_CLEAR takes, and its other bits
+are 0. For example, 0x000B_2C03 is slot 3 of row 0x2C in bank 11.
+
+.. list-table:: Error addresses
+   :header-rows: 1
+
+   * - Table
+     - Address
+   * - 0 (bucket bank)
+     - Bits 19:16 bank, bits 15:8 row, bits 1:0 slot in the bucket.
+   * - 1 (stash)
+     - Bits 5:0 slot.
+   * - 2 to 10
+     - The other tables do not report yet (*not built*).
 
 Commands
 ========
@@ -749,7 +873,7 @@ destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. A
 ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
 ``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
 in either epoch, because stored entries were placed by the old hash. After reset the
-tuples have the values below and implementation-defined seeds.
+tuples have the prefix lengths below and the seeds given under Bucket hash.
 
 .. list-table:: Tuples after reset
    :header-rows: 1
@@ -809,6 +933,83 @@ tuples have the values below and implementation-defined seeds.
      - 0
      - 0
 
+Bucket hash
+~~~~~~~~~~~
+
+Tuple t owns banks 2t and 2t+1. A key is masked by the tuple and hashed twice, with the
+tuple's seed 0 for the row of bank 2t and with seed 1 for the row of bank 2t+1. Each row
+is one bucket of four slots. An entry placed in tuple t sits in one of these two buckets,
+and a lookup reads both buckets of every tuple. Keys that are equal after the mask always
+share both buckets, so we call them a masked-key group.
+
+The mask keeps the direction, VRF and family, the top ``src_len`` bits of the source
+address, the top ``dst_len`` bits of the destination address, the top ``src_port_len`` and
+``dst_port_len`` bits of the two ports, and the protocol when the tuple's protocol is exact.
+Every other bit is cleared. The masked key is taken as the packed ``key_t`` (direction at
+the top, destination port in bits 15:0) and zero-extended to the state width W, which is
+the key width rounded up to a multiple of 4 (W = 120 in gw4 and 312 in gw46). Bit 0 is the
+least significant bit throughout.
+
+.. list-table:: Steps of the hash
+   :header-rows: 1
+
+   * - Step
+     - Definition
+   * - S(x)
+     - Every nibble x[4n+3:4n] is replaced through the PRESENT S-box, which maps 0 to F
+       onto C, 5, 6, B, 9, 0, A, D, 3, E, F, 8, 4, 7, 1, 2.
+   * - D(x)
+     - x XOR R(x, 11) XOR R(x, 22) XOR R(x, 47) XOR R(x, 55), where bit i of R(x, k) is
+       bit (i + k) mod W of x.
+   * - K\ :sub:`r`
+     - The round key for round r is W bits long. Its bit i is seed bit (i + 23r) mod 64.
+   * - F(x)
+     - Row bit j is the XOR of every state bit i with i mod B = j, where B is log2 of
+       the bank rows (8 in gw4, 6 in the quarter-size layout build).
+
+The row of masked key m under seed s is
+
+``row = F(S(D(S(D(S(m XOR K0)) XOR K1))))``
+
+with K0 and K1 taken from s. TUPLE_SET replaces both seeds. After reset tuple t holds
+the 64-bit words 2t and 2t+1 of the fraction of pi, in hexadecimal:
+
+.. list-table:: Seeds after reset
+   :header-rows: 1
+
+   * - Tuple
+     - Seed 0 (bank 2t)
+     - Seed 1 (bank 2t+1)
+   * - 0
+     - ``243f6a8885a308d3``
+     - ``13198a2e03707344``
+   * - 1
+     - ``a4093822299f31d0``
+     - ``082efa98ec4e6c89``
+   * - 2
+     - ``452821e638d01377``
+     - ``be5466cf34e90c6c``
+   * - 3
+     - ``c0ac29b7c97c50dd``
+     - ``3f84d5b5b5470917``
+   * - 4
+     - ``9216d5d98979fb1b``
+     - ``d1310ba698dfb5ac``
+   * - 5
+     - ``2ffd72dbd01adfb7``
+     - ``b8e1afed6a267e96``
+   * - 6
+     - ``ba7c9045f12c7f99``
+     - ``24a19947b3916cf7``
+   * - 7
+     - ``0801f2e2858efc16``
+     - ``636920d871574e69``
+
+As an example, in gw4 with the reset tuples, the outbound key with VRF 5, IPv4, source
+192.168.1.1, destination 10.0.0.1, protocol 17 and ports 500 and 4500 (packed key
+``000ac0a801010a0000011101f41194``) lands in these rows of banks 0 to 15, in hexadecimal:
+33, 51, 82, 5a, d1, 8b, 4b, 96, 1f, 64, 33, f8, 52, 45, ea, cb.
+
 POLICY_READ and COUNTER_READ
 ----------------------------
 
@@ -844,15 +1045,15 @@ SA_ADD
    * - ARG0
      - 17
      - extended sequence numbers
-   * - ARG0
-     - 18
-     - outer family (0 IPv4, 1 IPv6), inbound only
    * - ARG1
      - 31:0
      - SPI, inbound only
    * - ARG2
      - 11:0
      - VRF, inbound only
+   * - ARG2
+     - 16
+     - outer family (0 IPv4, 1 IPv6), inbound only
    * - ARG3
      - 23:0
      - owning policy, id in 11:0 and generation in 23:16, inbound only
@@ -880,8 +1081,8 @@ SA_ADD
 
 Software picks the index, like a policy id. Checks, in order: index below the number of
 SAs (``BAD_ID``); family IPv4 in gw4 (``BAD_FIELD``); ENGINE_SYNC since the reset
-(``ENGINE_NOT_SYNCED``); the index not in use (``ID_IN_USE``); the SA's row correctable
-(``ECC_ERROR``); for an inbound SA, the key (VRF, family, destination, SPI) held by no
+(``ENGINE_NOT_SYNCED``); the SA's row correctable (``ECC_ERROR``); the index not in use
+(``ID_IN_USE``); for an inbound SA, the key (VRF, family, destination, SPI) held by no
 other SA (``KEY_IN_USE``) and a place for it in the SA hash (``TABLE_FULL``). With OK, data
 0 holds the new handle, index in bits 21:8 and generation in bits 7:0, the same layout as
 the SA handle of POLICY_ADD. The SA starts unstopped with zero counts, an outbound SA's
@@ -891,8 +1092,8 @@ by the next request that reads its row after the completion is queued.
 SA_DELETE
 ---------
 
-ARG0 bits 21:0 hold the handle. For an inbound SA, ARG0 bit 18 and ARG1, ARG2 and ARG4 to
-ARG7 hold its key as given to SA_ADD. Checks, in order: index below the number of SAs
+ARG0 bits 21:0 hold the handle. For an inbound SA, ARG1, ARG2 and ARG4 to ARG7 hold its
+key as given to SA_ADD. Checks, in order: index below the number of SAs
 (``BAD_ID``); the handle's SA in use with that generation (``STALE_HANDLE``); for an
 inbound SA, the key held by this SA in the SA hash (``BAD_FIELD``). When the SA's row is
 uncorrectable the generation check is skipped, because the stored generation cannot be
@@ -908,7 +1109,7 @@ SA_MODIFY
 ---------
 
 ARG0 bits 21:0 hold the handle and ARG8 to ARG19 the new limits, as in SA_ADD. Checks, in
-order: ``BAD_ID``; ``STALE_HANDLE``; the row correctable (``ECC_ERROR``). The new limits
+order: ``BAD_ID``; the row correctable (``ECC_ERROR``); ``STALE_HANDLE``. The new limits
 replace the old ones for every later operation. A count that is already at or past a new
 limit takes effect at the SA's next counted operation, as in SA state below.
 
@@ -916,7 +1117,9 @@ SA_READ
 -------
 
 ARG0 bits 21:0 hold the handle, and ARG1 bit 0 selects the page. Checks, in order:
-``BAD_ID``; ``STALE_HANDLE``; the row correctable (``ECC_ERROR``).
+``BAD_ID``; the row correctable (``ECC_ERROR``); ``STALE_HANDLE``. An uncorrectable row is
+checked first in SA_ADD, SA_MODIFY and SA_READ because its use flag and generation cannot
+be read.
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +1172,11 @@ stopped SA refuses every later allocation (reason ``SA_STOPPED``), check (verdic
 ``STOPPED``) and commit (status ``STOPPED``). The sequence number limits compare with the
 last number issued for an outbound SA and with the window top T for an inbound one. An
 allocation or commit that reads an uncorrectable SA state word is answered ``SA_ERROR`` or
-``ERROR``, and the SA is stopped.
+``ERROR``, and the SA is stopped: its row stays uncorrectable, so every later allocation
+and commit on it gets the same answer, and every check ``ERROR`` or ``STOPPED``, until
+SA_DELETE rewrites the row. A check that
+reads an uncorrectable check replica word is answered ``ERROR`` without stopping the SA,
+and the SA scrubber rewrites that word from the SA state within one scrub pass.
 
 Rekey
 -----
@@ -1033,7 +1240,7 @@ Events
      - Data
    * - 0x01
      - ``ECC_UNCORRECTABLE``
-     - data 0: table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue); data 1: address (*not built*)
+     - Data 0 is the table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue) and data 1 the address, as under Error log. The bucket banks and the stash (tables 0 and 1) report. The other tables do not report yet (*not built*).
    * - 0x10
      - ``SA_SOFT_LIMIT``
      - data 0: SA handle
@@ -1067,7 +1274,139 @@ as many cycles as the deepest table has rows. ``STATUS.INIT_DONE`` rises when it
 on the second rising clock edge after ``rst_ni`` rises. The AXI4-Lite port answers from
 the first cycle after that. Commands may be pushed during
 the sweep and execute after it. The selector channels hold ready low during reset and
-until the sweep ends, and accept in the first cycle after it that the wheel allows.
+until the sweep ends, and accept in the first cycle after it that the wheel allows. The SA
+and commit channels also hold ready low until the sweep ends and accept from the first
+cycle after it.
+
+Choosing tuples
+===============
+
+The eight tuples decide how well a rule set fits the banks. We give here the rule that
+software uses to choose them, from the whole rule set it means to install, before it adds
+the first policy. TUPLE_SET needs empty tables, so a new tuple set means removing every
+policy first.
+
+How POLICY_ADD places an entry
+------------------------------
+
+An entry fits a tuple when none of the tuple's lengths is longer than the entry's own,
+and when the tuple's protocol is exact only if the entry's is. Entries that agree on a
+tuple's masked key form a group and share the tuple's two buckets, so a tuple holds at
+most 8 entries of one group. POLICY_ADD tries the tuples an entry fits in order of their
+specificity, the sum of the source, destination and both port lengths plus 8 when the
+protocol is exact. The largest sum comes first, and equal sums go by tuple number, lower
+first. A tuple whose group of the entry already holds 8 entries is skipped. The entry takes
+a free slot of its buckets in the first remaining tuple that has one. Failing that,
+POLICY_ADD searches each remaining tuple in turn for a path of at most 128 moves of other
+entries that frees a slot, and an entry that finds none goes to the stash. The search is a
+random walk, started again at most three times per entry, so it can miss a path that
+exists, and software cannot predict which entries reach the stash once the table is
+nearly full. The 64 stash
+entries are shared by all policies.
+
+The rule
+--------
+
+#. Expand every policy of the rule set into its entries, as POLICY_ADD does, and list
+   them policy by policy, each policy's entries with the source prefix outermost and the
+   destination port prefix innermost, every cover from its low end.
+#. Take as the first tuple the meet of all entries: each length is the shortest of that
+   field over all entries, and the protocol is exact only if every entry's is. Every
+   entry fits it, so no entry needs the stash for want of a tuple.
+#. Add seven more tuples, one at a time. For each candidate, run a trial placement of the
+   rule set with the tuples chosen so far and the candidate. The trial takes the entries
+   in rule-set order and puts each into the first tuple of the try order that it fits and
+   whose group holds fewer than 4 entries. Entries that find no such tuple are unplaced.
+   A group may hold 8, but groups that fill most of their two buckets leave the cuckoo
+   moves no room once the table gets full, so the trial keeps each group to one bucket's
+   worth. Pick the candidate that leaves the fewest unplaced entries. On a tie, run the
+   trial again with each tuple limited to 1,843 entries (90 % of its 2,048 slots) and
+   pick the fewest unplaced, then the smallest sum of lengths.
+#. The candidates of a step are, from a trial of the tuples chosen so far: for each of
+   the 16 groups that turned away the most entries (counted at the first tuple each entry
+   fits), the meet of the entries it turned away; every tuple already chosen, as a copy;
+   and the 16 most common length vectors of the rule set.
+#. Number the tuples in try order. Tuples with equal sums keep the order in which they
+   were chosen.
+#. Give each of the 16 banks its own random 64-bit seed. With the seeds of its original,
+   a copy would put every key in the same rows, so keys that crowd a row of the original
+   would crowd the same row of the copy.
+
+A copy adds another 8 entries to each of its groups and another 2,048 slots to its
+lengths. The meet of a turned-away group is the shortest tuple that still tells those
+entries apart, and for wide port ranges it gives a ladder of port lengths. For a rule set
+of more than 4,096 entries, the trial may run on every k-th policy with the capacity
+divided by k, k chosen to keep about 4,096 entries. Whole policies are sampled, because a
+sample of entries would break up their groups.
+
+As an example, take two policies of 256 entries. The first is outbound TCP from any
+address to any address with both ports 1 to 510. Each port range is covered by 16 prefixes
+of lengths 16 down to 9 from 1 and 9 up to 16 towards 510, so the policy expands to
+16 x 16 entries. The second is inbound with any protocol from 10.0.0.0 to 10.0.0.2 to
+11.0.0.0 to 11.0.0.2, with both ports 32753 to 32782. Each address range is 2 prefixes
+(a /31 and a /32) and each port range 8 (lengths 16 to 13 and back), so 2 x 2 x 8 x 8
+entries. The meet is (0, 0, any, 9, 9), written as the source, destination, protocol,
+source port and destination port lengths. With 9-bit ports, ports 1 to 127 (7 prefixes) share one key, so do
+ports 384 to 510, and the ports 128 to 255 and 256 to 383 stand alone. The first policy
+therefore has 4 groups of 49 entries and 8 of 7, and the second has 4 groups of 64. With
+4 per group, 444 entries are unplaced. The steps are:
+
+.. list-table:: Tuple choice for the example
+   :header-rows: 1
+
+   * - Step
+     - Tuple added
+     - Sum
+     - Unplaced after the step
+   * - 1
+     - (0, 0, any, 9, 9), the meet
+     - 18
+     - 444
+   * - 2
+     - (31, 31, any, 13, 13), the meet of a group of the second policy
+     - 88
+     - 268
+   * - 3
+     - (31, 31, any, 13, 13), a copy
+     - 88
+     - 204
+   * - 4
+     - (0, 0, exact, 10, 10), the meet of a group of the first policy
+     - 28
+     - 152
+   * - 5
+     - (0, 0, exact, 11, 11)
+     - 30
+     - 100
+   * - 6
+     - (0, 0, exact, 12, 12)
+     - 32
+     - 48
+   * - 7 and 8
+     - (0, 0, any, 9, 9), two copies
+     - 18
+     - 8, then 0
+
+Numbered in try order, tuples 0 and 1 are (31, 31, any, 13, 13), tuple 2 is (0, 0, exact,
+12, 12), tuple 3 (0, 0, exact, 11, 11), tuple 4 (0, 0, exact, 10, 10) and tuples 5 to 7
+are (0, 0, any, 9, 9). The trial puts 176, 64, 52, 52, 52, 68, 40 and 8 entries into
+tuples 0 to 7.
+
+Placement limit
+---------------
+
+An entry of a policy is crowded when, in every tuple it fits, more entries of the same
+policy share its masked key than 8 times the number of tuples with the same lengths as
+that tuple. Every other entry has a tuple where its group can never be full, whatever the
+order of the entries. On tables that hold no entries, POLICY_ADD refuses a policy with
+TABLE_FULL only when more than 64 of its entries are crowded. A policy with more crowded
+entries may still be taken, depending on the order of its entries and on their rows.
+
+Under the tuples after reset, all 256 entries of each policy of the example are crowded,
+and the block refuses both on empty tables. Under the tuples of the example, the
+first policy has 64 crowded entries and the second none, so neither can be refused on
+empty tables. Both are taken with no entry in the stash
+(``make test-top-sim-cls_cross_product_tuples.1``).
 
 Where requests meet
 ===================
@@ -1107,3 +1446,12 @@ Where requests meet
      - Applied before the row is rewritten, it is handled as for a live SA. After it, it is answered ``STALE`` or ``SA_STALE``.
    * - An SA command, the SA scrubber, allocations and commits on one SA
      - Serialized by the SA update pipeline, each seeing every earlier one's write.
+   * - A commit or allocation and SA_MODIFY of its SA
+     - One accepted after the completion is queued uses the new limits. One accepted while
+       the command runs may use the old or the new ones.
+   * - A commit and ENGINE_SYNC
+     - A commit accepted after the completion is queued is judged as in SA state. One
+       accepted while the command runs may be answered ``STALE`` or judged.
+   * - SA_READ and allocations or commits on its SA
+     - Each operation is counted either in the values read or after them. Every operation
+       answered before the command was pushed is in the values read.
