@@ -2,8 +2,8 @@
 Smelter-SPD design
 =====================
 
-Smelter-SPD classifies packets against an ordered IPsec policy list and, once the SA side
-is built, finds the SA of each inbound ESP packet. Everything runs on one 400 MHz clock.
+Smelter-SPD classifies packets against an ordered IPsec policy list, finds the SA of each
+inbound ESP packet and keeps every SA's sequence numbers, anti-replay window and lifetimes. Everything runs on one 400 MHz clock.
 What the block does at its ports is specified in the interface specification
 (``interface.rst``). This document explains how the RTL does it, for someone who is about
 to change it.
@@ -72,7 +72,7 @@ its result has a place to go.
      - result rules, counter update with forwarding
    * - c+17 to c+23
      - sme_act
-     - delay line, later the SA update pipeline; result queue written at c+23
+     - delay line, sequence number asked for at c+17 and merged at c+22; result queue written at c+23
    * - c+24
      - sme_act
      - result valid at the port
@@ -120,13 +120,19 @@ Commands write only the staging epoch, not-E:
 
 * POLICY_ADD expands the policy in sme_r2p and places each entry into a free slot of a
   compatible tuple, trying the most specific tuple first. A tuple whose masked-key group
-  already fills both buckets (8 entries) is skipped. Failing a free slot, sme_ins searches
-  a cuckoo move path of up to 128 moves, reading only, and then executes it from its free
-  end backwards. Each move writes the entry's new copy before clearing the old one, and a
-  lookup reads every bank in one cycle, so no lookup in flight misses a moving entry. The
-  search never uses a slot already on its path, because a path that returns to a slot
-  overwrites an entry when executed backwards. Entries that fit nowhere go to the stash,
-  and a policy that cannot be placed at all is rolled back and refused.
+  already fills both buckets (8 entries) is skipped. Failing a free slot, sme_ins searches a
+  cuckoo move path of up to 128 moves, reading only, and then executes it from its free end
+  backwards. The search is a random walk, and one that ends at a dead end or at the bound
+  starts again from the new entry on another walk, three walks at most, because the stash is
+  better kept for entries that have no place at all. Each move writes the entry's new copy
+  before clearing the old one, and a lookup reads every bank in one cycle, so no lookup in
+  flight misses a moving entry. The search never uses a slot already on its path, because a
+  path that returns to a slot overwrites an entry when executed backwards. Each move reads
+  its slot again and writes what it finds, which is the entry the search saw, and the
+  protocol model does the same. The re-read catches a word that turned uncorrectable after
+  the search. Such a word stays where it is, the copy that the previous move left behind is
+  cleared, and the entry is placed again from a new probe. Entries that fit nowhere go to
+  the stash, and a policy that cannot be placed at all is rolled back and refused.
 * POLICY_DELETE re-expands the stored descriptor, finds each entry by a probe and clears
   its staging valid bit.
 * POLICY_MODIFY rewrites the staging action copy, and a priority change rewrites the
@@ -149,6 +155,181 @@ read-modify-write of the row across two phase-3 slots. The slots it does not tar
 written back corrected, or bit for bit when they are uncorrectable, so an uncorrectable
 word is never re-encoded into a valid wrong entry.
 
+The SA side
+===========
+
+Three units hold the SAs. sme_sad is the SA hash, which maps an inbound key (VRF, family,
+outer destination, SPI) to an SA index. sme_seq keeps the state of every SA and runs two
+pipelines over it, the SA check pipeline for SA lookups and the SA update pipeline for
+everything that changes a row. Its limit compares and lifetime events sit in sme_life.
+sme_seq_cmd runs the SA commands as short sequences of operations on the other two.
+
+.. code-block:: text
+
+   sa_req ----> sme_sad ----- hit -----> sme_seq check pipeline -----> sa_res
+                 ^   ^                          |
+                 |   +-------- credit ----------+
+                 |
+            SA hash ops
+                 |
+   sme_csr ---> sme_seq_cmd ---- SA ops ----> sme_seq update pipeline <---- commit_req
+                 ^                              |   ^        |    |
+   sme_ins -- handle check                      |   |        |    +----> commit_rsp
+                                                |   |        +---------> events to sme_csr
+   sme_act <---- answer, 5 cycles later --------+   |
+   sme_act ----- sequence number request -----------+
+
+An SA is named by a handle, its index and an 8-bit generation. The generation is
+incremented when the index is deleted, so a commit, allocation or policy that still carries
+the old handle is refused as stale rather than applied to the SA that reuses the index.
+
+SA lookups
+----------
+
+An SA request is accepted by sme_sad while sme_seq has room for its result. sme_sad keeps
+the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` for every
+result popped, as the classifier does with sme_act. The hash, the read of both ways and the
+slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
+found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
+generation, owning policy, window top T and the 256-bit map), infers the high half of the
+number and tests the window. The verdict waits in a delay line and is pushed so that it is
+valid 24 cycles after acceptance, the same latency as a classifier lookup.
+
+The SA hash has two cuckoo ways of 5-slot buckets, each slot with its own SECDED code. It is
+read in every cycle, so each way is a ping-pong pair of single-port copies. Lookups read copy
+0 in even cycles and copy 1 in odd ones, and maintenance reads and writes each copy in its
+free cycle, copy 0 first, so a lookup never sees a copy go back to an older value. An insert
+first searches a move path of up to 64 moves without writing, then executes it from the free
+end backwards, writing each key's new place before clearing the old one. A lookup in flight
+therefore never misses a key that is being moved. An insert with no path changes nothing and
+is refused.
+
+The update pipeline
+-------------------
+
+sme_seq owns the SA state master, a two-port RAM with one read and one write a cycle, and the
+write port of the check replica. One operation a cycle reads its row, takes the newer value
+from every older operation on the same SA whose write lands after that read, computes, checks
+the limits in sme_life and writes the master back, and the replica as well for an inbound SA.
+The operations follow a 16-cycle schedule tied to the classifier wheel.
+
+.. list-table:: Update slots in 16 cycles
+   :header-rows: 1
+
+   * - Slots
+     - Wheel phase
+     - Used by
+   * - 12
+     - 1 to 3
+     - outbound allocations, which cannot wait
+   * - 2
+     - 0
+     - commits
+   * - 1
+     - 0
+     - SA commands
+   * - 1
+     - 0
+     - the SA scrubber
+
+Commits also take every allocation or command slot that is left unused, so with both
+selector channels at full rate they still get 2 cycles in 16. A commit is answered in the
+cycle its write lands, so a check accepted after the response sees it. Until ENGINE_SYNC
+after a reset every commit is answered ``STALE``.
+
+Outbound allocation
+-------------------
+
+sme_act asks for a sequence number at c+17 (``AllocStage``) for every outbound result with
+reason ``MATCH`` and action protect, passing the SA handle and the packet length. Lookups are
+accepted in wheel phases 0 to 2, so these requests arrive in phases 1 to 3 and never compete
+with the phase-0 slots. The answer comes back exactly 5 cycles later (``AllocLatency``) and
+is merged into the result on its way into the last delay stage, so the result is still
+pushed at c+23.
+
+.. list-table:: Allocation answers
+   :header-rows: 1
+
+   * - Answer
+     - Result
+   * - ``ALLOC_OK``
+     - ``seq`` holds the number.
+   * - ``ALLOC_STOPPED``
+     - discard, reason ``SA_STOPPED``
+   * - ``ALLOC_STALE``
+     - discard, reason ``SA_STALE``
+   * - ``ALLOC_ERROR``
+     - discard, reason ``SA_ERROR``
+
+A refused result keeps ``matched``, the policy and the SA handle, so software can tell which
+SA refused the packet. If no answer arrives in its cycle, the result is refused as
+``SA_ERROR`` rather than sent out without a number.
+
+SA commands
+-----------
+
+sme_csr sends SA opcodes to sme_seq_cmd over a second command port, after making the checks
+that need no table (``BAD_ID`` for an index not below the number of SAs, ``BAD_FIELD`` for an
+inbound IPv6 SA in gw4). sme_seq_cmd makes the rest on the SA's row, which it reads through
+the update pipeline's command slot with ``SA_OP_READ``. Every check comes before the first
+write, and the only step after it that can still fail is the SA hash insert, which changes
+nothing when it fails. A command that fails therefore leaves every table as it was.
+
+.. list-table:: Command sequences
+   :header-rows: 1
+
+   * - Command
+     - Operations
+   * - SA_ADD
+     - ``SA_OP_READ`` (in use, uncorrectable), for an inbound SA the SA hash insert, then
+       ``SA_OP_ADD`` with the row's current generation
+   * - SA_DELETE
+     - ``SA_OP_READ`` (generation), the SA hash delete of the given key and index for an
+       inbound SA, a wait of 24 cycles, then ``SA_OP_DELETE`` with the generation plus one
+   * - SA_MODIFY
+     - ``SA_OP_READ``, then ``SA_OP_LIMITS``
+   * - SA_READ
+     - ``SA_OP_READ``, and the completion is built from the row
+   * - ENGINE_SYNC
+     - ``SA_OP_SYNC``
+
+The wait in SA_DELETE lets every SA lookup that found the key before it was removed read the
+row while it is still in use, so such a lookup sees the SA as before the delete. sme_seq_cmd
+keeps its own copy of the engine-sync flag for the ``ENGINE_NOT_SYNCED`` check of SA_ADD.
+
+When a deleted SA's row is uncorrectable, its direction and generation cannot be read. We
+then try the SA hash delete with the key in the command and go on whether or not it was
+found, and write the row with the handle's generation plus one.
+
+In gw4 the family bit of SA_DELETE (ARG0 bit 18) is also bit 10 of the handle's index. A gw4
+build holds no IPv6 key, so sme_seq_cmd takes the key as IPv4 there and the bit belongs to the
+index.
+
+sme_ins asks sme_seq_cmd for the handle check of an outbound protect policy during
+POLICY_ADD and POLICY_MODIFY. The answer is ``OK``, ``STALE_HANDLE`` (out of range, not in
+use, another generation or an uncorrectable row) or ``WRONG_DIRECTION``. The sequencer runs
+one command at a time, so a handle check never meets an SA command.
+
+Lifetimes and events
+--------------------
+
+Packets and bytes are counted at an outbound allocation and at an accepted inbound commit.
+sme_life compares the counts and the sequence number against the SA's limits. A soft limit
+posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``. Events
+go to the event input of sme_csr. The row records an event as reported only in the cycle the
+completion and event queue takes it, so an event dropped for a full queue is raised again by
+the next operation on the row or by the scrubber's next visit.
+
+Initialization and errors
+-------------------------
+
+sme_sad and sme_seq run their own sweeps after reset, and the block's ``init_done`` is the
+AND of the sweeps of sme_tss, sme_act, sme_sad and sme_seq. An uncorrectable slot in a
+lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable replica word gives
+``ERROR`` for that check only, and the next scrub of the row rewrites it from the master. An
+uncorrectable master word stops the SA, and the allocation or commit that read it is
+answered ``SA_ERROR`` or ``ERROR``.
+
 Errors
 ======
 
@@ -165,10 +346,10 @@ Control path
 
 sme_csr holds the AXI4-Lite slave, the registers, the 64-entry command queue and the
 64-entry completion and event queue, both in RAM with SECDED. Its sequencer pops one
-command, checks its fields, runs it locally (NOP, codes decided by the field checks) or in
-sme_ins, and queues exactly one completion before it pops the next. Datapath events may
-use only 63 entries of the queue, so a completion always finds room. The interrupt is the
-OR of the enabled status bits.
+command, checks its fields, runs it locally (NOP, codes decided by the field checks), in
+sme_ins (policy commands) or in sme_seq_cmd (SA commands), and queues exactly one completion
+before it pops the next. Datapath events may use only 63 entries of the queue, so a
+completion always finds room. The interrupt is the OR of the enabled status bits.
 
 Memories
 ========
@@ -214,6 +395,26 @@ project's own models of these macros.
      - sme_csr
      - 1R1W
      - 64 x 185 plus code
+   * - SA hash, 2 ways x 2 copies
+     - sme_sad
+     - 1RW each, ping-pong
+     - 2,048 x 500 each
+   * - SA state master
+     - sme_seq
+     - 1R1W
+     - 16,384 x 513
+   * - SA check replica
+     - sme_seq
+     - 1R1W
+     - 16,384 x 377
+   * - SA limits
+     - sme_life
+     - 1RW
+     - 16,384 x 394
+
+The SA tables add about 21 Mbit. Tiled from the kit's small two-port register files, the
+master and the replica need over 1,900 macros at full size, which is a floor-planning
+problem that the full-size synthesis has not been run against yet.
 
 Build configurations
 ====================
