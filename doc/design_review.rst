@@ -7,7 +7,7 @@ worked from the requirements and the plan alone. A second reading of the plan ag
 requirements added the cases in the second table. Each row gives the failing case, its
 severity, what was done about it, and the test or run that shows it. "Not built" means the
 unit that needs the fix is not in this release, and the rule is already in the
-specification, so the test is planned but not yet written.
+specification.
 
 First review
 ============
@@ -27,23 +27,23 @@ First review
    * - The path search moves an entry with a double-bit error, or an increment writes back a corrupt counter with a fresh code, so a bad value looks valid.
      - high
      - Every maintenance read returns an uncorrectable flag per entry. Such a word is never re-encoded: it is left bit for bit or poisoned, is never moved, and retire and abort skip it.
-     - Unit: ``tss_refuse``, ``tss_ecc`` (sme_tss), ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals`` (sme_ins), ``act_ecc`` (sme_act).
+     - Unit: ``tss_refuse``, ``tss_ecc`` (sme_tss), ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals`` (sme_ins), ``act_ecc`` (sme_act), ``seq_ecc_master`` (sme_seq), ``sad_ecc``, ``sad_move_error`` (sme_sad). Top level: ``err_move``, ``err_delete_modify``, ``err_sa_state``.
    * - A full completion and event queue loses rekey events, or a hot poisoned slot floods it so that a command's completion never finds room.
      - high
-     - Datapath events may use at most 63 of the 64 entries. An SA records an event as reported only once it is queued. ECC events are posted once per address (not built).
-     - Unit: ``event_limit`` (sme_csr). Top level: ``evq_full`` (control tests). No block event source is built yet.
+     - Datapath events may use at most 63 of the 64 entries. An SA records an event as reported only once it is queued. ECC events are posted once per address, through the error log.
+     - Unit: ``event_limit`` (sme_csr), the error log tests of ``make test-ecc``, the hot poisoned slot tests of ``make test-tss``, ``seq_limits`` (sme_seq). Top level: ``evq_full`` (control tests), ``model_dropped_expiry``. Only the banks and the stash report to the error log (known issue).
    * - Policy 7 owns inbound SA A. Policy 7 is deleted and its id reused for another peer's policy, which A's packets then pass.
      - high
      - Policy ids carry a generation, bumped when the id is freed. The ib check compares id and generation.
      - Top level: ``cls_ib_rules``.
    * - The SA check replica is read every cycle, so it is never scrubbed, and one error in it would stop an intact SA.
      - high
-     - The master's scrub rewrites the replica row. A replica error fails that check only. Not built.
-     - Planned with the SA side.
+     - The master's scrub rewrites the replica row. A replica error fails that check only.
+     - Unit: ``seq_ecc_replica``, ``seq_rate`` (sme_seq). Top level: ``err_sa_state``.
    * - Allocations on one SA in slots t, t+1, t+2 and t+4: the last reads the row before t's write lands, with nothing left in the pipeline to forward from, and reissues t's number.
      - high
      - Forward from every older operation whose write lands after this operation's read. The policy counters follow the same rule.
-     - Counters: ``act_counter_back_to_back``, ``act_counter_clear_race`` (sme_act), ``cls_counters``. SA pipeline: ``make model`` (sapipe-forward fails as expected without the rule). SA RTL not built.
+     - Counters: ``act_counter_back_to_back``, ``act_counter_clear_race`` (sme_act), ``cls_counters``. SA pipeline: ``seq_alloc_gap``, ``seq_alloc_stream``, ``seq_commit_stream`` (sme_seq), ``model_forward_gap``, ``sa_alloc_full_rate``, ``sa_reorder`` (top level), ``make model`` (sapipe-forward fails as expected without the rule).
    * - DELETE X, ADD Y, COMMIT, COMMIT. The second COMMIT flips back during the first one's retire, and lookups see half-retired rows.
      - high
      - No command starts until drain and retire finish. A COMMIT with nothing staged completes without flipping.
@@ -51,23 +51,23 @@ First review
    * - At 148.8 Mpps each way, the SA update slots left to commits give them about 100 M/s, and a 1-in-8 scrub share takes 1.31 ms per pass.
      - high
      - A fixed 16-slot schedule: 12 allocation slots, then 2 commit, 1 command and 1 scrub slot, with commits taking every unused slot.
-     - The SA pipeline model (``make model``). RTL not built.
+     - ``seq_rate`` (sme_seq: at least 3 commits in every 16 cycles under full allocation load, a scrub pass in 262,144 cycles), ``make test-sa-measure`` (0.5625 commits per cycle), the SA pipeline model (``make model``).
    * - Renumbering 500 policies of 8 entries at 80% fill by copying entries needs 4,000 free slots.
      - medium
      - Each entry holds a priority per epoch. A priority modify rewrites the staging priority in place, and retire copies it.
      - Unit: ``modify_and_abort``, ``random_ops_400`` (sme_ins). Top level: ``cls_equal_priority``, ``cls_churn``.
    * - gw46 buckets of 2 entries fill to about 90% and leave no margin at 85%.
      - high
-     - A gw46 bank holds 128 buckets of 4 wide entries. Not built.
+     - A gw46 bank holds 128 buckets of 4 wide entries. gw46 is not built.
      - Planned with gw46.
    * - Any-to-any policies with ports 1 to 65534 expand to 30 entries with one masked key in a tuple with port length 0, so the third such policy is rolled back.
      - high
      - The inserter skips a tuple whose masked-key group is full. The tuples after reset split wide port ranges over several port lengths.
-     - Unit: ``wide_port_groups`` (sme_ins). Top level: ``cls_fill`` reports the fill. ``cls_cross_product`` and ``cls_random_wildcard`` still fail: two wide port ranges over wildcard addresses overflow the groups of the reset tuples (known issue).
+     - Unit: ``wide_port_groups`` (sme_ins). Top level: ``cls_tuple_order``, ``cls_cross_product_tuples`` and the fill tests ``cls_fill``, ``cls_fill_host``, ``cls_fill_subnet`` and ``cls_fill_range``, which report stash use by cause. The tuple rule is in the specification (Choosing tuples). ``cls_cross_product`` and ``cls_random_wildcard`` still fail under the reset tuples (known issue).
    * - 16,384 inbound SAs in 16,384 SA hash slots, where a two-way four-slot cuckoo table fails near 98%.
      - medium
-     - Five slots per bucket, 20,480 slots, 80% load. Not built.
-     - Planned with the SA side.
+     - Five slots per bucket, 20,480 slots, 80% load.
+     - Unit: ``sad_fill`` (80% of the slots, none refused, lookups of moving keys never missed), ``sad_full`` (first refusal at 95 to 96%) (sme_sad).
    * - 128 candidates need 7 compare levels on a 37-bit key, which do not fit four stages at two levels a stage.
      - medium
      - 4-way groups with 6 parallel compares and a one-hot select, 128 to 1 in 4 stages.
@@ -87,7 +87,7 @@ Second reading
    * - A cuckoo move path that returns to a slot already on it: executed backwards, one entry overwrites another, which can no longer be found.
      - high
      - Fixed. The path search checks every new victim slot against the whole path in parallel and picks another victim, or fails the search, when it is already on it. The same rule is stated for the SA hash.
-     - Unit: ``revisit_rule`` and the assertion ``PathNeverRevisits`` (sme_ins). Model: ``make model`` (commit-path fails as expected without the rule). The SA hash is not built.
+     - Unit: ``revisit_rule`` and the assertion ``PathNeverRevisits`` (sme_ins), the path assertion of sme_sad with ``sad_fill``. Top level: ``model_path_revisit``. Model: ``make model``.
    * - Retuning a tuple or its seed while policies are stored: lookups hash to other buckets and miss stored entries, and delete can no longer find them.
      - high
      - Fixed. TUPLE_SET is refused with ``TABLES_NOT_EMPTY`` while any policy is present in either epoch.
@@ -98,9 +98,9 @@ Second reading
      - RAM wrapper tests in ``make test-common`` (macro builds).
    * - After a reset of the block alone, an old commit held by the crypto engine matches a new SA that got the same index and generation.
      - high
-     - Not built. The specification requires ENGINE_SYNC after every reset: until then every commit is answered ``STALE`` and SA_ADD is refused.
-     - Model: ``make model`` (sapipe-fence fails as expected without the rule). Test input ``dv/tests/cases/model_reset_stale_commit.txt``, test planned with the SA side.
+     - Fixed. ENGINE_SYNC is required after every reset: until then every commit is answered ``STALE`` and SA_ADD is refused.
+     - Top level: ``model_reset_stale_commit``, ``sa_reset_traffic``. Unit: ``seq_sync`` (sme_seq). Model: ``make model`` (sapipe-fence fails as expected without the rule).
    * - An inbound SA's expiry event is dropped for a full queue, and its later packets are all refused as stopped, so no later operation raises it again.
      - high
-     - Not built. The specification requires the SA scrub, and every later operation on the row, to raise a limit event that the row owes.
-     - Model: ``make model`` (sapipe-scrub fails as expected without the rule). Test input ``dv/tests/cases/model_dropped_expiry.txt``, test planned with the SA side.
+     - Fixed. The SA scrub, and every later operation on the row, raise a limit event that the row owes.
+     - Top level: ``model_dropped_expiry``. Unit: ``seq_limits`` (sme_seq). Model: ``make model`` (sapipe-scrub fails as expected without the rule).
