@@ -10,11 +10,25 @@ module tb_act;
   localparam int unsigned OpTimeout = 500;
   localparam int unsigned DrainTimeout = 5000;
   localparam int unsigned NumReasons = 8;
+  // weights of OK, STOPPED, STALE and ERROR
+  localparam int unsigned DefaultAllocWeight[4] = '{7, 1, 1, 1};
 
   typedef struct {
     longint unsigned issue;
     sel_res_t        res;
   } expect_t;
+
+  typedef struct {
+    longint unsigned        due;
+    sa_handle_t             sa;
+    logic [LengthWidth-1:0] length;
+    alloc_rsp_t             rsp;
+  } alloc_expect_t;
+
+  typedef struct {
+    longint unsigned due;
+    alloc_rsp_t      rsp;
+  } alloc_answer_t;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -26,36 +40,44 @@ module tb_act;
   logic        best_valid;
   best_t       best;
   lookup_ctx_t best_ctx;
-  logic        res_valid     [2];
-  logic        res_ready     [2];
-  sel_res_t    res           [2];
-  logic        credit        [2];
+  logic        res_valid       [2];
+  logic        res_ready       [2];
+  sel_res_t    res             [2];
+  logic        credit          [2];
   logic        act_req_valid;
   logic        act_req_ready;
   act_req_t    act_req;
   logic        act_rsp_valid;
   act_rsp_t    act_rsp;
+  logic        alloc_valid;
+  alloc_req_t  alloc;
+  logic        alloc_rsp_valid;
+  alloc_rsp_t  alloc_rsp;
 
   sme_act u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .init_done_o    (init_done),
-      .best_valid_i   (best_valid),
-      .best_i         (best),
-      .best_ctx_i     (best_ctx),
-      .ob_res_valid_o (res_valid[DIR_OUT]),
-      .ob_res_ready_i (res_ready[DIR_OUT]),
-      .ob_res_o       (res[DIR_OUT]),
-      .ib_res_valid_o (res_valid[DIR_IN]),
-      .ib_res_ready_i (res_ready[DIR_IN]),
-      .ib_res_o       (res[DIR_IN]),
-      .ob_credit_o    (credit[DIR_OUT]),
-      .ib_credit_o    (credit[DIR_IN]),
-      .act_req_valid_i(act_req_valid),
-      .act_req_ready_o(act_req_ready),
-      .act_req_i      (act_req),
-      .act_rsp_valid_o(act_rsp_valid),
-      .act_rsp_o      (act_rsp)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .init_done_o      (init_done),
+      .best_valid_i     (best_valid),
+      .best_i           (best),
+      .best_ctx_i       (best_ctx),
+      .ob_res_valid_o   (res_valid[DIR_OUT]),
+      .ob_res_ready_i   (res_ready[DIR_OUT]),
+      .ob_res_o         (res[DIR_OUT]),
+      .ib_res_valid_o   (res_valid[DIR_IN]),
+      .ib_res_ready_i   (res_ready[DIR_IN]),
+      .ib_res_o         (res[DIR_IN]),
+      .ob_credit_o      (credit[DIR_OUT]),
+      .ib_credit_o      (credit[DIR_IN]),
+      .alloc_valid_o    (alloc_valid),
+      .alloc_o          (alloc),
+      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_rsp_i      (alloc_rsp),
+      .act_req_valid_i  (act_req_valid),
+      .act_req_ready_o  (act_req_ready),
+      .act_req_i        (act_req),
+      .act_rsp_valid_o  (act_rsp_valid),
+      .act_rsp_o        (act_rsp)
   );
 
   initial clk = 1'b0;
@@ -163,21 +185,63 @@ module tb_act;
     return r;
   endfunction
 
+  // Sequence number answer of an outbound protect result
+  int unsigned alloc_weight[4];
+
+  function automatic alloc_rsp_t random_alloc_rsp();
+    alloc_rsp_t  a;
+    int unsigned total;
+    int unsigned pick;
+    total = 0;
+    foreach (alloc_weight[s]) total += alloc_weight[s];
+    pick     = $urandom % total;
+    a.status = ALLOC_ERROR;
+    foreach (alloc_weight[s]) begin
+      if (pick < alloc_weight[s]) begin
+        a.status = alloc_status_e'(s);
+        break;
+      end
+      pick -= alloc_weight[s];
+    end
+    a.seq = SeqWidth'({$urandom, $urandom});
+    return a;
+  endfunction
+
+  function automatic sel_res_t merge_alloc(sel_res_t r, alloc_rsp_t a);
+    case (a.status)
+      ALLOC_OK: r.seq = a.seq;
+      ALLOC_STOPPED: begin
+        r.action = ACTION_DISCARD;
+        r.reason = REASON_SA_STOPPED;
+      end
+      ALLOC_STALE: begin
+        r.action = ACTION_DISCARD;
+        r.reason = REASON_SA_STALE;
+      end
+      default: begin
+        r.action = ACTION_DISCARD;
+        r.reason = REASON_SA_ERROR;
+      end
+    endcase
+    return r;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Lookup traffic, standing in for sme_pri and sme_tss
   // ---------------------------------------------------------------------------
 
-  bit                 traffic_on;
-  int unsigned        issue_percent;
-  int unsigned        found_percent;
-  int unsigned        ecc_percent;
-  int unsigned        active_ids    [$];
-  int                 credits       [2];
-  int unsigned        ready_mode    [2];
-  bit                 ready_burst   [2];
-  logic        [15:0] next_tag;
-  expect_t            expected      [2] [$];
-  int unsigned        issued;
+  bit                   traffic_on;
+  int unsigned          issue_percent;
+  int unsigned          found_percent;
+  int unsigned          ecc_percent;
+  int unsigned          active_ids    [$];
+  int                   credits       [2];
+  int unsigned          ready_mode    [2];
+  bit                   ready_burst   [2];
+  logic          [15:0] next_tag;
+  expect_t              expected      [2] [$];
+  alloc_expect_t        alloc_expected[$];
+  int unsigned          issued;
 
   function automatic action_copy_t random_copy();
     action_copy_t c;
@@ -222,6 +286,16 @@ module tb_act;
         issued++;
         e.issue = cycle;
         e.res   = expect_result(best.found, best.policy_id, best_ctx);
+        if (best_ctx.dir == DIR_OUT && e.res.reason == REASON_MATCH &&
+            e.res.action == ACTION_PROTECT) begin
+          alloc_expect_t a;
+          a.due    = cycle + AllocStage - BestStage;
+          a.sa     = e.res.sa;
+          a.length = best_ctx.length;
+          a.rsp    = random_alloc_rsp();
+          alloc_expected.push_back(a);
+          e.res = merge_alloc(e.res, a.rsp);
+        end
         expected[dir].push_back(e);
         credits[dir]--;
         if (e.res.matched) begin
@@ -319,6 +393,63 @@ module tb_act;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Allocation port, answered as the SA update pipeline would
+  // ---------------------------------------------------------------------------
+
+  alloc_answer_t alloc_answers[$];
+  int unsigned   alloc_seen   [4];
+
+  // check each request against the lookup that caused it
+  always @(negedge clk) begin
+    if (rst_n) begin
+      while (alloc_expected.size() != 0 && alloc_expected[0].due < cycle) begin
+        fail($sformatf(
+             "no allocation for SA %p, due at %0d", alloc_expected[0].sa, alloc_expected[0].due));
+        void'(alloc_expected.pop_front());
+      end
+      if (alloc_valid === 1'b1) begin
+        alloc_answer_t answer;
+        if (alloc_expected.size() != 0 && alloc_expected[0].due == cycle) begin
+          if (alloc.sa !== alloc_expected[0].sa || alloc.length !== alloc_expected[0].length) begin
+            fail($sformatf(
+                 "allocation %p, expected SA %p length %0d",
+                 alloc,
+                 alloc_expected[0].sa,
+                 alloc_expected[0].length
+                 ));
+          end
+          answer.rsp = alloc_expected[0].rsp;
+          void'(alloc_expected.pop_front());
+        end else begin
+          fail($sformatf("allocation %p with none expected", alloc));
+          answer.rsp = random_alloc_rsp();
+        end
+        answer.due = cycle + AllocLatency;
+        alloc_answers.push_back(answer);
+        alloc_seen[answer.rsp.status]++;
+      end else if (alloc_valid !== 1'b0) begin
+        fail("allocation valid unknown");
+      end
+    end
+  end
+
+  // Drive noise while idle so that the block must qualify the answer with its valid.
+  initial alloc_rsp_valid = 1'b0;
+  always @(posedge clk) begin
+    #1;
+    alloc_rsp_valid = 1'b0;
+    alloc_rsp.status = alloc_status_e'($urandom);
+    alloc_rsp.seq = SeqWidth'({$urandom, $urandom});
+    if (!rst_n) begin
+      alloc_answers.delete();
+    end else if (alloc_answers.size() != 0 && alloc_answers[0].due == cycle) begin
+      alloc_rsp_valid = 1'b1;
+      alloc_rsp       = alloc_answers[0].rsp;
+      void'(alloc_answers.pop_front());
+    end
+  end
+
   task automatic clear_result_state();
     for (int ch = 0; ch < 2; ch++) begin
       expected[ch].delete();
@@ -326,6 +457,7 @@ module tb_act;
       head_seen[ch] = 1'b0;
       last_pop[ch]  = 0;
     end
+    alloc_expected.delete();
   endtask
 
   task automatic clear_coverage();
@@ -336,6 +468,7 @@ module tb_act;
     full_seen       = 0;
     for (int i = 0; i < NumReasons; i++) reason_seen[i] = 0;
     for (int i = 0; i < 4; i++) action_seen[i] = 0;
+    for (int i = 0; i < 4; i++) alloc_seen[i] = 0;
   endtask
 
   // Maintenance responses come exactly once per accepted op
@@ -1047,6 +1180,34 @@ module tb_act;
     require(results_checked > 300, "too few results after the reset");
   endtask
 
+  // Every allocation status in equal parts, beside outbound results that must not allocate
+  task automatic test_alloc_merge();
+    clear_coverage();
+    pick_active(6);
+    foreach (active_ids[i]) begin
+      action_copy_t c;
+      c = '{present: 1'b1, action: ACTION_PROTECT, sa: sa_handle_t'($urandom), gen: 8'(i)};
+      if (i >= 4) c.action = action_e'(i % 2);
+      op_write_copy(active_ids[i], !epoch_model, c);
+    end
+    commit_staged();
+    alloc_weight = '{1, 1, 1, 1};
+    ready_mode   = '{1, 0};
+    set_traffic(100, 90, 2);
+    traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    quiesce();
+    alloc_weight = DefaultAllocWeight;
+    foreach (alloc_seen[s]) begin
+      require(alloc_seen[s] > 30, $sformatf("status %0d answered %0d times", s, alloc_seen[s]));
+    end
+    require(
+        reason_seen[REASON_SA_STOPPED] > 30 && reason_seen[REASON_SA_STALE] > 30 &&
+            reason_seen[REASON_SA_ERROR] > 30,
+        "an SA reason was hardly seen");
+    require(action_seen[ACTION_PROTECT] > 30, "too few protect results");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1059,6 +1220,7 @@ module tb_act;
     next_tag      = '0;
     ready_mode    = '{0, 0};
     ready_burst   = '{1'b1, 1'b0};
+    alloc_weight  = DefaultAllocWeight;
     clear_coverage();
     counter_reads = 0;
     pick_active(4);
@@ -1091,6 +1253,9 @@ module tb_act;
 
     test_reset_mid_traffic();
     verdict("act_reset_mid_traffic");
+
+    test_alloc_merge();
+    verdict("act_alloc_merge");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
