@@ -1,10 +1,4 @@
-# Classifier tests of sme_top, each in the simulator and in Verilator with a fixed seed
-
-CLS_FILES := dv/tests/cls/cls.f
-CLS_VL_DIR := $(BUILD_DIR)/cls/verilator
-CLS_SEED := 1
-CLS_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh rtl/cfg/gw4/*.sv dv/model/sme_ref_pkg.sv \
-  dv/bfm/*.sv dv/tb/tb_cls.sv dv/tests/cls/*)
+# Classifier tests of sme_top, run by the rules of dv/tests/top/top.mk on seed 1
 
 CLS_TESTS := \
   cls_port_ranges \
@@ -24,31 +18,38 @@ CLS_TESTS := \
   cls_throughput \
   cls_latency \
   cls_stall \
-  cls_fill
+  cls_fill \
+  cls_tuple_order \
+  cls_cross_product_tuples \
+  cls_fill_host \
+  cls_fill_subnet \
+  cls_fill_range \
+  model_path_revisit \
+  cls_renumber
+
+CLS_RUNS := $(addsuffix .1,$(CLS_TESTS))
 
 # The gw4 top runs about ten times slower in Verilator than in the simulator, so the
 # Verilator fill stops at half the bank entries to stay within the run time limit.
 # The fill figures come from the simulator run.
-CLS_VL_ARGS_cls_fill := +fill_stop=50
+TOP_VL_ARGS_cls_fill := +fill_stop=50
+TOP_VL_ARGS_cls_fill_host := +fill_stop=50
+TOP_VL_ARGS_cls_fill_subnet := +fill_stop=20
+TOP_VL_ARGS_cls_fill_range := +fill_stop=50
 
-CLS_SIM_TARGETS := $(addprefix test-cls-sim-,$(CLS_TESTS))
-CLS_VL_TARGETS := $(addprefix test-cls-vl-,$(CLS_TESTS))
+# For the same reason the Verilator run of cls_renumber fills the table to 40 % before
+# the renumbering, and the 80 % run is the simulator's.
+TOP_VL_ARGS_cls_renumber := +renumber_fill=40
 
-.PHONY: test-cls test-cls-sim test-cls-vl $(CLS_SIM_TARGETS) $(CLS_VL_TARGETS)
+# The fills run on past the first refusal up to 85 %, which takes longer than the
+# default watchdog allows.
+TOP_ARGS_cls_fill := +max_cycles=20000000
+TOP_ARGS_cls_fill_host := +max_cycles=20000000
+TOP_ARGS_cls_fill_subnet := +max_cycles=20000000
+TOP_ARGS_cls_fill_range := +max_cycles=20000000
 
-test-cls: test-cls-sim test-cls-vl
-test-cls-sim: $(CLS_SIM_TARGETS)
-test-cls-vl: $(CLS_VL_TARGETS)
+TOP_RUNS += $(CLS_RUNS)
 
-$(CLS_SIM_TARGETS): test-cls-sim-%:
-	$(call sim_test,$*_sim,$(CLS_FILES),tb_cls,$(CLS_SEED),+test=$* +seed=$(CLS_SEED))
-
-$(CLS_VL_DIR)/Vtb_cls: $(CLS_SOURCES)
-	$(call vl_build,$(CLS_VL_DIR),$(CLS_FILES),tb_cls)
-
-$(CLS_VL_TARGETS): test-cls-vl-%: $(CLS_VL_DIR)/Vtb_cls
-	$(call vl_test,$*_vl,$(CLS_VL_DIR),tb_cls,$(CLS_SEED),+test=$* +seed=$(CLS_SEED) $(CLS_VL_ARGS_$*))
-
-TEST_TARGETS += test-cls
-
-include dv/model/model.mk
+.PHONY: test-cls-sim test-cls-vl
+test-cls-sim: $(addprefix test-top-sim-,$(CLS_RUNS))
+test-cls-vl: $(addprefix test-top-vl-,$(CLS_RUNS))

@@ -431,8 +431,15 @@ task automatic test_ib_rules();
   check(
       res.reason == REASON_MATCH && res.action == ACTION_PROTECT && res.policy.id == 33 &&
             res.sa == wide_policy(
-      33, DIR_OUT, 0, ACTION_PROTECT, 1).sa, $sformatf(
-      "outbound protect with an owner: %s", result_text(res)));
+      33, DIR_OUT, 0, ACTION_PROTECT, 1).sa && res.seq == 1, $sformatf(
+      "outbound protect with an owner, first number of its SA: %s", result_text(res)));
+
+  // the numbers of one SA follow the order of the lookups
+  for (int unsigned number = 2; number <= 5; number++) begin
+    lookup(ChannelOut, req, res);
+    check(res.reason == REASON_MATCH && res.policy.id == 33 && res.seq == number, $sformatf(
+          "outbound protect lookup %0d: %s", number, result_text(res)));
+  end
 
   // delete and re-add moves the generation on
   cmd_expect(OP_POLICY_DELETE, id_args(30), CODE_OK, "delete 30");

@@ -12,8 +12,6 @@ localparam int unsigned StatusBusy = 1;
 localparam int unsigned StatusEpoch = 3;
 localparam int unsigned StatusBatchFailed = 4;
 
-localparam logic [1:0] RespOkay = 2'b00;
-
 // Commands wait for the sweep and for a retire, and the sweep is at most as long as
 // the SA table, so allow for that plus a margin.
 localparam int unsigned SweepLimit = NumSas + 1024;
@@ -22,90 +20,9 @@ localparam int unsigned LookupTimeout = 4000;
 
 typedef logic [CmdArgWords-1:0][31:0] args_t;
 
-string test_name = "";
-int unsigned seed = 1;
-int unsigned error_count = 0;
-string first_error = "";
-bit test_done = 1'b0;
-
-// -----------------------------------------------------------------------------
-// Verdicts
-// -----------------------------------------------------------------------------
-
-function automatic void note_error(input string message);
-  if (test_done) return;
-  if (error_count == 0) first_error = message;
-  error_count++;
-  if (error_count <= 20) $display("[%0t] ERROR %s: %s", $time, test_name, message);
-endfunction
-
-function automatic void check(input bit condition, input string message);
-  if (!condition) note_error(message);
-endfunction
-
-function automatic void figure(input string name, input string value);
-  $display("FIGURE %s %s", name, value);
-endfunction
-
-task automatic finish_test();
-  if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
-  if (ob_sink.errors != 0) note_error({"outbound result channel: ", ob_sink.first_error});
-  if (ib_sink.errors != 0) note_error({"inbound result channel: ", ib_sink.first_error});
-  $display(
-      "%0d cycles, lookups accepted %0d %0d, results %0d %0d (%0d %0d after exactly %0d cycles), checked %0d %0d (%0d matched, %0d no match, %0d during a commit), %0d dropped by resets",
-      cycle, accepted[0], accepted[1], results[0], results[1], on_time[0], on_time[1],
-      LookupLatency, checked[0], checked[1], matched_results, no_match_results, during_commit,
-      dropped_at_reset);
-  if (in_flight[0].size() + in_flight[1].size() + unverified[0].size() + unverified[1].size() != 0) begin
-    note_error($sformatf(
-               "%0d lookups not checked at the end",
-               in_flight[0].size() + in_flight[1].size() + unverified[0].size() +
-                             unverified[1].size()
-               ));
-  end
-  foreach (mismatch_kinds[kind]) $display("%0d mismatches: %s", mismatch_kinds[kind], kind);
-  test_done = 1'b1;
-  if (error_count == 0) begin
-    $display("PASS %s", test_name);
-    $finish;
-  end else begin
-    $display("FAIL %s: %s", test_name, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, error_count);
-  end
-endtask
-
-// Stops the test from one place, because a task call is inlined wherever it is made.
-bit stop_requested = 1'b0;
-
-task automatic fail_now(input string message);
-  note_error(message);
-  stop_requested = 1'b1;
-  wait (test_done);
-endtask
-
-initial begin : stopper
-  wait (stop_requested);
-  finish_test();
-end
-
 // -----------------------------------------------------------------------------
 // Randomness
 // -----------------------------------------------------------------------------
-
-// xorshift32, so both simulators see the same stimulus for a seed
-logic [31:0] random_state = 32'h1;
-
-function automatic logic [31:0] random_word();
-  if (random_state == 0) random_state = 32'h2545_f491;
-  random_state ^= random_state << 13;
-  random_state ^= random_state >> 17;
-  random_state ^= random_state << 5;
-  return random_state;
-endfunction
-
-function automatic int unsigned random_below(input int unsigned limit);
-  return limit == 0 ? 0 : random_word() % limit;
-endfunction
 
 function automatic bit chance(input int unsigned percent);
   return random_below(100) < percent;
@@ -271,8 +188,9 @@ task automatic serve_push(input logic [7:0] opcode, input args_t args);
   issued.cmd.args = args;
   issued.bound = ref_counter_floor(args[0][PolicyIdWidth-1:0]);
   if (opcode == OP_COMMIT) ref_note_commit_push();
+  ref_sa_note_push(issued.cmd);
   commands.push_back(issued);
-  if (trace_commands) $display("cycle %0d: push %s", cycle, op_text(issued.cmd));
+  if (trace_commands) $display("cycle %0d: push %s, arguments %h", cycle, op_text(issued.cmd), args);
   serve_write(AddrCmdPush, {issued.cmd.tag, 8'h00, opcode});
 endtask
 
@@ -442,6 +360,7 @@ end
 task automatic start_dut();
   reset_dut();
   wait_init_done();
+  add_outbound_sas();
 endtask
 
 task automatic read_status(output logic [31:0] status);
@@ -559,6 +478,32 @@ task automatic abort(input string what);
 endtask
 
 // -----------------------------------------------------------------------------
+// Outbound SAs
+// -----------------------------------------------------------------------------
+
+// Outbound protect policies name one of these SAs, so their results carry numbers.
+// The SAs have no limits and are added again after every reset.
+localparam int unsigned OutboundSas = 32;
+localparam int unsigned FirstOutboundSa = 1;
+
+// the handle the model holds for SA number pick of the set
+function automatic sa_handle_t outbound_sa(input int unsigned pick);
+  sa_handle_t handle = '0;
+  handle.index = SaIndexWidth'(FirstOutboundSa + pick % OutboundSas);
+  handle.gen = ref_sa_state(handle).gen;
+  return handle;
+endfunction
+
+task automatic add_outbound_sas();
+  args_t args = '0;
+  cmd_expect(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
+  for (int unsigned k = 0; k < OutboundSas; k++) begin
+    args[0] = 32'(FirstOutboundSa + k);
+    cmd_expect(OP_SA_ADD, args, CODE_OK, $sformatf("SA_ADD outbound %0d", FirstOutboundSa + k));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Policies
 // -----------------------------------------------------------------------------
 
@@ -571,7 +516,7 @@ function automatic ref_policy_t wide_policy(input int unsigned id, input dir_e d
   policy.id = PolicyIdWidth'(id);
   policy.action = action;
   policy.prio = PrioWidth'(prio);
-  policy.sa = '{index: SaIndexWidth'(id * 3 + 1), gen: SaGenWidth'(id + 5)};
+  policy.sa = outbound_sa(id);
   policy.selector.dir = dir;
   policy.selector.vrf = VrfWidth'(vrf);
   policy.selector.proto_any = 1'b1;
@@ -632,7 +577,7 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
   policy.id = PolicyIdWidth'(id);
   policy.action = action_e'(random_below(3));
   policy.prio = PrioWidth'(random_below(4) == 0 ? random_word() : random_below(16));
-  policy.sa = '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())};
+  policy.sa = outbound_sa(random_word() + random_word());
   policy.selector.dir = dir_e'(random_below(2));
   policy.selector.vrf = VrfWidth'(random_below(3));
   policy.selector.proto_any = chance(40);

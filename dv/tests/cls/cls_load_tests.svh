@@ -65,7 +65,7 @@ function automatic void random_command(input int unsigned limit, output logic [7
         chance(
             40
         ),
-        '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())},
+        outbound_sa(random_word() + random_word()),
         chance(
             50
         ),
@@ -238,6 +238,7 @@ task automatic test_reset_traffic();
           "round %0d: matched results after the reset", round));
     for (int unsigned id = 0; id < 31; id++) cmd_run(OP_POLICY_READ, id_args(id), cpl);
     for (int unsigned id = 0; id < 31; id++) cmd_run(OP_COUNTER_READ, id_args(id), cpl);
+    add_outbound_sas();
   end
   $display("%0d lookups lost in resets", dropped_at_reset);
   check(dropped_at_reset != 0, "no lookup was in flight at any reset");
@@ -390,7 +391,7 @@ function automatic ref_policy_t fill_policy(input int unsigned id);
   policy.id = PolicyIdWidth'(id);
   policy.action = action_e'(random_below(3));
   policy.prio = PrioWidth'(random_word());
-  policy.sa = '{index: SaIndexWidth'(random_word()), gen: SaGenWidth'(random_word())};
+  policy.sa = outbound_sa(random_word() + random_word());
   policy.selector.dir = dir_e'(random_below(2));
   policy.selector.vrf = VrfWidth'(random_word());
   policy.selector.proto_any = chance(20);

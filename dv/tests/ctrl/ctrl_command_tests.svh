@@ -60,19 +60,64 @@ task automatic test_bad_opcode();
   expect_status(StatusIdle, "STATUS after the undefined opcodes");
 endtask
 
+// The SA opcodes are built in gw4, so they are refused by their own field checks.
+// An SA index has 14 bits and gw4 has 16,384 SAs, so BAD_ID cannot be reached there.
 task automatic test_not_built();
+  logic [7:0] sa_opcodes[4] = '{OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_SA_MODIFY};
   cmd_args_t  args;
   evq_words_t entry;
 
   start_dut();
+
+  // every SA command refused before ENGINE_SYNC
   for (int round = 0; round < 3; round++) begin
     foreach (args[word])
     args[word] = round == 0 ? 32'h0 : round == 1 ? 32'hffff_ffff : random_word();
-    for (int opcode = int'(OP_SA_ADD); opcode <= int'(OP_ENGINE_SYNC); opcode++) begin
-      run_command(8'(opcode), 16'('h5a00 + 16 * round + opcode), args, CODE_NOT_BUILT, $sformatf(
-                  "opcode 0x%02x, argument set %0d", opcode, round), entry);
+    foreach (sa_opcodes[k]) begin
+      run_command(sa_opcodes[k], 16'('h5a00 + 16 * round + sa_opcodes[k]), args,
+                  sa_code_unused(sa_opcodes[k], args), $sformatf(
+                  "opcode 0x%02x, argument set %0d", sa_opcodes[k], round), entry);
     end
   end
+  if (NumSas < 2 ** SaIndexWidth) begin
+    run_command(OP_SA_ADD, 16'h5a40, sa_add_args(SaIndexWidth'(NumSas), 1'b0), CODE_BAD_ID,
+                "SA_ADD index past the table", entry);
+    args = '0;
+    args[0] = 32'(NumSas) << 8;
+    run_command(OP_SA_READ, 16'h5a41, args, CODE_BAD_ID, "SA_READ index past the table", entry);
+  end
+  args = sa_add_args(14'd5, 1'b1);
+  args[2][16] = 1'b1;
+  run_command(OP_SA_ADD, 16'h5a42, args, DualStack ? CODE_ENGINE_NOT_SYNCED : CODE_BAD_FIELD,
+              "SA_ADD inbound IPv6 before ENGINE_SYNC", entry);
+  expect_status(StatusIdle, "STATUS after the refused SA commands");
+
+  // ENGINE_SYNC takes no arguments, then one SA through its life
+  foreach (args[word]) args[word] = 32'hffff_ffff;
+  run_command(OP_ENGINE_SYNC, 16'h5a50, args, CODE_OK, "ENGINE_SYNC, argument words all ones", entry);
+  args = sa_add_args(14'd5, 1'b1);
+  args[2][16] = 1'b1;
+  run_command(OP_SA_ADD, 16'h5a51, args, DualStack ? CODE_OK : CODE_BAD_FIELD,
+              "SA_ADD inbound IPv6 after ENGINE_SYNC", entry);
+  run_command(OP_SA_ADD, 16'h5a52, sa_add_args(14'd5, 1'b0), CODE_OK, "SA_ADD outbound 5", entry);
+  check(entry[2][21:0] == {14'd5, 8'd0}, $sformatf(
+        "SA_ADD returned handle 0x%06x, expected index 5 generation 0", entry[2][21:0]));
+  run_command(OP_SA_ADD, 16'h5a53, sa_add_args(14'd5, 1'b0), CODE_ID_IN_USE, "SA_ADD of an index in use",
+              entry);
+  args = '0;
+  args[0] = {10'h0, 14'd5, 8'd1};
+  run_command(OP_SA_READ, 16'h5a54, args, CODE_STALE_HANDLE, "SA_READ of a stale generation", entry);
+  run_command(OP_SA_MODIFY, 16'h5a55, args, CODE_STALE_HANDLE, "SA_MODIFY of a stale generation",
+              entry);
+  run_command(OP_SA_DELETE, 16'h5a56, args, CODE_STALE_HANDLE, "SA_DELETE of a stale generation",
+              entry);
+  args[0] = {10'h0, 14'd5, 8'd0};
+  run_command(OP_SA_READ, 16'h5a57, args, CODE_OK, "SA_READ page 0", entry);
+  check(entry[2][31:28] == 4'b1000 && entry[2][7:0] == 0 && entry[4] == 0 && entry[5] == 0,
+        $sformatf("SA_READ page 0 of a new outbound SA: 0x%08x, numbers 0x%08x 0x%08x", entry[2],
+                  entry[4], entry[5]));
+  run_command(OP_SA_DELETE, 16'h5a58, args, CODE_OK, "SA_DELETE", entry);
+  run_command(OP_SA_READ, 16'h5a59, args, CODE_STALE_HANDLE, "SA_READ after SA_DELETE", entry);
   expect_status(StatusIdle, "STATUS after the SA opcodes");
 endtask
 
@@ -85,6 +130,7 @@ task automatic test_check_policy_add();
   evq_words_t entry;
 
   start_dut();
+  add_policy_sa(16'h0a00);
   base = policy_args(Id, ACTION_PROTECT);
 
   args = base;
@@ -148,8 +194,42 @@ task automatic test_check_policy_add();
   run_command(OP_POLICY_ADD, 16'h0a13, args, CODE_ID_IN_USE, "POLICY_ADD id in use, bits 15:12 set",
               entry);
 
+  // SA handle of an outbound protect policy, checked after the id
+  run_command(OP_SA_ADD, 16'h0a20, sa_add_args(PolicySaIndex + 1, 1'b1), CODE_OK, "SA_ADD inbound",
+              entry);
+  args = base;
+  args[3] = 32'(sa_handle_t'{index: PolicySaIndex, gen: 8'd1});
+  run_command(OP_POLICY_ADD, 16'h0a21, args, CODE_ID_IN_USE, "POLICY_ADD id in use, stale SA handle",
+              entry);
+  args[0][11:0] = Id + 1;
+  run_command(OP_POLICY_ADD, 16'h0a22, args, CODE_STALE_HANDLE, "POLICY_ADD stale SA generation",
+              entry);
+  args[3] = 32'(sa_handle_t'{index: PolicySaIndex + 2, gen: 8'd0});
+  run_command(OP_POLICY_ADD, 16'h0a23, args, CODE_STALE_HANDLE, "POLICY_ADD SA index not in use",
+              entry);
+  args[3] = 32'(sa_handle_t'{index: PolicySaIndex + 1, gen: 8'd0});
+  run_command(OP_POLICY_ADD, 16'h0a24, args, CODE_WRONG_DIRECTION, "POLICY_ADD naming an inbound SA",
+              entry);
+  args[0][17:16] = 2'd3;
+  run_command(OP_POLICY_ADD, 16'h0a25, args, CODE_BAD_FIELD,
+              "POLICY_ADD action 3 naming an inbound SA", entry);
+  expect_policy_absent(Id + 1, "after the refused SA handles");
+
+  // the handle of any other policy is stored as given
+  args[0][17:16] = ACTION_BYPASS;
+  run_command(OP_POLICY_ADD, 16'h0a26, args, CODE_OK, "POLICY_ADD outbound bypass naming an inbound SA",
+              entry);
+  args = base;
+  args[0][11:0] = Id + 2;
+  args[0][20] = 1'b1;
+  args[3] = 32'(sa_handle_t'{index: PolicySaIndex + 2, gen: 8'd7});
+  run_command(OP_POLICY_ADD, 16'h0a27, args, CODE_OK, "POLICY_ADD inbound protect, SA not in use",
+              entry);
+
   run_command(OP_ABORT, 16'h0a1f, '0, CODE_OK, "ABORT", entry);
   expect_policy_absent(Id, "after ABORT");
+  expect_policy_absent(Id + 1, "after ABORT");
+  expect_policy_absent(Id + 2, "after ABORT");
   expect_status(StatusIdle, "STATUS after ABORT");
 endtask
 
@@ -179,6 +259,7 @@ task automatic test_check_policy_modify();
               "POLICY_DELETE of an absent id", entry);
   expect_policy_absent(Id, "after the refused modifies");
 
+  add_policy_sa(16'h0b0e);
   run_command(OP_POLICY_ADD, 16'h0b10, policy_args(Id, ACTION_PROTECT), CODE_OK, "POLICY_ADD",
               entry);
   run_command(OP_POLICY_MODIFY, 16'h0b11, modify_args(Id, 2'd3, ChangeAction), CODE_BAD_FIELD,
@@ -191,6 +272,33 @@ task automatic test_check_policy_modify();
   check(!entry[2][31], $sformatf("staged policy present in the committed epoch: 0x%08x", entry[2]));
   check(entry[4][31] && entry[4][25:24] == ACTION_DISCARD, $sformatf(
         "staged copy 0x%08x, expected present with action discard", entry[4]));
+
+  // SA handle checks, only where the policy ends up outbound protect and the command
+  // sets its action or handle; modify_args names an SA not in use
+  run_command(OP_POLICY_MODIFY, 16'h0b20, modify_args(Id, ACTION_PROTECT, ChangeSa), CODE_OK,
+              "POLICY_MODIFY SA handle of a discard policy", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b21, modify_args(Id, ACTION_PROTECT, ChangeAction),
+              CODE_STALE_HANDLE, "POLICY_MODIFY to protect with a stale SA handle", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b22, modify_args(Id, ACTION_PROTECT, ChangePriority), CODE_OK,
+              "POLICY_MODIFY priority of a discard policy", entry);
+  run_command(OP_SA_ADD, 16'h0b23, sa_add_args(PolicySaIndex + 1, 1'b1), CODE_OK, "SA_ADD inbound",
+              entry);
+  args = modify_args(Id, ACTION_PROTECT, ChangeAction | ChangeSa);
+  args[3] = 32'(sa_handle_t'{index: PolicySaIndex + 1, gen: 8'd0});
+  run_command(OP_POLICY_MODIFY, 16'h0b24, args, CODE_WRONG_DIRECTION,
+              "POLICY_MODIFY to protect naming an inbound SA", entry);
+  args[3] = 32'(PolicySa);
+  run_command(OP_POLICY_MODIFY, 16'h0b25, args, CODE_OK, "POLICY_MODIFY to protect naming its SA",
+              entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b26, modify_args(Id, ACTION_PROTECT, ChangePriority), CODE_OK,
+              "POLICY_MODIFY priority of a protect policy, SA handle word not taken", entry);
+  run_command(OP_POLICY_MODIFY, 16'h0b27, modify_args(Id, ACTION_PROTECT, ChangeSa),
+              CODE_STALE_HANDLE, "POLICY_MODIFY of a protect policy to a stale SA handle", entry);
+  run_command(OP_POLICY_READ, 16'h0b28, id_args(Id), CODE_OK, "POLICY_READ after the SA changes",
+              entry);
+  check(entry[4][31] && entry[4][25:24] == ACTION_PROTECT && entry[5][21:0] == 22'(PolicySa),
+        $sformatf("staged copy 0x%08x 0x%08x, expected protect naming SA 0x%06x", entry[4],
+                  entry[5], 22'(PolicySa)));
 
   run_command(OP_ABORT, 16'h0b1f, '0, CODE_OK, "ABORT", entry);
   expect_policy_absent(Id, "after ABORT");
@@ -315,8 +423,10 @@ task automatic test_batch_failed();
   // refusals of commands that stage nothing leave the batch alone
   push_expect(8'h0a, 16'h0e20);
   expect_completion(8'h0a, 16'h0e20, CODE_BAD_OPCODE, "undefined opcode", entry);
-  push_expect(OP_SA_ADD, 16'h0e21);
-  expect_completion(OP_SA_ADD, 16'h0e21, CODE_NOT_BUILT, "SA_ADD", entry);
+  run_command(OP_SA_ADD, 16'h0e21, sa_add_args(14'd13, 1'b0), CODE_ENGINE_NOT_SYNCED,
+              "SA_ADD before ENGINE_SYNC", entry);
+  run_command(OP_SA_READ, 16'h0e26, id_args(12'd0), CODE_STALE_HANDLE, "SA_READ of an unused SA",
+              entry);
   run_command(OP_TUPLE_SET, 16'h0e22, tuple_args(3'd2, 33, 0, 0, 0, 0), CODE_BAD_FIELD,
               "TUPLE_SET length 33", entry);
   run_command(OP_SLOT_CLEAR, 16'h0e23, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD,

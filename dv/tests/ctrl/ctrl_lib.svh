@@ -28,9 +28,6 @@ localparam int unsigned IrqEvqNonempty = 0;
 localparam int unsigned IrqCmdOverflow = 1;
 localparam int unsigned IrqEventDropped = 2;
 
-localparam logic [1:0] RespOkay = 2'b00;
-localparam logic [1:0] RespSlvErr = 2'b10;
-
 localparam logic [31:0] ExpectedId = {16'h5350, 8'h01, 7'h00, DualStack};
 localparam logic [31:0] ExpectedConfig = {
   15'h0, DualStack, 4'h0, 4'($clog2(NumSas)), 4'($clog2(NumPolicies)), 4'($clog2(BankRows))
@@ -43,44 +40,6 @@ localparam longint unsigned CommandTimeout = SweepLimit + 4096;
 
 typedef logic [NumArgs-1:0][31:0] cmd_args_t;
 typedef logic [NumHeadWords-1:0][31:0] evq_words_t;
-
-string test_name = "";
-int unsigned error_count = 0;
-string first_error = "";
-bit test_done = 1'b0;
-
-// -----------------------------------------------------------------------------
-// Verdicts
-// -----------------------------------------------------------------------------
-
-function automatic void note_error(input string message);
-  if (test_done) return;
-  if (error_count == 0) first_error = message;
-  error_count++;
-  $display("[%0t] ERROR %s: %s", $time, test_name, message);
-endfunction
-
-function automatic void check(input bit condition, input string message);
-  if (!condition) note_error(message);
-endfunction
-
-task automatic finish_test();
-  if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
-  test_done = 1'b1;
-  if (error_count == 0) begin
-    $display("PASS %s", test_name);
-    $finish;
-  end else begin
-    $display("FAIL %s: %s", test_name, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, error_count);
-  end
-endtask
-
-// stop at once when going on would only pile up follow-on errors
-task automatic fail_now(input string message);
-  note_error(message);
-  finish_test();
-endtask
 
 // -----------------------------------------------------------------------------
 // Bus access
@@ -408,6 +367,47 @@ endtask
 // Command arguments
 // -----------------------------------------------------------------------------
 
+// Outbound protect policies name this SA, added by add_policy_sa. Generations
+// restart at 0 with the sweep, so the handle is the same after every reset.
+localparam logic [SaIndexWidth-1:0] PolicySaIndex = SaIndexWidth'(12'h123);
+localparam sa_handle_t PolicySa = '{index: PolicySaIndex, gen: '0};
+
+// SA_ADD of an SA with no limits; an inbound one gets a fixed key
+function automatic cmd_args_t sa_add_args(input logic [SaIndexWidth-1:0] index, input bit inbound);
+  cmd_args_t args = '0;
+  args[0] = 32'(index) | (32'(inbound) << 16);
+  if (inbound) begin
+    args[1] = 32'h0000_1001;
+    args[2] = 32'h0000_0005;
+    args[4] = 32'h0a00_0001;
+  end
+  return args;
+endfunction
+
+// Completion of an SA command while no SA is in use, in the order of its checks.
+// SA_ADD reaches the SA hash only once ENGINE_SYNC ran, which these tests never do.
+function automatic logic [7:0] sa_code_unused(input logic [7:0] opcode, input cmd_args_t args);
+  case (opcode)
+    OP_SA_ADD: begin
+      if (args[0][13:0] >= NumSas) return CODE_BAD_ID;
+      if (args[0][16] && args[2][16] && !DualStack) return CODE_BAD_FIELD;
+      return CODE_ENGINE_NOT_SYNCED;
+    end
+    OP_ENGINE_SYNC: return CODE_OK;
+    default: return args[0][21:8] >= NumSas ? CODE_BAD_ID : CODE_STALE_HANDLE;
+  endcase
+endfunction
+
+// ENGINE_SYNC and the SA of policy_args, from tag onwards
+task automatic add_policy_sa(input logic [15:0] tag);
+  evq_words_t entry;
+  run_command(OP_ENGINE_SYNC, tag, '0, CODE_OK, "ENGINE_SYNC", entry);
+  run_command(OP_SA_ADD, tag + 1, sa_add_args(PolicySaIndex, 1'b0), CODE_OK, "SA_ADD of the policies' SA",
+              entry);
+  check(entry[2][21:0] == 22'(PolicySa), $sformatf(
+        "SA_ADD returned handle 0x%06x, expected 0x%06x", entry[2][21:0], 22'(PolicySa)));
+endtask
+
 // A protect policy matching one IPv4 host pair and one port pair. The second words
 // of each address field are filled, which gw4 must ignore.
 function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:0] action);
@@ -415,7 +415,7 @@ function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:
   args[0]  = 32'(id) | (32'(action) << 16);
   args[1]  = 32'h0000_0100;
   args[2]  = {8'h0, 8'd17, 4'h0, 12'h005};
-  args[3]  = {10'h0, 14'h0123, 8'h01};
+  args[3]  = 32'(PolicySa);
   args[4]  = {16'd5000, 16'd5000};
   args[5]  = {16'd500, 16'd500};
   args[6]  = 32'h0a00_0001;
@@ -448,22 +448,3 @@ task automatic expect_policy_absent(input logic [11:0] id, input string what);
         entry[4]
         ));
 endtask
-
-// -----------------------------------------------------------------------------
-// Stimulus randomness
-// -----------------------------------------------------------------------------
-
-// xorshift32, so both simulators see the same stimulus for a seed
-logic [31:0] random_state = 32'h1;
-
-function automatic logic [31:0] random_word();
-  if (random_state == 0) random_state = 32'h2545_f491;
-  random_state ^= random_state << 13;
-  random_state ^= random_state >> 17;
-  random_state ^= random_state << 5;
-  return random_state;
-endfunction
-
-function automatic int unsigned random_below(input int unsigned limit);
-  return random_word() % limit;
-endfunction

@@ -1,24 +1,27 @@
 // Command and completion queues, their limits and the interrupt
 
-// expected completion of an opcode that leaves every table alone
-function automatic logic [7:0] simple_code(input logic [7:0] opcode);
+// expected completion of an opcode that leaves every table alone, with the
+// argument words it was pushed with
+function automatic logic [7:0] simple_code(input logic [7:0] opcode, input cmd_args_t args);
   if (opcode == OP_NOP) return CODE_OK;
-  if (opcode inside {[OP_SA_ADD : OP_ENGINE_SYNC]}) return CODE_NOT_BUILT;
+  if (opcode inside {[OP_SA_ADD : OP_SA_MODIFY]}) return sa_code_unused(opcode, args);
   return CODE_BAD_OPCODE;
 endfunction
 
 function automatic bit opcode_defined(input logic [7:0] opcode);
-  return opcode <= OP_SLOT_CLEAR || opcode inside {[OP_SA_ADD : OP_ENGINE_SYNC]};
+  return opcode <= OP_SLOT_CLEAR || opcode inside {[OP_SA_ADD : OP_SA_MODIFY]};
 endfunction
 
-// NOP, an SA opcode or an undefined one
+// NOP, an SA opcode other than ENGINE_SYNC or an undefined one. Without ENGINE_SYNC
+// no SA is ever added, so every SA command is refused and changes nothing.
 function automatic logic [7:0] random_simple_opcode();
   logic [7:0] opcode;
+  logic [7:0] sa_opcodes[4] = '{OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_SA_MODIFY};
   case (random_below(
       3
   ))
     0: return OP_NOP;
-    1: return 8'(OP_SA_ADD) + 8'(random_below(4));
+    1: return sa_opcodes[random_below(4)];
     default: begin
       do opcode = 8'(random_word()); while (opcode_defined(opcode));
       return opcode;
@@ -156,7 +159,7 @@ task automatic test_evq_order();
       logic [ 7:0] opcode = random_simple_opcode();
       logic [15:0] tag = 16'(random_word());
       push_expect(opcode, tag);
-      expected.push_back({opcode, simple_code(opcode), tag});
+      expected.push_back({opcode, simple_code(opcode, '0), tag});
       pushed++;
     end
 
@@ -217,7 +220,7 @@ task automatic test_evq_empty();
   expect_evq_empty("after the sweep");
 
   foreach (args[word]) args[word] = 32'hffff_ffff;
-  run_command(OP_ENGINE_SYNC, 16'hffff, args, CODE_NOT_BUILT, "ENGINE_SYNC", entry);
+  run_command(OP_SA_MODIFY, 16'hffff, args, sa_code_unused(OP_SA_MODIFY, args), "SA_MODIFY", entry);
   expect_evq_empty("after popping a completion with many bits set");
 
   // a completion with result data

@@ -94,7 +94,7 @@ task automatic random_push();
     model_write(addr, data, 4'hf);
   end
   push_expect(opcode, tag);
-  model_expected.push_back({opcode, simple_code(opcode), tag});
+  model_expected.push_back({opcode, simple_code(opcode, model_args), tag});
 endtask
 
 task automatic random_levels();

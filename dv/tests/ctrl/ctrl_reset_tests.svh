@@ -100,7 +100,7 @@ task automatic test_init_commands();
   evq_words_t entry;
 
   opcodes = '{OP_NOP, 8'h0a, OP_SA_READ, OP_COMMIT, OP_NOP};
-  codes   = '{CODE_OK, CODE_BAD_OPCODE, CODE_NOT_BUILT, CODE_OK, CODE_OK};
+  codes   = '{CODE_OK, CODE_BAD_OPCODE, CODE_STALE_HANDLE, CODE_OK, CODE_OK};
 
   reset_dut();
   foreach (opcodes[index]) begin
@@ -149,10 +149,6 @@ always @(negedge clk) begin
     if (!rst_n && (ob_req_ready !== 1'b0 || ib_req_ready !== 1'b0)) begin
       note_error("selector ready not low during reset");
     end
-    if (sa_req_ready !== 1'b0) note_error("sa_req_ready_o not low, the SA channel is not built");
-    if (commit_req_ready !== 1'b0) begin
-      note_error("commit_req_ready_o not low, the commit channel is not built");
-    end
     if (rst_n && ob_req_valid && ob_req_ready === 1'b1 && !ob_accepted) begin
       ob_accepted = 1'b1;
       ob_accept_cycle = cycle;
@@ -166,8 +162,8 @@ end
 
 // one lookup per channel, dropped after its transfer
 always @(posedge clk) begin
-  if (ob_accepted) ob_req_valid <= 1'b0;
-  if (ib_accepted) ib_req_valid <= 1'b0;
+  if (ob_accepted) ob_direct_valid <= 1'b0;
+  if (ib_accepted) ib_direct_valid <= 1'b0;
 end
 
 function automatic sel_req_t lookup(input logic [15:0] tag);
@@ -203,10 +199,10 @@ task automatic ready_round(input int unsigned round, input bit cut_sweep);
   ob_accepted = 1'b0;
   ib_accepted = 1'b0;
   @(posedge clk);
-  ob_req <= lookup(16'(16'h0b00 + round));
-  ib_req <= lookup(16'(16'h1b00 + round));
-  ob_req_valid <= 1'b1;
-  ib_req_valid <= 1'b1;
+  ob_direct_req <= lookup(16'(16'h0b00 + round));
+  ib_direct_req <= lookup(16'(16'h1b00 + round));
+  ob_direct_valid <= 1'b1;
+  ib_direct_valid <= 1'b1;
   repeat (8) @(posedge clk);
   rst_n <= 1'b1;
   release_cycle = cycle;
@@ -272,10 +268,10 @@ task automatic lookup_before_reset();
   ob_accepted = 1'b0;
   ib_accepted = 1'b0;
   @(posedge clk);
-  ob_req <= lookup(16'h0bee);
-  ib_req <= lookup(16'h1bee);
-  ob_req_valid <= 1'b1;
-  ib_req_valid <= 1'b1;
+  ob_direct_req <= lookup(16'h0bee);
+  ib_direct_req <= lookup(16'h1bee);
+  ob_direct_valid <= 1'b1;
+  ib_direct_valid <= 1'b1;
   deadline = cycle + 64;
   while (!(ob_accepted && ib_accepted) && cycle < deadline) @(posedge clk);
   check(ob_accepted && ib_accepted, "lookups not taken after the sweep");
@@ -283,9 +279,9 @@ task automatic lookup_before_reset();
 endtask
 
 task automatic test_ready_init();
+  direct_requests = 1'b1;
   ready_test_on = 1'b1;
-  sa_req_valid = 1'b1;
-  commit_req_valid = 1'b1;
+  sa_hold_valid = 1'b1;
   ready_round(0, 1'b0);
   lookup_before_reset();
   ready_round(1, 1'b1);

@@ -1,5 +1,5 @@
-// Classifier testbench of sme_top, test picked with +test=NAME
-module tb_cls;
+// Top-level testbench of sme_top, test picked with +test=NAME
+module tb_top;
 
   // The clock and reset delays need nanoseconds in every simulator.
   timeunit 1ns; timeprecision 1ps;
@@ -10,6 +10,9 @@ module tb_cls;
 
   localparam int unsigned ChannelOut = 0;
   localparam int unsigned ChannelIn = 1;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -58,17 +61,37 @@ module tb_cls;
   logic               ib_res_ready;
   sel_res_t           ib_res;
 
-  // SA and commit channels stay idle
-  logic               sa_req_valid = 1'b0;
-  logic               sa_req_ready;
-  sa_req_t            sa_req = '0;
-  logic               sa_res_valid;
-  sa_res_t            sa_res;
-  logic               commit_req_valid = 1'b0;
-  logic               commit_req_ready;
-  commit_req_t        commit_req = '0;
-  logic               commit_rsp_valid;
-  commit_rsp_t        commit_rsp;
+  // A test can drive the request lines itself instead of through the drivers,
+  // for example to hold valid high through a reset, which the drivers never do.
+  bit                 direct_requests = 1'b0;
+  logic               ob_direct_valid = 1'b0;
+  sel_req_t           ob_direct_req = '0;
+  logic               ib_direct_valid = 1'b0;
+  sel_req_t           ib_direct_req = '0;
+  logic               ob_drive_valid;
+  sel_req_t           ob_drive_req;
+  logic               ib_drive_valid;
+  sel_req_t           ib_drive_req;
+
+  assign ob_req_valid = direct_requests ? ob_direct_valid : ob_drive_valid;
+  assign ob_req       = direct_requests ? ob_direct_req : ob_drive_req;
+  assign ib_req_valid = direct_requests ? ib_direct_valid : ib_drive_valid;
+  assign ib_req       = direct_requests ? ib_direct_req : ib_drive_req;
+
+  // SA and commit channels, driven and checked in tb_top_sa.svh
+  wire                sa_req_valid;
+  wire                sa_req_ready;
+  wire sa_req_t       sa_req;
+  wire                sa_res_valid;
+  wire                sa_res_ready;
+  wire sa_res_t       sa_res;
+  wire                commit_req_valid;
+  wire                commit_req_ready;
+  wire commit_req_t   commit_req;
+  wire                commit_rsp_valid;
+  wire                commit_rsp_ready;
+  wire commit_rsp_t   commit_rsp;
+
   logic               irq;
 
   sme_top dut (
@@ -109,13 +132,13 @@ module tb_cls;
       .sa_req_ready_o    (sa_req_ready),
       .sa_req_i          (sa_req),
       .sa_res_valid_o    (sa_res_valid),
-      .sa_res_ready_i    (1'b1),
+      .sa_res_ready_i    (sa_res_ready),
       .sa_res_o          (sa_res),
       .commit_req_valid_i(commit_req_valid),
       .commit_req_ready_o(commit_req_ready),
       .commit_req_i      (commit_req),
       .commit_rsp_valid_o(commit_rsp_valid),
-      .commit_rsp_ready_i(1'b1),
+      .commit_rsp_ready_i(commit_rsp_ready),
       .commit_rsp_o      (commit_rsp),
       .irq_o             (irq)
   );
@@ -147,17 +170,17 @@ module tb_cls;
   sme_sel_driver ob_driver (
       .clk_i  (clk),
       .rst_ni (rst_n),
-      .valid_o(ob_req_valid),
+      .valid_o(ob_drive_valid),
       .ready_i(ob_req_ready),
-      .req_o  (ob_req)
+      .req_o  (ob_drive_req)
   );
 
   sme_sel_driver ib_driver (
       .clk_i  (clk),
       .rst_ni (rst_n),
-      .valid_o(ib_req_valid),
+      .valid_o(ib_drive_valid),
       .ready_i(ib_req_ready),
-      .req_o  (ib_req)
+      .req_o  (ib_drive_req)
   );
 
   sme_sel_sink ob_sink (
@@ -177,7 +200,123 @@ module tb_cls;
   );
 
   // ---------------------------------------------------------------------------
-  // Scoreboard
+  // Verdict
+  // ---------------------------------------------------------------------------
+
+  string test_name = "";
+  int unsigned seed = 1;
+  int unsigned error_count = 0;
+  string first_error = "";
+  bit test_done = 1'b0;
+
+  // At time 0 the process of the named test claims it once test_started is set, and
+  // a name that nobody claims is unknown. An area that dispatches from one process
+  // counts itself in test_areas and declines the names it does not own.
+  bit test_started = 1'b0;
+  int unsigned test_claims = 0;
+  int unsigned test_areas = 0;
+  int unsigned test_declines = 0;
+
+  // The model scoreboard runs only for tests that keep the model informed. An area
+  // counts itself in at time 0 and out again when it declines the test.
+  int unsigned model_users = 0;
+
+  function automatic void note_error(input string message);
+    if (test_done) return;
+    if (error_count == 0) first_error = message;
+    error_count++;
+    if (error_count <= 20) $display("[%0t] ERROR %s: %s", $time, test_name, message);
+  endfunction
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) note_error(message);
+  endfunction
+
+  function automatic void figure(input string name, input string value);
+    $display("FIGURE %s %s", name, value);
+  endfunction
+
+  function automatic void decline_test();
+    test_declines++;
+  endfunction
+
+  function automatic void claim_test();
+    test_claims++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Randomness
+  // ---------------------------------------------------------------------------
+
+  // xorshift32, so both simulators see the same stimulus for a seed
+  logic [31:0] random_state = 32'h1;
+
+  function automatic logic [31:0] random_word();
+    if (random_state == 0) random_state = 32'h2545_f491;
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_below(input int unsigned limit);
+    return limit == 0 ? 0 : random_word() % limit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus and channel checks
+  // ---------------------------------------------------------------------------
+
+  // AXI responses hold until taken, and the only error is SLVERR
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
+  else note_error("B response changed before its handshake");
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
+  else note_error("R response changed before its handshake");
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RespOkay || bresp == RespSlvErr)
+  else note_error($sformatf("bresp %b", bresp));
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rresp == RespOkay)
+  else note_error($sformatf("rresp %b on a read", rresp));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {awready, wready, bvalid, arready, rvalid, irq}
+  ))
+  else note_error("AXI handshake or irq_o unknown");
+
+  // Every selector result answers an accepted request, in order and with its tag.
+  logic [TagWidth-1:0] ob_tags[$];
+  logic [TagWidth-1:0] ib_tags[$];
+  int unsigned ob_results = 0;
+  int unsigned ib_results = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ob_tags.delete();
+      ib_tags.delete();
+      if (ob_res_valid === 1'b1 || ib_res_valid === 1'b1) note_error("result valid in reset");
+      if (ob_req_ready === 1'b1 || ib_req_ready === 1'b1) note_error("request ready in reset");
+    end else begin
+      if (ob_req_valid && ob_req_ready === 1'b1) ob_tags.push_back(ob_req.tag);
+      if (ib_req_valid && ib_req_ready === 1'b1) ib_tags.push_back(ib_req.tag);
+      if (ob_res_valid === 1'b1 && ob_res_ready) begin
+        ob_results++;
+        if (ob_tags.size() == 0) note_error("outbound result without a request");
+        else if (ob_res.tag !== ob_tags.pop_front()) note_error("outbound result tag out of order");
+      end
+      if (ib_res_valid === 1'b1 && ib_res_ready) begin
+        ib_results++;
+        if (ib_tags.size() == 0) note_error("inbound result without a request");
+        else if (ib_res.tag !== ib_tags.pop_front()) note_error("inbound result tag out of order");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model scoreboard
   // ---------------------------------------------------------------------------
 
   // Every accepted lookup waits in flight for its result, then for the model to
@@ -284,20 +423,21 @@ module tb_cls;
     end
   endfunction
 
+  // An outbound protect match also takes the next number of its SA, so each lookup
+  // is tried against its lists in order and allocates from the first that agrees.
   function automatic void verify_results();
     lookup_t lookup;
+    sel_res_t expected;
     bit found;
     for (int unsigned channel = 0; channel < 2; channel++) begin
       while (unverified[channel].size() != 0 && unverified[channel][0].newest <= ref_version) begin
         lookup = unverified[channel].pop_front();
         found  = 1'b0;
-        for (int unsigned version = lookup.oldest; version <= lookup.newest; version++) begin
-          if (ref_have_version(
-                  version
-              ) && ref_classify(
-                  version, dir_e'(channel), lookup.req
-              ) == lookup.res) begin
-            found = 1'b1;
+        for (int unsigned version = lookup.oldest; version <= lookup.newest && !found; version++) begin
+          if (ref_have_version(version)) begin
+            found = ref_sa_outbound_match(dir_e'(channel), ref_classify(version, dir_e'(channel),
+                                                                        lookup.req), lookup.res,
+                                          lookup.req.length, lookup.accept_cycle, expected);
           end
         end
         checked[channel]++;
@@ -357,6 +497,15 @@ module tb_cls;
     return fields;
   endfunction
 
+  // expected result of a lookup, with the number its SA would allocate now
+  function automatic sel_res_t expected_result(input int unsigned version, input int unsigned channel,
+                                               input sel_req_t req);
+    sel_res_t expected;
+    void'(ref_sa_outbound_match(dir_e'(channel), ref_classify(version, dir_e'(channel), req), '0,
+                                req.length, cycle, expected));
+    return expected;
+  endfunction
+
   function automatic void report_mismatch(input int unsigned channel, input lookup_t lookup);
     string text;
     string fields;
@@ -364,7 +513,7 @@ module tb_cls;
     sel_res_t expected;
     for (int unsigned version = lookup.oldest; version <= lookup.newest; version++) begin
       if (!ref_have_version(version)) continue;
-      expected = ref_classify(version, dir_e'(channel), lookup.req);
+      expected = expected_result(version, channel, lookup.req);
       fields   = result_diff(lookup.res, expected);
       if (closest == "" || fields.len() < closest.len()) closest = fields;
     end
@@ -380,11 +529,11 @@ module tb_cls;
             lookup.res
         ),
         result_text(
-            ref_classify(lookup.oldest, dir_e'(channel), lookup.req)
+            expected_result(lookup.oldest, channel, lookup.req)
         )
     );
     if (lookup.newest != lookup.oldest) begin
-      text = {text, " or ", result_text(ref_classify(lookup.newest, dir_e'(channel), lookup.req))};
+      text = {text, " or ", result_text(expected_result(lookup.newest, channel, lookup.req))};
     end
     closest = $sformatf(
         "%s %s result differs in%s",
@@ -428,22 +577,17 @@ module tb_cls;
   endfunction
 
   always @(negedge clk) begin
-    if (!rst_n) begin
-      if (ob_res_valid === 1'b1 || ib_res_valid === 1'b1) note_error("result valid in reset");
-      if (ob_req_ready === 1'b1 || ib_req_ready === 1'b1) note_error("request ready in reset");
-    end else begin
-      check_wheel();
-      sample_channel(ChannelOut, ob_req_valid, ob_req_ready, ob_req, ob_res_valid, ob_res_ready,
-                     ob_res);
-      sample_channel(ChannelIn, ib_req_valid, ib_req_ready, ib_req, ib_res_valid, ib_res_ready,
-                     ib_res);
-      if (sa_req_ready !== 1'b0) note_error("sa_req_ready_o high, the SA channel is not built");
-      if (commit_req_ready !== 1'b0) note_error("commit_req_ready_o high, not built");
-      if (sa_res_valid !== 1'b0) note_error("SA result valid, the SA channel is not built");
-      if (commit_rsp_valid !== 1'b0) note_error("commit response valid, not built");
+    if (model_users != 0) begin
+      if (rst_n) begin
+        check_wheel();
+        sample_channel(ChannelOut, ob_req_valid, ob_req_ready, ob_req, ob_res_valid, ob_res_ready,
+                       ob_res);
+        sample_channel(ChannelIn, ib_req_valid, ib_req_ready, ib_req, ib_res_valid, ib_res_ready,
+                       ib_res);
+      end
+      verify_results();
+      if (cycle % 256 == 0) prune_snapshots();
     end
-    verify_results();
-    if (cycle % 256 == 0) prune_snapshots();
   end
 
   // The reset loses every lookup in flight. Results already taken are checked now
@@ -460,12 +604,52 @@ module tb_cls;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Tests
+  // Start, watchdog and tests
   // ---------------------------------------------------------------------------
 
-  `include "cls_lib.svh"
-  `include "cls_directed_tests.svh"
-  `include "cls_load_tests.svh"
+  task automatic finish_test();
+    if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
+    if (ob_sink.errors != 0) note_error({"outbound result channel: ", ob_sink.first_error});
+    if (ib_sink.errors != 0) note_error({"inbound result channel: ", ib_sink.first_error});
+    if (model_users != 0) begin
+      $display(
+          "%0d cycles, lookups accepted %0d %0d, results %0d %0d (%0d %0d after exactly %0d cycles), checked %0d %0d (%0d matched, %0d no match, %0d during a commit), %0d dropped by resets",
+          cycle, accepted[0], accepted[1], results[0], results[1], on_time[0], on_time[1],
+          LookupLatency, checked[0], checked[1], matched_results, no_match_results, during_commit,
+          dropped_at_reset);
+      if (in_flight[0].size() + in_flight[1].size() + unverified[0].size() +
+          unverified[1].size() != 0) begin
+        note_error($sformatf(
+                   "%0d lookups not checked at the end",
+                   in_flight[0].size() + in_flight[1].size() + unverified[0].size() +
+                                 unverified[1].size()
+                   ));
+      end
+      foreach (mismatch_kinds[kind]) $display("%0d mismatches: %s", mismatch_kinds[kind], kind);
+    end
+    test_done = 1'b1;
+    if (error_count == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", test_name, first_error);
+      $fatal(1, "%s failed with %0d errors", test_name, error_count);
+    end
+  endtask
+
+  // Stops the test from one place, because a task call is inlined wherever it is made.
+  bit stop_requested = 1'b0;
+
+  task automatic fail_now(input string message);
+    note_error(message);
+    stop_requested = 1'b1;
+    wait (test_done);
+  endtask
+
+  initial begin : stopper
+    wait (stop_requested);
+    finish_test();
+  end
 
   always @(posedge clk) begin
     if (cycle > max_cycles && !test_done) begin
@@ -473,10 +657,8 @@ module tb_cls;
     end
   end
 
-  initial begin
+  initial begin : start
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    trace_commands = $test$plusargs("trace");
-    void'($value$plusargs("command_timeout=%d", command_timeout));
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     random_state = seed;
     host.set_seed(seed);
@@ -485,34 +667,36 @@ module tb_cls;
     ob_sink.set_seed(seed * 7 + 3);
     ib_sink.set_seed(seed * 11 + 4);
     ref_reset();
+    // sme_top holds the SA units
+    ref_sa_built = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "unnamed";
       fail_now("no +test=NAME given");
     end
     $display("test %s seed %0d", test_name, seed);
+    test_started = 1'b1;
 
-    case (test_name)
-      "cls_port_ranges": test_port_ranges();
-      "cls_addr_range": test_addr_range();
-      "cls_cross_product": test_cross_product();
-      "cls_equal_priority": test_equal_priority();
-      "cls_apart": test_apart();
-      "cls_ib_rules": test_ib_rules();
-      "cls_batch_failed": test_batch_failed();
-      "cls_empty_commit": test_empty_commit();
-      "cls_tuple_set": test_tuple_set();
-      "cls_counters": test_counters();
-      "cls_random": test_random();
-      "cls_random_wildcard": test_random_wildcard();
-      "cls_churn": test_churn();
-      "cls_reset_traffic": test_reset_traffic();
-      "cls_throughput": test_throughput();
-      "cls_latency": test_latency();
-      "cls_stall": test_stall();
-      "cls_fill": test_fill();
-      default: fail_now("unknown test");
-    endcase
-    finish_test();
+    @(posedge clk);
+    if (test_claims + test_areas - test_declines == 0) fail_now("unknown test");
+    if (test_claims + test_areas - test_declines > 1) fail_now("test name claimed twice");
   end
+
+  // Runs one test in a process of its own. Verilator inlines every test task into the
+  // process that calls it, so one process calling all the tests becomes a single C++
+  // function too large to compile in reasonable time.
+`define TB_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      claim_test(); \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `include "tb_top_sa.svh"
+  `include "ctrl/ctrl_dispatch.svh"
+  `include "cls/cls_dispatch.svh"
+  `include "err/err_dispatch.svh"
 
 endmodule

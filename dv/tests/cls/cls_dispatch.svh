@@ -1,0 +1,45 @@
+// Classifier tests of tb_top
+
+if (1) begin : cls_area
+  `include "cls/cls_lib.svh"
+  `include "cls/cls_directed_tests.svh"
+  `include "cls/cls_load_tests.svh"
+  `include "cls/cls_case_tests.svh"
+  `include "cls/cls_renumber_tests.svh"
+  `include "cls/cls_family_tests.svh"
+
+  // The model scoreboard follows every classifier test from time 0.
+  function automatic void start_classifier_test();
+    model_users++;
+    trace_commands = $test$plusargs("trace");
+    void'($value$plusargs("command_timeout=%d", command_timeout));
+  endfunction
+
+`define CLS_TEST(NAME, CALL) `TB_TOP_TEST(NAME, begin start_classifier_test(); CALL; end)
+
+  `CLS_TEST("cls_port_ranges", test_port_ranges())
+  `CLS_TEST("cls_addr_range", test_addr_range())
+  `CLS_TEST("cls_cross_product", test_cross_product())
+  `CLS_TEST("cls_equal_priority", test_equal_priority())
+  `CLS_TEST("cls_apart", test_apart())
+  `CLS_TEST("cls_ib_rules", test_ib_rules())
+  `CLS_TEST("cls_batch_failed", test_batch_failed())
+  `CLS_TEST("cls_empty_commit", test_empty_commit())
+  `CLS_TEST("cls_tuple_set", test_tuple_set())
+  `CLS_TEST("cls_counters", test_counters())
+  `CLS_TEST("cls_random", test_random())
+  `CLS_TEST("cls_random_wildcard", test_random_wildcard())
+  `CLS_TEST("cls_churn", test_churn())
+  `CLS_TEST("cls_reset_traffic", test_reset_traffic())
+  `CLS_TEST("cls_throughput", test_throughput())
+  `CLS_TEST("cls_latency", test_latency())
+  `CLS_TEST("cls_stall", test_stall())
+  `CLS_TEST("cls_fill", test_fill())
+  `CLS_TEST("model_path_revisit", test_path_revisit())
+  `CLS_TEST("cls_renumber", test_renumber())
+  `CLS_TEST("cls_fill_host", test_fill_family(FamilyHost))
+  `CLS_TEST("cls_fill_subnet", test_fill_family(FamilySubnet))
+  `CLS_TEST("cls_fill_range", test_fill_family(FamilyRange))
+  `CLS_TEST("cls_cross_product_tuples", test_cross_product_tuples())
+  `CLS_TEST("cls_tuple_order", test_tuple_order())
+end

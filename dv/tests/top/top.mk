@@ -1,0 +1,48 @@
+# Top-level tests: one testbench, one file list and one Verilator build for every test area.
+# An area's fragment appends its runs to TOP_RUNS as TEST.SEED, and may set TOP_ARGS_TEST
+# (plusargs of every run of TEST) and TOP_VL_ARGS_TEST (added in Verilator only).
+
+TOP_FILES := dv/tests/top/top.f
+TOP_VL_DIR := $(BUILD_DIR)/top/verilator
+
+# The Verilator build depends on every file that the file lists name, through nested
+# -f lists, so that make refuses to start it while one of them is missing instead of
+# building from what a wildcard happens to find. Headers are found by directory.
+top_lists = $(1) $(foreach list,$(shell sed -n 's/^-f *//p' $(1) 2>/dev/null),$(call top_lists,$(list)))
+TOP_LISTS := $(call top_lists,$(TOP_FILES))
+TOP_SOURCES := $(TOP_LISTS) $(shell sed -n '/^[^-+/ ]/p' $(TOP_LISTS) 2>/dev/null) \
+  $(wildcard rtl/*/*.svh dv/tb/*.svh dv/tests/*/*.svh)
+
+top_test = $(basename $(1))
+top_seed = $(patsubst .%,%,$(suffix $(1)))
+top_args = +test=$(call top_test,$(1)) +seed=$(call top_seed,$(1)) $(TOP_ARGS_$(call top_test,$(1)))
+
+# The run lists are complete only once every fragment is read, so the group targets
+# expand them in the second phase.
+.SECONDEXPANSION:
+
+.PHONY: test-top test-top-sim test-top-vl
+
+test-top: test-top-sim test-top-vl
+test-top-sim: $$(addprefix test-top-sim-,$$(TOP_RUNS))
+test-top-vl: $$(addprefix test-top-vl-,$$(TOP_RUNS))
+
+test-top-sim-%:
+	$(call sim_test,$*_sim,$(TOP_FILES),tb_top,$(call top_seed,$*),$(call top_args,$*))
+
+# Verilator compiles its C++ with a make of its own, which under make -j joins the job
+# slots of the outer make and then waits behind every simulator run. This build is the
+# longest step of make ci, so its make is kept out of the slots and runs its own jobs.
+$(TOP_VL_DIR)/Vtb_top: VERILATOR := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
+$(TOP_VL_DIR)/Vtb_top: $(TOP_SOURCES)
+	$(call vl_build,$(TOP_VL_DIR),$(TOP_FILES),tb_top)
+
+test-top-vl-%: $(TOP_VL_DIR)/Vtb_top
+	$(call vl_test,$*_vl,$(TOP_VL_DIR),tb_top,$(call top_seed,$*),$(call top_args,$*) \
+	  $(TOP_VL_ARGS_$(call top_test,$*)))
+
+# The Verilator build is the longest step of make ci, so it goes first in the list and
+# starts with the first free job slot.
+TEST_TARGETS := $(TOP_VL_DIR)/Vtb_top $(TEST_TARGETS) test-top
+
+include dv/model/model.mk
