@@ -2,15 +2,59 @@
 Test plan
 =========
 
+Top-level testbench
+===================
+
+Every top-level test runs in one testbench, ``tb_top``. It holds the gw4 top, the AXI host
+model ``sme_axil_host``, a request driver ``sme_sel_driver`` and a result sink
+``sme_sel_sink`` on each selector channel, the bus and channel checks, the reference
+model's scoreboard and a cycle watchdog. Everything on the SA and commit channels is placed
+in ``dv/tb/tb_top_sa.svh``. A test is picked with ``+test=NAME`` and its random choices
+with ``+seed=N``. Every test ends with one line, ``PASS NAME`` or ``FAIL NAME: reason``, and
+a failing test also calls ``$fatal``. RTL assertions stay on.
+
+The tests are grouped in areas under ``dv/tests/``, one folder each: ``ctrl`` for the
+control path, ``cls`` for the classifier and ``sa`` for the SA side. An area's tests and
+helpers sit in a generate block of their own, opened in ``AREA_dispatch.svh``, so the
+areas can use the same helper names. Each test runs in a process of its own, written with
+the ``TB_TOP_TEST`` macro, which claims the test at time 0 when its name was given. An
+area can instead dispatch from one process and decline the names it does not own. A name
+that nobody claims fails as an unknown test. We keep one process per test because
+Verilator inlines a test's tasks into the process that calls them, and one process
+calling every test became a single C++ function that took most of the build time. The
+model scoreboard runs in the areas that tell the model about every command, which the
+control tests do not.
+
+The driver raises valid with a set probability in each cycle in which it holds a request,
+and the sink raises ready with its own probability, each from its own seed. Both log the
+cycle of every handshake, which gives the latency and acceptance figures below. A test can
+also drive the request lines directly, which the control tests do to hold valid through a
+reset.
+
+Running
+-------
+
+Each area's ``AREA.mk`` appends its runs, written ``TEST.SEED``, to ``TOP_RUNS``, and
+``dv/tests/top/top.mk`` runs all of them from one file list, ``dv/tests/top/top.f``, in the
+simulator and from one Verilator build (``--binary --timing --assert``, variables randomly
+initialized). ``make test-top-sim-TEST.SEED`` and ``make test-top-vl-TEST.SEED`` run one
+test, ``make test-top`` runs every entry in both, and ``make test-ctrl-sim`` or
+``make test-cls-vl`` run one area. Logs are written to ``build/logs`` as
+``TEST.SEED_sim.log`` and ``TEST.SEED_vl.log``.
+
+``make test`` then gives each log one verdict. A run passes when its log holds a ``PASS``
+line and no ``FAIL`` line. A run without a verdict, with an exit status other than 0 or
+over 900 s is a failure, and so is a build error, which leaves no verdict. A run is a known
+failure, which does not fail ``make test``, only when the testbench fails a test listed in
+``dv/known_failures.txt`` and exits with status 1. A listed test that crashes or times out
+is therefore still a failure.
+
 Control path
 ============
 
-The control tests drive ``sme_top`` through its AXI4-Lite port only. The testbench
-``tb_ctrl`` instantiates the full gw4 top with the AXI host model ``sme_axil_host`` and
-leaves the selector, SA and commit channels idle (valid low, result ready high), except in
-``ready_init``. A test is picked with ``+test=NAME`` and its random choices with
-``+seed=N``. Every test ends with one line, ``PASS NAME`` or ``FAIL NAME: reason``, and a
-failing test also calls ``$fatal``. RTL assertions stay on.
+The control tests drive ``sme_top`` through its AXI4-Lite port only. They leave the
+selector, SA and commit channels idle (valid low, result ready high), except in
+``ready_init``.
 
 The host model puts the AW and W channels in a random order and adds random delays on
 AW, W, AR and the B and R ready, drawn from its own seed. Tests are written from the
@@ -21,20 +65,14 @@ reads 0x0000_0EC8 (256 bank rows, 4,096 policies, 16,384 SAs, single stack).
 Running
 -------
 
-``make test-ctrl`` runs every entry of ``CTRL_RUNS`` in ``dv/tests/ctrl/ctrl.mk`` in the
-simulator and in Verilator (``--binary --timing --assert``, variables randomly
-initialized). Directed tests run on seed 1, ``reset_traffic`` also on seeds 2 and 3, and
-``random`` on seeds 1 to 5. Each run writes ``build/logs/ctrl_TEST.SEED_sim.log`` or
-``build/logs/ctrl_TEST.SEED_vl.log``. ``make test`` then counts the verdicts and fails on
-any ``FAIL`` line or log without a verdict, unless the test is listed in
-``dv/known_failures.txt``. A build error, a crash, a failed RTL assertion or a run over
-900 s therefore counts as a failure.
-
-A single run in the simulator needs the file list ``dv/tests/ctrl/ctrl.f``, the top
-``tb_ctrl`` and the plusargs ``+test=NAME +seed=N``.
+``CTRL_RUNS`` in ``dv/tests/ctrl/ctrl.mk`` lists the runs. Directed tests run on seed 1,
+``reset_traffic`` also on seeds 2 and 3, and ``random`` on seeds 1 to 5, each with a
+watchdog of 2,000,000 cycles.
 
 Checks that run in every test
 -----------------------------
+
+These checks run in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -57,8 +95,9 @@ Checks that run in every test
 Tests
 -----
 
-Status is the result of ``make test-ctrl`` on the gw4 file list as it stands, where
-"passes" means every seed passed in both simulators.
+Status is the result of ``make test-ctrl-sim`` and ``make test-ctrl-vl`` on the gw4 file
+list as it stands, where "passes" means every seed passed in both simulators. Every run
+passed again in both after the move to ``tb_top``, with the SA channels held idle.
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +184,8 @@ Status is the result of ``make test-ctrl`` on the gw4 file list as it stands, wh
      - Commands
      - passes
    * - ``not_built``
-     - SA_ADD, SA_DELETE, SA_READ and ENGINE_SYNC complete with NOT_BUILT for zero, all-one
-       and random arguments.
+     - The SA opcodes' own checks before and after ENGINE_SYNC for zero, all-one and random
+       arguments, and one SA through add, read and delete.
      - Commands
      - passes
    * - ``check_policy_add``
@@ -257,45 +296,11 @@ These checks are weaker than the specification, or absent, for the reasons given
 * ``evq_full`` takes STATUS.BUSY as set while a command waits for room in the completion
   queue, because such a command has left the command queue.
 
-Planned tests
-=============
-
-Each counterexample of the protocol models is kept as a test input in
-``dv/tests/cases/`` and will become a simulation test when the RTL it needs exists.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test input
-     - What it will check
-     - Needs
-   * - ``model_path_revisit.txt``
-     - A move path that would return to a slot already on it is never executed, and no entry is lost.
-     - Keys whose bucket hashes collide at the top level. The rule is tested at unit level by ``revisit_rule``.
-   * - ``model_forward_gap.txt``
-     - Two allocations on one SA in update slots 14 and 1 get different numbers.
-     - The SA side.
-   * - ``model_reset_stale_commit.txt``
-     - A commit held across a reset is answered ``STALE`` until ENGINE_SYNC.
-     - The SA side.
-   * - ``model_dropped_expiry.txt``
-     - A hard-limit event dropped for a full queue is raised again by the SA scrub.
-     - The SA side and the scrubber.
-
 Classifier
 ==========
 
 The classifier tests drive ``sme_top`` through both selector channels and the AXI4-Lite
-port, and check every result and every completion against a reference model. The
-testbench ``tb_cls`` holds the gw4 top, the AXI host model ``sme_axil_host``, a request
-driver ``sme_sel_driver`` and a result sink ``sme_sel_sink`` on each selector channel,
-and idle drivers on the SA and commit channels. A test is picked with ``+test=NAME`` and
-its random choices with ``+seed=N``. Every test ends with one line, ``PASS NAME`` or
-``FAIL NAME: reason``, and a failing test also calls ``$fatal``. RTL assertions stay on.
-
-The driver raises valid with a set probability in each cycle in which it holds a request,
-and the sink raises ready with its own probability, each from its own seed. Both log the
-cycle of every handshake, which gives the latency and acceptance figures below.
+port, and check every result and every completion against a reference model.
 
 Reference model
 ---------------
@@ -312,8 +317,10 @@ committed, and the COUNTER_READ bounds described below.
 TABLE_FULL depends on the hash and cannot be predicted. Where the model expects OK it
 takes a TABLE_FULL completion as the outcome (policy not added, batch failed). The one
 TABLE_FULL it predicts is a policy with an entry that no tuple can hold, for example a
-full wildcard once tuple 7 has a source length. Tests that stay far below capacity count
-every other TABLE_FULL as a failure.
+full wildcard once tuple 7 has a source length. On tables that hold no policy it refuses
+a TABLE_FULL for a policy with at most 64 crowded entries, the placement limit of the
+specification's *Choosing tuples* section. Tests that stay far below capacity count every
+other TABLE_FULL as a failure.
 
 A lookup result must equal a first-match scan of the committed list, sorted by priority
 and then by id, with the result rules of the specification. The model keeps one version
@@ -330,21 +337,19 @@ value must match exactly. A clearing read takes its value out of the model's cou
 
 The model also holds the SA rules of the specification's *SA state* section (the 256-bit
 window with the high-half inference of RFC 4303, outbound numbering and the packet, byte
-and sequence limits). The SA channels are not built, so only the self-test exercises
-them.
+and sequence limits). The SA tests below and the classifier tests, whose protect policies
+name real outbound SAs, exercise them at the top.
 
 Running
 -------
 
-``make test-cls`` runs every classifier test in the simulator and in Verilator
-(``--binary --timing --assert``) on seed 1, and ``make test-ref`` runs the model
-self-test in both. A single run is ``make test-cls-sim-NAME`` or ``make test-cls-vl-NAME``.
-Logs are written to ``build/logs`` as ``NAME_sim.log`` and ``NAME_vl.log``. A run without
-a verdict, a build error, an exit status other than 0 or a run over 900 s is a failure.
+``CLS_TESTS`` in ``dv/tests/cls/cls.mk`` lists the classifier tests, each run on seed 1,
+and ``make test-ref`` runs the model self-test in both simulators.
 
 Plusargs set the length of the longer tests: ``+lookups=N`` and ``+policies=N`` for the
 random tests, ``+commands=N`` for ``cls_churn``, ``+window=N`` for ``cls_throughput`` and
-``+fill_batch=N`` and ``+fill_stop=P`` for ``cls_fill``. ``+trace`` prints every command and
+``+fill_batch=N`` and ``+fill_stop=P`` for ``cls_fill``, and ``+renumber=N`` and
+``+renumber_fill=P`` for ``cls_renumber``. ``+trace`` prints every command and
 completion, and ``+command_timeout=N`` sets the cycles a command may take.
 
 Checks that run in every test
@@ -488,12 +493,105 @@ Tests
        earlier. A batch with a refusal is aborted and added again without it. The table
        that results is then classified with 300 lookups per channel.
      - Variants, POLICY_ADD
+   * - ``cls_tuple_order``
+     - With one tuple that fits them, 12 single-entry policies of one masked key put
+       entries 9 to 12 in the stash. Two tuples x and y, nine policies that share a key in
+       x only, and a last policy that fits x only: the last one goes to the stash exactly
+       when x is tried first. Checked for a /8 source against a /16 destination port, an
+       exact protocol against destination ports /4, /8 and /12, and a /8 destination
+       against a /8 source, each with x at index 0 and at index 1.
+     - Choosing tuples
+   * - ``cls_cross_product_tuples``
+     - The two 256-entry policies of ``cls_cross_product`` under the tuples that the rule
+       of the specification chooses for them. Both are accepted with 256 entries and
+       classify on their corners and edges, with 400 random lookups per channel.
+     - Choosing tuples, POLICY_ADD
+   * - ``cls_fill_host``, ``cls_fill_subnet``, ``cls_fill_range``
+     - One rule-set family each (see below), under the tuples the rule chooses for it, in
+       batches as ``cls_fill``. Each reports the fill at the first TABLE_FULL, the adds
+       refused below 85 % of the 16,384 bank entries, and the stash use by cause, and
+       fails below the 85 % and 0.1 % targets.
+     - Choosing tuples, POLICY_ADD
+   * - ``model_path_revisit``
+     - Replays the commit model's move-path counterexample (``model_path_revisit.txt``).
+       The testbench computes the bucket hash, checks it against the specification's
+       example, and searches keys k0 and k1 that share both tuple 0 buckets and a key k2
+       that shares only the bank 0 bucket. Tuple 0 is set to a /16 source and tuple 1 to a
+       /8 source with a /16 destination, so A, C and F fit tuple 0 only, B and D tuples 0
+       or 1, and E and G no tuple. With 4, 5 and 6 fillers on the two shared buckets and
+       the stash one short of full, the policies of the case are added in its order.
+       Policy 2 must give TABLE_FULL, because G finds the stash full after F needed a
+       move. Under lookups on both channels, every entry A to E must still classify after
+       the rollback, and after POLICY_MODIFY of policy 0's priority, ABORT, and the same
+       modify committed.
+     - Bucket hash, POLICY_ADD, POLICY_DELETE and POLICY_MODIFY, Where requests meet
+   * - ``cls_renumber``
+     - 512 policies hold consecutive priorities, each with a twin that covers its /24
+       and whose priority lies between the policy's old and new one. Random policies
+       fill the table to 80 % of the 16,384 bank entries. One batch of POLICY_MODIFYs
+       then gives the 512 policies new priorities 16 apart and is committed, while both
+       channels are always valid and results see 70 % ready. Every result must match the
+       old or the new list, lookups must be in flight across the commit, and lookups on a
+       renumbered policy move from it to its twin.
+     - POLICY_DELETE and POLICY_MODIFY, Epochs
+
+Rule-set families
+-----------------
+
+The fill target is measured on three families of random rule sets, drawn from the test's
+seed. A rule set holds policies on ids from 0 until its entries reach 110 % of the 16,384
+bank entries or the 4,096 ids run out. Its eight tuples are chosen by the rule of the
+specification's *Choosing tuples* section (``cls_tuple_pkg``) and set with TUPLE_SET after
+the sweep, before the first add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Family
+     - Policies
+   * - Host and service (``cls_fill_host``)
+     - Either direction in one of 64 VRFs. TCP (54 %), UDP (36 %) or any protocol. From
+       a host in 10.0.0.0/8, or from any source (30 %), to a host in 172.16.0.0/12. Any
+       source port. The destination port is one port (40 %, half of them 22, 53, 80, 443
+       or 8080) or a range of 2 to 15 prefixes (60 %), moved by a random multiple of
+       4,096. About 6 entries per policy.
+   * - Site-to-site subnets (``cls_fill_subnet``)
+     - Either direction in one of 16 VRFs. Source and destination are prefixes inside
+       two sites drawn from a pool of 256 random /16 blocks, with lengths 0 (1 %), 8
+       (4 %), 9 to 15 (10 %), 16 (25 %), 17 to 23 (10 %), 24 (30 %), 25 to 31 (10 %) and
+       32 (10 %). Any protocol (50 %) or TCP, UDP, ESP or ICMP. With an exact protocol,
+       40 % name one destination port. One entry per policy.
+   * - Range-heavy (``cls_fill_range``)
+     - Either direction in one of 256 VRFs, TCP or UDP, or any protocol (20 %). 40 %
+       have wildcard addresses, a source port range (1024 to 65535, 32768 to 60999,
+       49152 to 65535 or 1024 to 5000) and one destination port. 30 % are the same with
+       a destination range of 2 to 501 ports. 30 % go from a host to a host, one of the
+       two widened to a range of 3 to 302 addresses that is not a prefix, with any source
+       port and one destination port in 60 %. Policies above 256 entries are drawn again.
+       About 15 entries per policy.
+
+The adds and batches follow ``cls_fill``. Fill is the number of entries held, the stash
+included, over the 16,384 bank entries, so a table with every bank slot used and
+entries in the stash shows more than 1.
+
+Stash use is split by cause with a shadow of the masked-key groups. The shadow places
+every accepted entry in the first tuple of the try order whose group holds fewer than 8,
+without bucket limits. The stash count of each add (completion data 2) is laid first to
+entries that fit no tuple, then to entries that find every group full in the shadow, and
+the rest to full buckets or the move bound. Where the block puts an entry in a later
+tuple than the shadow does, because its buckets were full, the split is approximate.
 
 Status
 ------
 
-Status is the result of ``make test-cls`` and ``make test-ref`` on the current RTL. Every
+Status is the result of ``make test-cls-sim``, ``make test-cls-vl`` and ``make test-ref``
+on the current RTL. Every
 test passes in both simulators except two, which are listed in ``dv/known_failures.txt``.
+After the move to ``tb_top`` the tests up to ``cls_fill`` and the two below passed again
+in both simulators, apart from the same two, with the SA channels held idle.
+``model_path_revisit`` gave TABLE_FULL for policy 2 in all three rounds, with
+the stash full and every entry of the case still classifying. ``cls_renumber`` reached
+81 % fill with 1,696 policies and renumbered 512 of them.
 
 * ``cls_cross_product``: the 16 x 16 policy (port ranges 1-510, wildcard addresses) is
   refused with TABLE_FULL on empty tables, and so is the 2 x 2 x 8 x 8 one. With the reset
@@ -504,8 +602,20 @@ test passes in both simulators except two, which are listed in ``dv/known_failur
   bank entries), for the same reason. Entries with short source prefixes and wide
   destination ports of one VRF and direction share a single key in tuple 7.
 
-The specification gives no limit below the table capacity for either case, so both are
-reported as failures of the POLICY_ADD placement.
+The family tests pass on seed 1. On seed 2, ``cls_fill_host`` gives 1.0038 at the first
+refusal, while ``cls_fill_range`` gives 0.7991 with 83 of 1,203 adds refused below 85 %
+and fails. Its refusals come when the stash is full of entries that the shadow placed in
+a group with room, so buckets ran out rather than groups. The rule's trial counts groups
+and tuple loads but not that groups of one tuple share buckets. With the tuples chosen
+for this family, the entries with wildcard ports (about a third of them) fit only the
+copies of the all-wildcard tuple, whose keys are the VRF and the direction alone.
+
+``cls_cross_product`` and ``cls_random_wildcard`` stay as they are, on the tuples after
+reset. Under those tuples every entry of the two ``cls_cross_product`` policies is
+crowded, so the placement limit of *Choosing tuples* allows both refusals, and the two
+policies are accepted under the tuples that the rule chooses for them
+(``cls_cross_product_tuples``). The refusals of ``cls_random_wildcard`` come with other
+policies present, where the specification gives no limit below the table capacity.
 
 Figures
 -------
@@ -521,31 +631,50 @@ Figures
        commits running (``cls_accept_rate``)
      - at least 0.75
      - 0.7500
-     - ``make test-cls-sim-cls_throughput``
+     - ``make test-top-sim-cls_throughput.1``
    * - Fewest lookups accepted in 4 consecutive cycles in that window
      - 3
      - 3
-     - ``make test-cls-sim-cls_throughput``
+     - ``make test-top-sim-cls_throughput.1``
    * - Latency with the result channel ready (``cls_latency_min``, ``cls_latency_max``)
      - exactly 24 cycles
      - 24 and 24
-     - ``make test-cls-sim-cls_latency``
+     - ``make test-top-sim-cls_latency.1``
    * - Fill of the 16,384 bank entries at the first TABLE_FULL (``cls_fill_first_full``)
      - at least 0.85
-     - 0.8660
-     - ``make test-cls-sim-cls_fill``
+     - 0.8680
+     - ``make test-top-sim-cls_fill.1``
    * - Adds refused below 85 % fill (``cls_fill_rejected_below_target``)
      - under 0.001
-     - 0 (7 of 1,817 adds refused in all, every one after the first refusal)
-     - ``make test-cls-sim-cls_fill``
+     - 0 (4 of 1,820 adds refused in all, every one after the first refusal)
+     - ``make test-top-sim-cls_fill.1``
    * - Longest POLICY_ADD near capacity (``cls_fill_longest_add_cycles``)
      - none given
-     - 54,588 cycles
-     - ``make test-cls-sim-cls_fill``
+     - 221,328 cycles
+     - ``make test-top-sim-cls_fill.1``
+   * - Host and service family: fill at the first TABLE_FULL, adds refused below 85 %,
+       stash entries by cause at the end (no tuple, group full, buckets or move bound)
+     - at least 0.85, under 0.001
+     - 1.0034 (16,439 entries, 55 of them in the stash), 0 (22 of 2,730 adds refused in
+       all, every one after the first refusal), stash 0, 0 and 64
+     - ``make test-top-sim-cls_fill_host.1``
+   * - Site-to-site subnet family: the same
+     - at least 0.85, under 0.001
+     - no refusal, the 4,096 policies hold 0.25, 0 of 4,096 adds refused, stash 0
+     - ``make test-top-sim-cls_fill_subnet.1``
+   * - Range-heavy family: the same
+     - at least 0.85, under 0.001
+     - 0.8831 (49 entries in the stash), 0 (17 of 1,039 adds refused in all, every one
+       after the first refusal), stash 0, 0 and 50
+     - ``make test-top-sim-cls_fill_range.1``
+   * - Stash entries of the two 256-entry policies under the chosen tuples
+     - none given
+     - 0 and 0
+     - ``make test-top-sim-cls_cross_product_tuples.1``
    * - Lookups outstanding on a stalled result channel (``cls_stall_outstanding``)
      - 32
      - 32
-     - ``make test-cls-sim-cls_stall``
+     - ``make test-top-sim-cls_stall.1``
 
 The Verilator runs give the same throughput, latency and stall figures.
 
@@ -577,4 +706,633 @@ Limits
 * A result later than 24 cycles is checked only for order, unless it was due at 24.
 * The gw4 top runs about ten times slower in Verilator, so the Verilator run of
   ``cls_fill`` stops at half the bank entries (``+fill_stop=50``) and does not measure
-  the figures.
+  the figures. The Verilator runs of ``cls_fill_host`` and ``cls_fill_range`` stop the
+  same way, and ``cls_fill_subnet`` at 20 %, and only check that nothing is refused up
+  to there.
+* The site-to-site subnet family has one entry per policy, so its 4,096 policies fill a
+  quarter of the bank entries and it cannot reach the 85 % of the fill target. Its test
+  requires every policy of the rule set to be held, with no refusal.
+* The tuple rule runs on the whole rule set before the first add, while the fill stops
+  at the first refusal or at 85 %, so the tuples are chosen for a few more policies than
+  are added.
+  For the same reason the Verilator run of ``cls_renumber`` fills the table to 40 %
+  (``+renumber_fill=40``), and the 80 % fill runs in the simulator only.
+* ``model_path_revisit`` builds the state of the counterexample but cannot see where the
+  block placed each entry, so it does not know which move path the insert of F tried.
+  The specification leaves open which covering tuple and which bucket an entry goes to.
+  The test checks the outcome in every round instead: the completion codes, a full
+  stash before policy 2, and every entry still classifying under lookups.
+* ``cls_renumber`` renumbers policies whose keys rarely overlap other policies, apart
+  from their twins, so the two lists differ only on the renumbered policies' own
+  lookups.
+
+SA side
+=======
+
+The SA tests drive ``sme_top`` through the SA channel, the commit channel, the outbound
+selector channel and the AXI4-Lite port. Every verdict, commit response, outbound result,
+completion and event is checked against the reference model. ``tb_top_sa.svh`` holds the SA
+request driver ``sme_sa_driver`` and the crypto engine model ``sme_crypto_bfm``, and checks the
+channel rules in every test of ``tb_top``. The tests themselves are in ``dv/tests/sa``.
+
+Crypto engine model
+-------------------
+
+``sme_crypto_bfm`` takes every SA verdict, with random backpressure, and holds each packet
+that passed. It sends a commit for a held packet picked at random among the oldest
+``reorder_window`` ones and fails its ICV with a set probability. A test can also queue
+commits of its own, which go out first and in order, and can hold all commits back to let a
+backlog build up. Responses are taken with random backpressure and matched to the commits in
+order. A reset of the block does not reach the engine: held packets stay, the commit on offer
+stays on offer, and commits that were sent but not answered are sent again after the reset,
+so stale commits meet the block after every reset. The model also watches the outbound
+results and checks on its own that every SA issues 1, 2, 3 and so on.
+
+Reference model
+---------------
+
+The SA part of ``sme_ref_pkg`` keeps one row per SA index (in use, direction, extended
+sequence numbers, stopped, generation, owner, key, the last number issued or the window top
+and its 256-bit map, counts, limits, and which limits were crossed), the generation of every
+index and the ENGINE_SYNC flag. It implements the check order, codes and completion data of
+every SA command, the SA handle checks of POLICY_ADD and POLICY_MODIFY, the window with the
+high-half inference of RFC 4303 (a high half below 0 or past 2^32-1 is ``TOO_OLD``),
+allocation and exhaustion, and the packet, byte and sequence-number limits. The SA rules are
+switched on with ``ref_sa_built``, which every top-level test sets.
+
+Outbound results are checked in the order they leave, which is the order of allocation. A
+protect match of a committed list allocates from the policy's SA, and the result must carry
+the number or the SA reason the model gives. Commits are applied in channel order as their
+responses are taken.
+
+A check reads state that commits change, so it is judged against the window history of its
+SA. It must see every commit answered before it was accepted and may see any later commit
+accepted before its result was taken. It must find a key whose SA_ADD completion was read
+before it was accepted, unless an SA_DELETE of it was pushed before its result, and it may
+find the key from the add's push to the delete's completion.
+
+An SA command takes effect at some point between its push and its completion. The model
+applies it at the completion, or earlier when an allocation or commit can only be explained
+with the command applied. Because two orders can give the same outcome for a while, the
+model also keeps a journal from the push of the oldest open command: a later outcome may
+place the command before any earlier step, but never after a step that was accepted after
+its completion was read.
+
+Every crossed limit of a live SA must be read from the queue as exactly one event entry, at
+any time. An entry read twice, or for a live SA whose limit the model has not crossed, is an
+error. Entries for deleted SAs are accepted and not required. At the end of a test the
+testbench reads events for up to 4,000 cycles until none is owed.
+
+Two checks do not use the model: no inbound number is answered ``OK`` twice on one SA, and
+the crypto engine model checks the outbound numbering.
+
+Running
+-------
+
+``make test-sa-sim`` runs every entry of ``SA_RUNS`` in ``dv/tests/sa/sa.mk`` in the
+simulator and ``make test-sa-vl`` in Verilator. A single run is
+``make test-top-sim-TEST.SEED``. ``sa_reset_traffic`` and ``sa_random`` run on seeds 1 to 3,
+the rest on seed 1. ``make test-sa-measure`` runs ``sa_throughput`` and prints its figures.
+``+trace`` prints every command with its limit words, every completion and every event, and
+``+window=N`` sets the measured cycles of ``sa_throughput``.
+
+Checks that run in every SA test
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Specification section
+   * - SA results and commit responses leave in request order with their tags, and none
+       comes without a request, in reset, or for a request in flight at a reset.
+     - SA lookups and commits, Reset and initialization
+   * - Every request ready is low in reset.
+     - Ports, Reset and initialization
+   * - An SA result comes no earlier than 24 cycles after acceptance, and exactly then when
+       every earlier result has left and its ready is high.
+     - SA lookups and commits
+   * - At most 32 checks and 32 commits are outstanding.
+     - SA lookups and commits
+   * - A result or response held by backpressure stays valid and unchanged until taken.
+     - Ports
+   * - Every verdict, commit status, outbound result, completion and event matches the model
+       under the rules above.
+     - Selector result, SA state, Commands, Events, Where requests meet
+   * - No inbound number is committed twice, and every outbound SA issues consecutive
+       numbers from 1.
+     - SA state
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sa_commands``
+     - Every SA command and code that can be reached without error injection: the check
+       order up to ``ENGINE_NOT_SYNCED``, ``ID_IN_USE``, ``KEY_IN_USE`` (the same key, and
+       other VRF and destination as other keys), ``STALE_HANDLE`` and ``BAD_FIELD`` of
+       SA_DELETE for every key field, generations that move on at each delete, the last
+       index, both pages of SA_READ, SA_MODIFY, and ``STALE_HANDLE`` and
+       ``WRONG_DIRECTION`` of POLICY_ADD and POLICY_MODIFY after ``ID_IN_USE``. Two
+       policies on one SA share its numbers.
+     - Commands, SA_ADD to ENGINE_SYNC, POLICY_ADD
+   * - ``sa_verdicts``
+     - Every verdict except ``ERROR`` and every commit status except ``ERROR``: number 0,
+       ``NO_SA`` for another SPI, VRF and destination, the window bottom, a high half below
+       0, ``STALE`` for another generation, an outbound handle and an unused index, the hard
+       packet limit reached by a commit that completes, and the order ``STALE``,
+       ``STOPPED``, ``ICV_FAIL``.
+     - SA lookups and commits, SA state
+   * - ``sa_outbound``
+     - Allocation from 1 with the hard packet, byte and number limits, ``SA_STOPPED`` after
+       each, ``SA_STALE`` after the SA is deleted, and a hard limit lowered below the count.
+     - Selector result, Outbound allocation
+   * - ``sa_modify_limits``
+     - SA_MODIFY to packet, byte and number limits below the counts: the next allocation or
+       commit completes and stops the SA.
+     - SA_MODIFY, SA state
+   * - ``sa_esn_wrap``
+     - The low 32 bits wrapping at the window edge. The top is walked across 2^32 with each
+       number checked, committed and checked again, then both inference cases at the bottom
+       edge, a plain SA near 2^32, the last high half, and 300 random numbers around the top.
+     - Inbound window
+   * - ``sa_events``
+     - One allocation and one commit that each reach a soft and a hard limit post both
+       events.
+     - SA state, Events
+   * - ``sa_alloc_full_rate``
+     - 3,100 back-to-back outbound lookups on one SA with a hard number limit of 3,000:
+       3,000 consecutive numbers, none twice, then ``SA_STOPPED``, and the soft and hard
+       events.
+     - Outbound allocation, Where requests meet
+   * - ``model_forward_gap``
+     - Two allocations on one SA at every spacing from 0 to 40 cycles, which covers every
+       pair of update slots. Replays ``model_forward_gap.txt``.
+     - Where requests meet
+   * - ``sa_reorder``
+     - 3,000 checks on four SAs (one across the low-half wrap) with repeats and old numbers.
+       Commits reordered within 16, one ICV in ten failed, 70 % ready on every result
+       channel. Exact SA_READ of each SA at the end.
+     - Inbound window, Where requests meet
+   * - ``sa_rekey``
+     - A packet on the old SPI after the outbound pointer has moved, while the old SA
+       hard-expires with commits outstanding. New SAs are added, the policy's handle is
+       modified and committed under outbound traffic, and the lookup after the completion
+       uses the new SA. Forty old-SPI packets are held and released out of order: exactly 20
+       are ``STOPPED``, a later old-SPI check is ``STOPPED``, and the new SPI passes.
+     - Rekey, SA state, Epochs
+   * - ``sa_reset_traffic``
+     - Three resets in mid-traffic on every channel, some with the commits held back. After
+       each: nothing survives, SA_ADD is ``ENGINE_NOT_SYNCED``, the engine's backlog is
+       answered ``STALE``, and traffic resumes after ENGINE_SYNC on the same handles.
+     - SA commands after a reset, Reset and initialization
+   * - ``sa_first_cycle``
+     - Checks and commits raised during a reset and held into the first cycle after it, once
+       after a full sweep and once after a reset in the middle of the sweep. They are
+       answered ``NO_SA`` and ``STALE``.
+     - Reset and initialization
+   * - ``model_reset_stale_commit``
+     - Replays ``model_reset_stale_commit.txt``: a commit held across a reset is ``STALE``,
+       and the re-added SA with the same handle still passes number 1.
+     - SA commands after a reset
+   * - ``model_dropped_expiry``
+     - Replays ``model_dropped_expiry.txt``: 62 events left unread, the soft event takes the
+       last entry, the hard event is dropped and counted, and the SA scrub posts it again
+       although no packet reaches the SA.
+     - Lifetime events, Completion and event queue
+   * - ``sa_pipe_ob``
+     - The ``sapipe-ob`` run: an outbound SA with a soft limit of 2 packets stopped after
+       number 4, allocations at full rate, deletes and a reset.
+     - Outbound allocation, SA_DELETE
+   * - ``sa_pipe_ib``
+     - The ``sapipe-ib`` run: one inbound SA, 1,200 checks across the low-half wrap, commits
+       back to back out of order, one ICV in five failed, duplicates.
+     - Inbound window
+   * - ``sa_pipe_life``
+     - The ``sapipe-life`` run: an inbound SA with soft 2 and hard 3 packets under full
+       allocation load, a check in flight during each delete, six generations and a reset.
+     - SA state, SA_DELETE, SA commands after a reset
+   * - ``sa_random``
+     - 120 random SA adds, deletes, modifies and commits on 16 indices under random checks,
+       commits and allocations with backpressure, then SA_READ of every live SA.
+     - Commands, SA state, Where requests meet
+   * - ``sa_throughput``
+     - Every channel valid and every result ready, commits of passed packets sent at once,
+       scrubbing running. Over 20,000 cycles the SA channel takes a check every cycle, the
+       classifier at least 3 in every 4 cycles, and commits at least one in two cycles.
+     - SA lookups and commits, Latency and throughput
+
+Figures
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - SA checks accepted per cycle, every channel busy (``sa_accept_rate``)
+     - 1
+     - 1.0000
+     - ``make test-sa-measure``
+   * - Classifier lookups accepted per cycle in that window (``sa_cls_accept_rate``)
+     - at least 0.75
+     - 0.7500
+     - ``make test-sa-measure``
+   * - Fewest lookups in 4 consecutive cycles (``sa_cls_window_min``)
+     - 3
+     - 3
+     - ``make test-sa-measure``
+   * - Commits applied per cycle (``sa_commit_rate``)
+     - at least 0.5
+     - 0.5625
+     - ``make test-sa-measure``
+   * - Outbound allocations per cycle (``sa_allocation_rate``)
+     - none given
+     - 0.3750
+     - ``make test-sa-measure``
+   * - Allocations per cycle on one SA, outbound channel alone
+       (``sa_full_rate_allocations_per_cycle``)
+     - none given
+     - 0.7448
+     - ``make test-top-sim-sa_alloc_full_rate.1``
+   * - Cycles until the SA scrub posts a dropped hard-limit event again, counted from the
+       check that follows the drop
+     - within one scrub of the table, 1 ms (400,000 cycles)
+     - 236,722
+     - ``make test-top-sim-model_dropped_expiry.1``
+
+Status
+------
+
+Status is the result of ``make test-sa-sim`` on the gw4 file list with the SA units wired
+in. Every test prints its PASS line except ``sa_events``, which is listed in
+``dv/known_failures.txt``: when one operation reaches a soft and a hard limit, the block
+posts ``SA_HARD_LIMIT`` only, and ``SA_SOFT_LIMIT`` follows with a later operation on the SA
+or its next scrub visit. Every run still ends with exit status 1 and counts as failed,
+because the RTL assertion ``PhaseCounts`` of the SA update pipeline fails once, one cycle
+after the block leaves reset, in every ``tb_top`` test. In Verilator that assertion does not
+fire, and every seed-1 run passes except ``sa_events``. The Verilator runs of seeds 2 and 3
+of ``sa_reset_traffic`` and ``sa_random`` were not made.
+
+Limits
+------
+
+* No errors are injected, so the ``ERROR`` verdict and status, ``SA_ERROR``,
+  ``ECC_ERROR`` of the SA commands and the error events of the SA tables are not exercised.
+* ``TABLE_FULL`` of SA_ADD is not reached, and the model refuses it unless a test allows
+  it. ``BAD_ID`` cannot be reached in gw4, whose 14-bit index field holds 16,384 SAs.
+* The last number (2^32-1, or 2^64-1 with extended sequence numbers) needs 2^32 allocations
+  and is not reached, so ``SA_SEQ_EXHAUSTED`` is not raised at the top level. The hard
+  number limit stands in for the stop before the wrap. The self-test covers exhaustion.
+* SA_READ is checked exactly, and only on SAs without traffic.
+* Events are checked for exactly one entry per crossed limit, not for their place among
+  completions.
+* Inbound SAs that are deleted never have bit 10 of their index set, because SA_DELETE
+  takes the family in ARG0 bit 18, which is also bit 10 of the index in the handle.
+* The specification does not say when the SA and commit channels accept after a reset. The
+  tests accept any cycle after the reset and record it: both wait for the sweep, 16,386
+  cycles after ``rst_ni`` rises.
+* Where the specification is open, the tests take this reading: an outbound SA_ADD ignores
+  the family bit; the SA handle checks of POLICY_ADD come right after ``ID_IN_USE``; each
+  limit event is posted once in the life of an SA, also after SA_MODIFY; data 1 of SA_READ
+  page 0 is not checked for an outbound SA.
+
+SA update unit
+==============
+
+``sme_seq`` holds the outbound sequence counters, the inbound windows and the lifetimes, and
+most of its hazards come from operations on one SA that follow each other closely in its
+update pipeline. Its unit testbench ``tb_seq`` drives it alone, the way ``sme_top`` does,
+and checks every output against a small transaction-level model of the SA rules of the
+*Smelter-SPD interface specification* (SA lookups and commits, SA state, Events and Where
+requests meet). The model is part of the testbench and shares no code with the RTL or
+with the reference model of the top-level tests.
+
+Stimulus
+--------
+
+The wheel phase runs freely from 0 in the first cycle after reset. Allocations are sent
+only in cycles with phase 1, 2 or 3, at most one a cycle, and each response is expected
+exactly ``AllocLatency`` cycles later. The testbench stands in for the SA hash: it takes
+an SA lookup only while it holds one of the 32 result credits, presents the hit
+``SadLatency`` cycles later and counts the credits that come back. SA commands are sent
+one at a time and each waits for its response, as the SA command engine sends them.
+Commits, commit responses and SA results get random valid and ready, and the event queue
+takes a posted event (``evt_taken_i`` high) only in cycles where it has room. The crypto
+engine is not reset with the block, so a commit it is presenting stays valid across a
+reset.
+
+Checks
+------
+
+The model applies allocations in acceptance order, commits in channel order and SA
+commands when they are accepted. Tests never send a command to an SA while allocations
+or commits on it are in flight, except in ``seq_delete``, which checks that case on its
+own. The model keeps every state of each SA row, and a check result may match any state
+from the last commit whose response was taken before the check was accepted to the
+newest commit accepted before its result. This is the freedom the specification gives to
+a check and a commit that overlap, and each log counts the checks it made ambiguous.
+Directed cases also state their expected verdicts literally, which checks the model.
+
+Every SA result is checked for order, tag, all fields, and the 24-cycle latency whenever
+the queue was empty and ready high. Every commit response is checked for order, tag and
+status, and every ``SA_OP_READ`` against the model. An event must be owed by its SA when
+it is posted, and a taken event is owed no more, so a second ``SA_SOFT_LIMIT`` fails. At
+the end of each test every owed event must be taken within one scrub pass, and all 32
+credits must be back.
+
+The error tests flip bits of the master, check replica and limits RAM arrays through
+the hierarchical paths in ``dv/unit/seq/tb_seq_paths.svh``, which were taken from a
+hierarchy listing of the unit. A double-bit error flips bits 0 and 1 of a row, which lie
+in one SECDED segment whatever the segment width.
+
+Running
+-------
+
+``make test-seq`` runs every entry of ``SEQ_RUNS`` in ``dv/unit/seq/seq.mk`` in the
+simulator and in Verilator. Each test runs on seed 1, ``seq_reset`` also on seed 2 and
+``seq_random`` also on seeds 2 and 3. A single run is ``make test-seq-sim-NAME.SEED`` or
+``make test-seq-vl-NAME.SEED``, which writes ``NAME.SEED_sim.log`` or ``NAME.SEED_vl.log``
+in the log folder. The Verilator build compiles its C++ unoptimized, because with
+optimization the compiler spent over ten minutes on one file of the unit.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``seq_alloc_gap``
+     - Allocations on one SA in cycles t, t+1, t+2 and t+4 (t at phase 1) get four
+       consecutive numbers. Two allocations on one SA at every distance from 1 to 24
+       cycles, from each phase, with other SAs in the slots between, which includes the
+       model case ``model_forward_gap.txt``.
+   * - ``seq_alloc_stream``
+     - An allocation at every allocation slot for 8,000 cycles on one SA, then 8,000
+       cycles on two and three SAs, with commits and checks on an inbound SA.
+   * - ``seq_commit_stream``
+     - 6,000 commits on one and then two SAs, back to back and with response
+       backpressure, mixing new, repeated, old and too-old numbers and failed ICVs, with
+       checks between. One number committed twice at every spacing from 0 to 20 cycles
+       under 0, 50 and 100 % allocation load. A check accepted in the cycle after a
+       commit's response sees the commit.
+   * - ``seq_esn_wrap``
+     - The high-half inference on both sides of the low half wrapping, with T just below
+       and just above a multiple of 2^32, a high half that would be -1 or 2^32, and the
+       same numbers without ESN. Random commits and checks carry one SA's window across
+       the edge.
+   * - ``seq_exhaust``
+     - A hard sequence-number limit of 20 without and with ESN, and of 1. Number L is
+       issued and the SA stops. An inbound ESN SA stops when T reaches 2^32, and an SA
+       without ESN keeps 2^32-1 as its top.
+   * - ``seq_limits``
+     - Soft and hard limits in packets, bytes and sequence numbers, outbound and inbound.
+       Events posted while the queue is full are raised again by the next allocation,
+       by an allocation or commit answered STOPPED, and by the scrub with no further
+       traffic (model case ``model_dropped_expiry.txt``). New limits below the counts act
+       at the next counted operation only, and new limits issued while allocations or
+       commits stream on the SA stop it at exactly the new hard limit.
+   * - ``seq_sync``
+     - Commits are STALE until SA_OP_SYNC after every reset, while checks and allocations
+       work. Back to back commits while SA_OP_SYNC runs are STALE up to one of them and
+       judged from it on, and judged once it has answered. A commit held across a reset
+       is STALE and the re-added SA still passes number 1 (model case
+       ``model_reset_stale_commit.txt``).
+   * - ``seq_delete``
+     - Allocations and commits with the old handle after SA_OP_DELETE are STALE, checks
+       give NO_SA, and the re-added SA counts from 1. A handle of the other direction is
+       STALE for allocations and commits. Allocations at every slot and back
+       to back commits while the delete runs are OK with consecutive numbers, then STALE,
+       and STALE once the delete has answered. The generation wraps after 256 deletes.
+   * - ``seq_reset``
+     - Resets of 1 to 4 cycles in random traffic. Nothing is answered for requests from
+       before the reset, nothing is accepted before ``init_done_i``, and a commit, a
+       command, an allocation and an SA lookup all go through in the first cycle after
+       it.
+   * - ``seq_rate``
+     - Commit rate under full allocation load and with none, and one scrub pass over
+       single-bit errors in every quiet row of the master and the replica.
+   * - ``seq_scrub_all``
+     - One scrub pass over single-bit errors in the master, replica and limits words of
+       every quiet row at once.
+   * - ``seq_ecc_master``
+     - Single-bit master errors change nothing. A double-bit error answers ALLOC_ERROR or
+       COMMIT_ERROR at the next operation and stops the SA, and other SAs are unaffected.
+   * - ``seq_ecc_replica``
+     - Single-bit replica errors change nothing. A double-bit error answers ERROR to every
+       check of that SA only, commits still apply, and the next scrub repairs the row.
+   * - ``seq_ecc_bits``
+     - A single flipped bit at every position of a master and a replica row.
+   * - ``seq_ecc_events``
+     - An uncorrectable master word read by an allocation and an uncorrectable replica
+       word read by a check each post ECC_UNCORRECTABLE for table 6 or 7.
+   * - ``seq_random``
+     - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
+       with stalls of the result and response channels long enough to fill their queues,
+       and commands on idle rows (read, new limits, delete and add of a stopped SA).
+
+Figures
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Commits per 16 cycles under full allocation load, fewest in any 16 cycles
+     - 2
+     - 3 (3.00 on average)
+     - ``make test-seq-sim-seq_rate.1``
+   * - Commits per 16 cycles with no allocations
+     - none given
+     - 15.00
+     - ``make test-seq-sim-seq_rate.1``
+   * - Cycles until every master and replica row is rewritten under full allocation load
+     - 262,144 (16,384 rows x 16)
+     - 262,144
+     - ``make test-seq-sim-seq_rate.1``
+   * - Cycles until a dropped SA_HARD_LIMIT is raised by the scrub
+     - 262,144
+     - 5,959
+     - ``make test-seq-sim-seq_limits.1``
+
+Status
+------
+
+Every test passes in both simulators except two, which are listed in
+``dv/known_failures.txt``.
+
+* ``seq_ecc_events``: no ECC_UNCORRECTABLE event is posted, neither when an allocation
+  meets an uncorrectable master word nor when a check meets an uncorrectable replica
+  word, although the event lists tables 6 and 7 for them. The specification does not
+  say when these events are posted, so the test takes the first such read.
+* ``seq_scrub_all``: with a single-bit error in the master, replica and limits words of
+  every row, one pass of 262,144 cycles rewrites only the 8,192 rows it reaches first,
+  and the limits errors alone take 524,160 cycles to clear. The scrubber moves at half
+  its rate over rows whose limits word needs correcting. Errors in the master and
+  replica alone are cleared in one pass (``seq_rate``).
+
+Limits
+------
+
+* No port sets the last number issued, and 2^32 allocations take far too long, so the
+  refusal past 2^32-1 or 2^64-1 and ``SA_SEQ_EXHAUSTED`` are not reached. The stop is
+  tested through hard sequence-number limits instead.
+* Double-bit errors in the limits RAM are not injected, because the specification does
+  not say how such an SA behaves.
+* A hit that finds a row which is unused or outbound is tested only after the command that
+  made it so has answered.
+* After an operation has met an uncorrectable master word, later allocations and commits
+  on that SA may answer ERROR or STOPPED and its checks STOPPED or ERROR, since the
+  specification does not say whether the row stays uncorrectable.
+* The poll that finds a repaired row reads the RAMs every 64 cycles near the end of a
+  pass and every 1,024 cycles before, so the scrub figures are rounded up to 64 cycles
+  when they are close to a pass and to 1,024 cycles otherwise.
+
+Table errors
+============
+
+The error tests put single and double bit errors into the tables from the testbench and
+check that results, completions and responses follow the specification's *Errors* section.
+They run in ``tb_top`` like every other area and sit in ``dv/tests/err``. The flips are
+written straight into the behavioural arrays behind the RAM wrappers and into the stash
+flops, at a falling edge so that no write of the design can race them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Array
+     - Word
+   * - Bank t of the classifier
+     - ``dut.u_tss.g_bank[t].u_bank.u_ram.g_array.mem_q``
+     - four slots of 212 bits, slot s in bits 212s+211 to 212s, entry in the low 203
+   * - Stash
+     - ``dut.u_tss.u_stash.stash_q``
+     - 64 slots laid out as a bucket's
+   * - Action rows
+     - ``dut.u_act.u_action_ram.g_array.mem_q``
+     - one code word per policy id
+   * - SA hash, way w
+     - ``dut.u_sad.g_way[w].u_ram.u_copy0`` and ``u_copy1``, both written
+     - five slots of 100 bits
+   * - SA state and check replica
+     - ``dut.u_seq.u_update.u_master`` and ``dut.u_seq.u_check.u_replica``
+     - one code word per SA index
+
+The testbench decodes words with the code of ``sme_ecc_pkg`` to find where a policy's
+entries are, to tell a single from a double error, and to scan the banks and the stash
+for entries that no live policy has. The classifier tests tell the model about every
+uncorrectable word they make, with the entry it held. The model then answers ``ECC``
+for every lookup that reads one (any of the 16 buckets of its key, any stash slot, or
+the action row of its first match), ``ECC_ERROR`` for POLICY_DELETE and POLICY_MODIFY
+when such a word sits where one of the policy's entries could be or in its action row,
+and loses the entry for good when SLOT_CLEAR frees the word. The SA tests leave the model
+off, because its SA part does not know about injected errors, and state every verdict,
+response and code themselves. Double errors are made only while no lookup or command is
+in flight, so that every outcome is decided. Single errors also land under traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``err_single_bank``
+     - A single flip in every entry and in 200 empty slots changes no result of 1,500
+       random lookups. POLICY_READ, POLICY_MODIFY, POLICY_DELETE and COMMIT complete as
+       without errors, and SLOT_CLEAR of a slot with a single error is ``NOT_POISONED``.
+     - Errors, SLOT_CLEAR
+   * - ``err_single_other``
+     - The same for stash entries, empty stash slots and action rows.
+     - Errors
+   * - ``err_double_bank``
+     - A double error in one bank entry, then in a second one. Lookups of the entry and of
+       absent keys of the same row answer ``ECC`` with ``matched``, ``policy`` and ``sa``
+       zero. Random lookups follow the model.
+     - Errors, Selector result
+   * - ``err_delete_modify``
+     - POLICY_DELETE and POLICY_MODIFY of the policy answer ``ECC_ERROR`` and the next
+       COMMIT ``BATCH_FAILED``. Modifies of the other policies answer as the model
+       decides from the rows their entries could use.
+     - POLICY_DELETE and POLICY_MODIFY, COMMIT and ABORT
+   * - ``err_double_stash``
+     - A double error in an empty stash slot makes every lookup ``ECC`` and every
+       POLICY_DELETE and POLICY_MODIFY ``ECC_ERROR``. SLOT_CLEAR of a good stash entry is
+       ``NOT_POISONED`` and of the bad slot OK, after which lookups are normal. The same
+       with an occupied slot, whose entry is then lost until its policy is deleted.
+     - Errors, SLOT_CLEAR
+   * - ``err_double_action``
+     - A double error in a policy's action row makes its lookups ``ECC``. POLICY_READ,
+       POLICY_DELETE and POLICY_MODIFY of it answer ``ECC_ERROR``.
+     - Errors
+   * - ``err_slot_clear``
+     - SLOT_CLEAR out of range is ``BAD_FIELD``, of empty and good slots ``NOT_POISONED``.
+       Software re-adds the policy under a new id, clears the bad slot (OK, a clean empty
+       word), clears it again (``NOT_POISONED``) and deletes the old id (OK). Lookups of
+       the lost entry then match the copy.
+     - SLOT_CLEAR, POLICY_DELETE and POLICY_MODIFY
+   * - ``err_move``
+     - Tuple 0 is set to a /16 source and the rest to host tuples, so that a /16 entry
+       fits tuple 0 only. Both buckets of a new entry are filled, and its add must move
+       another entry. A first run finds which entry moves and when its copy is written,
+       then six runs put a double error into that entry at 2 cycles into the add, halfway
+       to the copy, just before it, at it and just after it. After each add no readable
+       entry may differ from its policy's own, every uncorrectable word must sit where the
+       entry was or went, and lookups of every entry and of other keys of both rows follow
+       the model.
+     - Errors, Where requests meet, How POLICY_ADD places an entry
+   * - ``err_load``
+     - Both channels at full rate with 90 % result ready while adds, deletes, modifies and
+       commits run back to back. Single flips land at random times in banks, stash and
+       action rows, and double errors in bank entries between operations, later cleared
+       with SLOT_CLEAR. Every result follows the model and some answer ``ECC``.
+     - Errors, Epochs
+   * - ``err_sa_hash``
+     - The SA hash of the testbench reproduces the specification's example. A double error
+       in the slot of an inbound SA's key makes its check ``ERROR``, and the check of an
+       absent key sharing that bucket too. SA_ADD of such a key is refused. A key of other
+       buckets is ``NO_SA`` and a commit on the SA is OK.
+     - SA hash, SA lookups and commits
+   * - ``err_sa_state``
+     - A double error in the state row of an inbound SA makes its commit ``ERROR`` and its
+       SA_READ and SA_MODIFY ``ECC_ERROR``. In the state row of an outbound SA it makes
+       the allocation ``SA_ERROR`` with the policy and handle, and the next one
+       ``SA_ERROR`` or ``SA_STOPPED``. In the check replica row it makes the check
+       ``ERROR``.
+     - SA state, SA lookups and commits, SA_READ, SA_MODIFY
+
+``ERR_RUNS`` in ``dv/tests/err/err.mk`` lists the runs, each test on seed 1 and
+``err_double_bank`` and ``err_load`` also on seed 2. ``make test-err-sim`` and
+``make test-err-vl`` run them. ``+trace`` prints every command.
+
+The tests do not check ``ECC_UNCORRECTABLE`` events, because the specification does not
+say when they are posted. They count them by table and print the counts. Errors in the
+counter, descriptor and limits tables and in the command and completion queues are not
+injected.
+
+Status
+------
+
+Every run passes in ``make test-err-sim``. The Verilator runs (``make test-err-vl``) have
+not been made yet.
+
+Where the specification leaves the outcome open, the tests accept what is listed here:
+
+* SA_ADD of a key whose buckets hold an uncorrectable slot must be refused, with any code.
+  The block answers ``ECC_ERROR``.
+* An allocation after one that answered ``SA_ERROR`` may answer ``SA_ERROR`` or
+  ``SA_STOPPED``.
+* An uncorrectable word met by a move may stay where it was or be poisoned where the entry
+  went.
