@@ -34,6 +34,10 @@ test-top-sim-%:
 # slots of the outer make and then waits behind every simulator run. This build is the
 # longest step of make ci, so its make is kept out of the slots and runs its own jobs.
 $(TOP_VL_DIR)/Vtb_top: VERILATOR := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
+# The reference model's functions become very large C++ functions, which take over half an
+# hour and about 3 GB per compiler to optimize at the default level. -O1 keeps the runs fast
+# enough and the build short.
+$(TOP_VL_DIR)/Vtb_top: VERILATOR_TB_FLAGS += -CFLAGS -O1
 $(TOP_VL_DIR)/Vtb_top: $(TOP_SOURCES)
 	$(call vl_build,$(TOP_VL_DIR),$(TOP_FILES),tb_top)
 
