@@ -44,7 +44,12 @@ module sme_act
     output logic     act_req_ready_o,
     input  act_req_t act_req_i,
     output logic     act_rsp_valid_o,
-    output act_rsp_t act_rsp_o
+    output act_rsp_t act_rsp_o,
+
+    // uncorrectable words found, for the error log
+    output logic        err_valid_o,
+    output table_e      err_table_o,
+    output logic [31:0] err_address_o
 );
 
   localparam int unsigned RowWidth = $clog2(NumPolicies);
@@ -440,5 +445,10 @@ module sme_act
                             (ob_res_o))
   `SME_ASSERT(IbResultHeld, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable
                             (ib_res_o))
+
+  // error reports
+  assign err_valid_o   = 1'b0;
+  assign err_table_o   = TABLE_BANK;
+  assign err_address_o = '0;
 
 endmodule

@@ -28,7 +28,12 @@ module sme_sad
     output logic     sad_req_ready_o,
     input  sad_req_t sad_req_i,
     output logic     sad_rsp_valid_o,
-    output sad_rsp_t sad_rsp_o
+    output sad_rsp_t sad_rsp_o,
+
+    // uncorrectable words found, for the error log
+    output logic        err_valid_o,
+    output table_e      err_table_o,
+    output logic [31:0] err_address_o
 );
 
   if (SadWays != 2) begin : g_ways_check
@@ -106,5 +111,10 @@ module sme_sad
   `SME_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SME_ASSERT(NoLookupBeforeSweep, sa_req_ready_o |-> init_done_o)
   `SME_ASSERT(NoMaintenanceBeforeSweep, sad_req_ready_o |-> init_done_o)
+
+  // error reports
+  assign err_valid_o   = 1'b0;
+  assign err_table_o   = TABLE_BANK;
+  assign err_address_o = '0;
 
 endmodule

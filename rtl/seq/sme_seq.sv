@@ -49,7 +49,12 @@ module sme_seq
     // lifetime events
     output logic evt_valid_o,
     output evt_t evt_o,
-    input  logic evt_taken_i
+    input  logic evt_taken_i,
+
+    // uncorrectable words found, for the error log
+    output logic        err_valid_o,
+    output table_e      err_table_o,
+    output logic [31:0] err_address_o
 );
 
   // ---------------------------------------------------------------------------
@@ -236,5 +241,10 @@ module sme_seq
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))
+
+  // error reports
+  assign err_valid_o   = 1'b0;
+  assign err_table_o   = TABLE_BANK;
+  assign err_address_o = '0;
 
 endmodule

@@ -72,6 +72,7 @@ module sme_top
 );
 
   localparam int unsigned LogEntries = 16;
+  localparam int unsigned LogSources = 5;
   localparam int unsigned LogIndexWidth = $clog2(LogEntries);
   localparam int unsigned LogLevelWidth = $clog2(LogEntries + 1);
 
@@ -107,6 +108,18 @@ module sme_top
   logic                       scrub_error_valid;
   table_e                     scrub_error_table;
   logic   [             31:0] scrub_error_address;
+  logic                       act_error_valid;
+  table_e                     act_error_table;
+  logic   [             31:0] act_error_address;
+  logic                       sad_error_valid;
+  table_e                     sad_error_table;
+  logic   [             31:0] sad_error_address;
+  logic                       seq_error_valid;
+  table_e                     seq_error_table;
+  logic   [             31:0] seq_error_address;
+  logic   [   LogSources-1:0] report_valid;
+  table_e [   LogSources-1:0] report_table;
+  logic   [   LogSources-1:0][31:0] report_address;
   logic                       log_evt_valid;
   evt_t                       log_evt;
   logic                       log_evt_ready;
@@ -405,7 +418,10 @@ module sme_top
       .act_req_ready_o  (act_req_ready),
       .act_req_i        (act_req),
       .act_rsp_valid_o  (act_rsp_valid),
-      .act_rsp_o        (act_rsp)
+      .act_rsp_o        (act_rsp),
+      .err_valid_o      (act_error_valid),
+      .err_table_o      (act_error_table),
+      .err_address_o    (act_error_address)
   );
 
   // ---------------------------------------------------------------------------
@@ -427,7 +443,10 @@ module sme_top
       .sad_req_ready_o(sad_req_ready),
       .sad_req_i      (sad_req),
       .sad_rsp_valid_o(sad_rsp_valid),
-      .sad_rsp_o      (sad_rsp)
+      .sad_rsp_o      (sad_rsp),
+      .err_valid_o    (sad_error_valid),
+      .err_table_o    (sad_error_table),
+      .err_address_o  (sad_error_address)
   );
 
   sme_seq u_seq (
@@ -459,7 +478,10 @@ module sme_top
       .sa_op_rsp_o       (sa_op_rsp),
       .evt_valid_o       (seq_evt_valid),
       .evt_o             (seq_evt),
-      .evt_taken_i       (seq_evt_taken)
+      .evt_taken_i       (seq_evt_taken),
+      .err_valid_o       (seq_error_valid),
+      .err_table_o       (seq_error_table),
+      .err_address_o     (seq_error_address)
   );
 
   sme_seq_cmd u_seq_cmd (
@@ -491,15 +513,26 @@ module sme_top
   // Error log and events
   // ---------------------------------------------------------------------------
 
+  // sources in priority order for a full log: lookups, classifier scrub, actions, SA hash, SA state
+  assign report_valid = {
+    seq_error_valid, sad_error_valid, act_error_valid, scrub_error_valid, lookup_error_valid
+  };
+  assign report_table = {
+    seq_error_table, sad_error_table, act_error_table, scrub_error_table, lookup_error_table
+  };
+  assign report_address = {
+    seq_error_address, sad_error_address, act_error_address, scrub_error_address, lookup_error_address
+  };
+
   sme_ecc_log #(
-      .NumSources(2),
+      .NumSources(LogSources),
       .Entries   (LogEntries)
   ) u_ecc_log (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
-      .report_valid_i  ({scrub_error_valid, lookup_error_valid}),
-      .report_table_i  ({scrub_error_table, lookup_error_table}),
-      .report_address_i({scrub_error_address, lookup_error_address}),
+      .report_valid_i  (report_valid),
+      .report_table_i  (report_table),
+      .report_address_i(report_address),
       .evt_valid_o     (log_evt_valid),
       .evt_o           (log_evt),
       .evt_ready_i     (log_evt_ready),
