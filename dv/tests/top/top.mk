@@ -23,7 +23,10 @@ top_args = +test=$(call top_test,$(1)) +seed=$(call top_seed,$(1)) $(TOP_ARGS_$(
 
 .PHONY: test-top test-top-sim test-top-vl
 
-test-top: test-top-sim test-top-vl
+# make test runs the top-level tests in the simulator only. Their Verilator build takes about
+# 45 minutes, because Verilator inlines every task and function a test calls into that test's
+# process, so the same runs in Verilator are a target of their own (test-top-vl).
+test-top: test-top-sim
 test-top-sim: $$(addprefix test-top-sim-,$$(TOP_RUNS))
 test-top-vl: $$(addprefix test-top-vl-,$$(TOP_RUNS))
 
@@ -31,8 +34,8 @@ test-top-sim-%:
 	$(call sim_test,$*_sim,$(TOP_FILES),tb_top,$(call top_seed,$*),$(call top_args,$*))
 
 # Verilator compiles its C++ with a make of its own, which under make -j joins the job
-# slots of the outer make and then waits behind every simulator run. This build is the
-# longest step of make ci, so its make is kept out of the slots and runs its own jobs.
+# slots of the outer make and then waits behind every simulator run, so its make is kept
+# out of the slots and runs its own jobs.
 $(TOP_VL_DIR)/Vtb_top: VERILATOR := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
 # The reference model's functions become very large C++ functions, which take over half an
 # hour and about 3 GB per compiler to optimize at the default level. -O1 keeps the runs fast
@@ -45,8 +48,6 @@ test-top-vl-%: $(TOP_VL_DIR)/Vtb_top
 	$(call vl_test,$*_vl,$(TOP_VL_DIR),tb_top,$(call top_seed,$*),$(call top_args,$*) \
 	  $(TOP_VL_ARGS_$(call top_test,$*)))
 
-# The Verilator build is the longest step of make ci, so it goes first in the list and
-# starts with the first free job slot.
-TEST_TARGETS := $(TOP_VL_DIR)/Vtb_top $(TEST_TARGETS) test-top
+TEST_TARGETS += test-top
 
 include dv/model/model.mk
