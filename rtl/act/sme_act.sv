@@ -5,8 +5,9 @@
 // later. The result then waits in a delay line and is pushed into the result FIFO of its
 // channel so that it is valid 24 cycles after the lookup was accepted. An outbound protect
 // result asks the SA update pipeline for its sequence number on entering the delay line, and
-// the answer is merged into the result before the push. Maintenance ops use the read stage in
-// the cycles that carry no lookup.
+// the answer is merged into the result before the push. Maintenance ops and the scrubber use the
+// read stage in the cycles that carry no lookup, and every uncorrectable word found on the way is
+// reported to the error log.
 `include "sme_assert.svh"
 
 module sme_act
@@ -60,6 +61,12 @@ module sme_act
   localparam int unsigned ResultDelay = PushStage - ResolveStage;
   localparam int unsigned FifoCountWidth = $clog2(ResultFifoDepth + 1);
   localparam int unsigned MergeIndex = AllocStage + AllocLatency - ResolveStage - 1;
+  localparam logic [RowCodeWidth-1:0] ActionPoison = RowCodeWidth'(secded_poison(RowDataWidth));
+  localparam int unsigned Finders = 3;
+  localparam int unsigned FindAction = 0;
+  localparam int unsigned FindCounter = 1;
+  localparam int unsigned FindDescriptor = 2;
+  localparam table_e FinderTable[Finders] = '{TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR};
 
   if (ActionReadStage != BestStage + 1 || ResultDelay < 1 || AllocStage != ResolveStage + 1 ||
       MergeIndex + 1 > ResultDelay - 1) begin : g_timing_check
@@ -107,28 +114,43 @@ module sme_act
   lookup_t                        read_q;
   logic                           fetch_valid_q;
   logic                           fetch_maint_q;
+  logic                           fetch_scrub_q;
+  logic                           fetch_quiet_q;
+  logic        [    RowWidth-1:0] fetch_row_q;
   lookup_t                        fetch_q;
   logic                           check_valid_q;
   logic                           check_maint_q;
+  logic                           check_scrub_q;
+  logic                           check_quiet_q;
+  logic                           check_loaded_q;
+  logic        [    RowWidth-1:0] check_row_q;
   lookup_t                        check_q;
   logic        [RowCodeWidth-1:0] check_code_q;
   logic                           resolve_valid_q;
   logic                           resolve_maint_q;
+  logic                           resolve_scrub_q;
   lookup_t                        resolve_q;
   action_row_t                    resolve_row_q;
   logic                           resolve_bad_q;
+  logic                           resolve_single_q;
+  logic                           resolve_poisoned_q;
 
   logic                           lookup_read;
   logic                           fetch_loads;
   action_row_t                    check_row;
   logic                           check_single;
   logic                           check_bad;
+  logic                           check_poisoned;
 
-  // maintenance slot
+  // maintenance and scrub slot
   logic                           maint_read;
+  logic                           maint_scrub;
+  logic                           maint_quiet;
   logic                           maint_write;
+  logic                           maint_poison;
   logic                           maint_counter;
   logic                           maint_counter_clear;
+  logic                           maint_counter_scrub;
   logic        [    RowWidth-1:0] maint_row;
   action_row_t                    maint_wdata;
 
@@ -138,25 +160,44 @@ module sme_act
   logic        [    RowWidth-1:0] action_addr;
   action_row_t                    action_wdata;
   logic        [RowCodeWidth-1:0] action_wcode;
+  logic        [RowCodeWidth-1:0] action_encoded;
   logic        [RowCodeWidth-1:0] action_rcode;
+
+  // error finds of the action, counter and descriptor tables
+  logic        [     Finders-1:0]               find;
+  logic        [     Finders-1:0][RowWidth-1:0] find_row;
+  logic        [     Finders-1:0]               held_q;
+  logic        [     Finders-1:0][RowWidth-1:0] held_row_q;
+  logic        [     Finders-1:0]               send;
+  logic        [    RowWidth-1:0]               send_row;
+  table_e                                       send_table;
+  logic                                         revisit_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q    <= 1'b0;
       fetch_valid_q   <= 1'b0;
       fetch_maint_q   <= 1'b0;
+      fetch_scrub_q   <= 1'b0;
       check_valid_q   <= 1'b0;
       check_maint_q   <= 1'b0;
+      check_scrub_q   <= 1'b0;
+      check_loaded_q  <= 1'b0;
       resolve_valid_q <= 1'b0;
       resolve_maint_q <= 1'b0;
+      resolve_scrub_q <= 1'b0;
     end else begin
       read_valid_q    <= best_valid_i;
       fetch_valid_q   <= read_valid_q;
       fetch_maint_q   <= maint_read;
+      fetch_scrub_q   <= maint_scrub;
       check_valid_q   <= fetch_valid_q;
       check_maint_q   <= fetch_maint_q;
+      check_scrub_q   <= fetch_scrub_q;
+      check_loaded_q  <= fetch_loads;
       resolve_valid_q <= check_valid_q;
       resolve_maint_q <= check_maint_q;
+      resolve_scrub_q <= check_scrub_q;
     end
   end
 
@@ -172,15 +213,23 @@ module sme_act
     if (fetch_valid_q) begin
       check_q <= fetch_q;
     end
+    if (lookup_read || maint_read) begin
+      fetch_row_q   <= action_addr;
+      fetch_quiet_q <= maint_quiet;
+    end
     if (fetch_loads) begin
-      check_code_q <= action_rcode;
+      check_code_q  <= action_rcode;
+      check_row_q   <= fetch_row_q;
+      check_quiet_q <= fetch_quiet_q;
     end
     if (check_valid_q) begin
       resolve_q <= check_q;
     end
     if (check_valid_q || check_maint_q) begin
-      resolve_row_q <= check_row;
-      resolve_bad_q <= check_bad;
+      resolve_row_q      <= check_row;
+      resolve_bad_q      <= check_bad;
+      resolve_single_q   <= check_single;
+      resolve_poisoned_q <= check_poisoned;
     end
   end
 
@@ -189,6 +238,7 @@ module sme_act
   assign action_req   = init_busy_q || lookup_read || maint_read || maint_write;
   assign action_we    = init_busy_q || maint_write;
   assign action_wdata = init_busy_q ? '0 : maint_wdata;
+  assign action_wcode = maint_poison && !init_busy_q ? ActionPoison : action_encoded;
 
   always_comb begin
     if (init_busy_q) begin
@@ -204,7 +254,7 @@ module sme_act
       .DataWidth(RowDataWidth)
   ) u_action_enc (
       .data_i(action_wdata),
-      .code_o(action_wcode)
+      .code_o(action_encoded)
   );
 
   sme_ram_1rw #(
@@ -228,9 +278,7 @@ module sme_act
       .double_o(check_bad)
   );
 
-  // Corrected single-bit errors are left for the scrubber
-  logic unused_check_single;
-  assign unused_check_single = check_single;
+  assign check_poisoned = check_code_q == ActionPoison;
 
   // ---------------------------------------------------------------------------
   // Resolve and counters
@@ -262,13 +310,16 @@ module sme_act
       .op_valid_i         (lookup_read || maint_counter),
       .op_lookup_i        (!maint_counter),
       .op_clear_i         (maint_counter && maint_counter_clear),
+      .op_scrub_i         (maint_counter && maint_counter_scrub),
       .op_row_i           (maint_counter ? maint_row : RowWidth'(read_q.policy_id)),
       .count_i            (resolve_valid_q && resolve_matched),
       .length_i           (resolve_q.ctx.length),
       .rsp_valid_o        (counter_valid),
       .rsp_packets_o      (counter_packets),
       .rsp_bytes_o        (counter_bytes),
-      .rsp_uncorrectable_o(counter_uncorrectable)
+      .rsp_uncorrectable_o(counter_uncorrectable),
+      .report_valid_o     (find[FindCounter]),
+      .report_row_o       (find_row[FindCounter])
   );
 
   // ---------------------------------------------------------------------------
@@ -289,18 +340,83 @@ module sme_act
       .slot_free_i            (!best_valid_i),
       .row_o                  (maint_row),
       .action_read_o          (maint_read),
+      .action_scrub_o         (maint_scrub),
+      .action_quiet_o         (maint_quiet),
       .action_write_o         (maint_write),
+      .action_poison_o        (maint_poison),
       .action_wdata_o         (maint_wdata),
       .action_valid_i         (resolve_maint_q),
+      .action_scrub_i         (resolve_scrub_q),
       .action_rdata_i         (resolve_row_q),
+      .action_single_i        (resolve_single_q),
       .action_uncorrectable_i (resolve_bad_q),
+      .action_poisoned_i      (resolve_poisoned_q),
+      .revisit_valid_i        (revisit_valid),
+      .revisit_row_i          (check_row_q),
       .counter_op_o           (maint_counter),
       .counter_clear_o        (maint_counter_clear),
+      .counter_scrub_o        (maint_counter_scrub),
       .counter_valid_i        (counter_valid),
       .counter_packets_i      (counter_packets),
       .counter_bytes_i        (counter_bytes),
-      .counter_uncorrectable_i(counter_uncorrectable)
+      .counter_uncorrectable_i(counter_uncorrectable),
+      .desc_report_valid_o    (find[FindDescriptor]),
+      .desc_report_row_o      (find_row[FindDescriptor])
   );
+
+  // ---------------------------------------------------------------------------
+  // Error reports
+  // ---------------------------------------------------------------------------
+
+  // Every action read reports, except the scrubber's second look at a row handed to it. A reader
+  // other than the scrubber hands over a bad row that is not yet poison, and the scrubber reads
+  // it again and poisons it, so that a maintenance write in between is respected.
+  assign find[FindAction] = check_loaded_q && check_bad && !check_quiet_q;
+  assign find_row[FindAction] = check_row_q;
+  assign revisit_valid = check_loaded_q && check_bad && !check_poisoned && !check_scrub_q;
+
+  // One report held per table, sent in turn. A table that finds another word while its report
+  // still waits drops the new one, and the next read of that word reports it again.
+  sme_rr_arb #(
+      .N(Finders)
+  ) u_report_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (held_q),
+      .grant_o  (send),
+      .advance_i(1'b1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= (held_q & ~send) | find;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned finder = 0; finder < Finders; finder++) begin
+      if (find[finder] && (!held_q[finder] || send[finder])) begin
+        held_row_q[finder] <= find_row[finder];
+      end
+    end
+  end
+
+  always_comb begin
+    send_row   = '0;
+    send_table = TABLE_ACTION;
+    for (int unsigned finder = 0; finder < Finders; finder++) begin
+      if (send[finder]) begin
+        send_row   = held_row_q[finder];
+        send_table = FinderTable[finder];
+      end
+    end
+  end
+
+  assign err_valid_o   = |held_q;
+  assign err_table_o   = send_table;
+  assign err_address_o = 32'(send_row);
 
   // ---------------------------------------------------------------------------
   // Result delay line and FIFOs
@@ -445,10 +561,7 @@ module sme_act
                             (ob_res_o))
   `SME_ASSERT(IbResultHeld, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable
                             (ib_res_o))
-
-  // error reports
-  assign err_valid_o   = 1'b0;
-  assign err_table_o   = TABLE_BANK;
-  assign err_address_o = '0;
+  `SME_ASSERT(ReportOnePerCycle, $onehot0(send))
+  `SME_ASSERT(ReportKnown, err_valid_o |-> !$isunknown({err_table_o, err_address_o}))
 
 endmodule

@@ -4,7 +4,8 @@
 // the writes of the four ops before it. Stage 3 takes its operand from the youngest of those that
 // changed the same row, including ops that have already written, which is why their results stay
 // in three shadow stages behind the write. Command reads and clears run through the same pipe, so
-// no increment is lost or counted twice around a clear.
+// no increment is lost or counted twice around a clear. Scrub ops run through it as well and write
+// back a flawed row like any other change, so they never undo an increment.
 `include "sme_assert.svh"
 
 module sme_act_counter
@@ -25,6 +26,7 @@ module sme_act_counter
     input logic                op_valid_i,
     input logic                op_lookup_i,
     input logic                op_clear_i,
+    input logic                op_scrub_i,
     input logic [RowWidth-1:0] op_row_i,
 
     // lookup increment, known at the compute stage
@@ -35,13 +37,18 @@ module sme_act_counter
     output logic        rsp_valid_o,
     output logic [63:0] rsp_packets_o,
     output logic [63:0] rsp_bytes_o,
-    output logic        rsp_uncorrectable_o
+    output logic        rsp_uncorrectable_o,
+
+    // uncorrectable row met by any op, at the compute stage
+    output logic                report_valid_o,
+    output logic [RowWidth-1:0] report_row_o
 );
 
   localparam int unsigned CountWidth = 64;
   localparam int unsigned DataWidth = 2 * CountWidth;
   localparam int unsigned CodeWidth = DataWidth + secded_parity_width(DataWidth);
   localparam int unsigned Sources = 4;
+  localparam logic [CodeWidth-1:0] PoisonCode = CodeWidth'(secded_poison(DataWidth));
 
   typedef struct packed {
     logic [CountWidth-1:0] packets;
@@ -52,6 +59,7 @@ module sme_act_counter
     logic                valid;
     logic                lookup;
     logic                clear;
+    logic                scrub;
     logic [RowWidth-1:0] row;
   } op_t;
 
@@ -61,6 +69,8 @@ module sme_act_counter
   logic     [CodeWidth-1:0]               check_code_q;
   counter_t                               compute_data_q;
   logic                                   compute_bad_q;
+  logic                                   compute_single_q;
+  logic                                   compute_poisoned_q;
   logic     [  Sources-1:0]               compute_match_q;
 
   // Results of the ops that changed their row, from the write stage on. The row of the oldest is
@@ -80,11 +90,14 @@ module sme_act_counter
   logic                                   operand_bad;
   logic                                   update_modified;
   counter_t                               update_value;
+  logic                                   poison;
+  logic                                   poison_q;
 
   logic                                   write_enable;
   logic     [ RowWidth-1:0]               write_row;
   counter_t                               write_data;
   logic     [CodeWidth-1:0]               write_code;
+  logic     [CodeWidth-1:0]               encoded;
 
   // ---------------------------------------------------------------------------
   // Counter RAM
@@ -113,8 +126,14 @@ module sme_act_counter
       check_q   <= '0;
       compute_q <= '0;
     end else begin
-      fetch_q   <= '{valid: op_valid_i, lookup: op_lookup_i, clear: op_clear_i, row: op_row_i};
-      check_q   <= fetch_q;
+      fetch_q <= '{
+          valid: op_valid_i,
+          lookup: op_lookup_i,
+          clear: op_clear_i,
+          scrub: op_scrub_i,
+          row: op_row_i
+      };
+      check_q <= fetch_q;
       compute_q <= check_q;
     end
   end
@@ -140,9 +159,11 @@ module sme_act_counter
       check_code_q <= read_code;
     end
     if (check_q.valid) begin
-      compute_data_q  <= check_data;
-      compute_bad_q   <= check_bad;
-      compute_match_q <= check_match;
+      compute_data_q     <= check_data;
+      compute_bad_q      <= check_bad;
+      compute_single_q   <= check_single;
+      compute_poisoned_q <= check_code_q == PoisonCode;
+      compute_match_q    <= check_match;
     end
   end
 
@@ -165,26 +186,37 @@ module sme_act_counter
 
   assign operand_bad = compute_bad_q && !(|forward);
 
-  // Compute. An increment leaves an uncorrectable row as it is, only a clear overwrites it.
+  // Compute. An increment skips an uncorrectable row, and only a clear overwrites it. A scrub op
+  // rewrites its row whenever the word it read was flawed and the value is known, which covers a
+  // forwarded value too.
   always_comb begin
     update_value = '0;
     if (compute_q.lookup) begin
       update_modified      = compute_q.valid && count_i && !operand_bad;
       update_value.packets = operand.packets + 1'b1;
       update_value.bytes   = operand.bytes + CountWidth'(length_i);
+    end else if (compute_q.scrub) begin
+      update_modified = compute_q.valid && !operand_bad && (compute_single_q || compute_bad_q);
+      update_value    = operand;
     end else begin
       update_modified = compute_q.valid && compute_q.clear;
     end
   end
+
+  // Poison whatever read an uncorrectable row and left it as it was. The poison write stays out
+  // of the forwarding, because an op that reads the old word finds it uncorrectable as well.
+  assign poison = compute_q.valid && operand_bad && !compute_poisoned_q && !update_modified;
 
   // Write stage and the shadow stages behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_modified_q <= '0;
       update_row_q      <= '0;
+      poison_q          <= 1'b0;
     end else begin
       update_modified_q <= {update_modified_q[Sources-2:0], update_modified};
       update_row_q      <= {update_row_q[Sources-3:0], compute_q.row};
+      poison_q          <= poison;
     end
   end
 
@@ -199,7 +231,7 @@ module sme_act_counter
     end
   end
 
-  assign write_enable = init_write_i || update_modified_q[0];
+  assign write_enable = init_write_i || update_modified_q[0] || poison_q;
   assign write_row    = init_write_i ? init_row_i : update_row_q[0];
   assign write_data   = init_write_i ? '0 : update_value_q[0];
 
@@ -207,8 +239,10 @@ module sme_act_counter
       .DataWidth(DataWidth)
   ) u_enc (
       .data_i(write_data),
-      .code_o(write_code)
+      .code_o(encoded)
   );
+
+  assign write_code = poison_q && !init_write_i ? PoisonCode : encoded;
 
   // ---------------------------------------------------------------------------
   // Command result
@@ -222,12 +256,12 @@ module sme_act_counter
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= compute_q.valid && !compute_q.lookup;
+      rsp_valid_q <= compute_q.valid && !compute_q.lookup && !compute_q.scrub;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (compute_q.valid && !compute_q.lookup) begin
+    if (compute_q.valid && !compute_q.lookup && !compute_q.scrub) begin
       rsp_value_q <= operand;
       rsp_bad_q   <= operand_bad;
     end
@@ -238,9 +272,8 @@ module sme_act_counter
   assign rsp_bytes_o         = rsp_value_q.bytes;
   assign rsp_uncorrectable_o = rsp_bad_q;
 
-  // A corrected single-bit error is written back by the next change of the row
-  logic unused_single;
-  assign unused_single = check_single;
+  assign report_valid_o      = compute_q.valid && operand_bad;
+  assign report_row_o        = compute_q.row;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -249,8 +282,9 @@ module sme_act_counter
   `SME_ASSERT_KNOWN(OpValidKnown, op_valid_i)
   `SME_ASSERT(OpKnown, op_valid_i |-> !$isunknown({op_lookup_i, op_clear_i, op_row_i}))
   `SME_ASSERT(CountKnown, compute_q.valid && compute_q.lookup |-> !$isunknown({count_i, length_i}))
-  `SME_ASSERT(NoOpDuringInit, init_write_i |-> !op_valid_i && !update_modified_q[0])
+  `SME_ASSERT(NoOpDuringInit, init_write_i |-> !op_valid_i && !update_modified_q[0] && !poison_q)
   `SME_ASSERT(OneForwardSource, $onehot0(forward))
   `SME_ASSERT(LookupNeverClears, op_valid_i && op_lookup_i |-> !op_clear_i)
+  `SME_ASSERT(OneOpKind, op_valid_i |-> !(op_lookup_i && op_scrub_i) && !(op_clear_i && op_scrub_i))
 
 endmodule

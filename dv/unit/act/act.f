@@ -7,6 +7,7 @@ rtl/ecc/sme_secded_dec.sv
 rtl/common/sme_ram_1rw.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
+rtl/common/sme_rr_arb.sv
 rtl/act/sme_act_resolve.sv
 rtl/act/sme_act_counter.sv
 rtl/act/sme_act_maint.sv

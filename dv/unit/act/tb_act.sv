@@ -5,7 +5,7 @@ module tb_act;
   import sme_cfg_pkg::*;
   import sme_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 1500000;
+  localparam int unsigned WatchdogCycles = 4000000;
   localparam int unsigned ResultLatency = LookupLatency - BestStage;
   localparam int unsigned OpTimeout = 500;
   localparam int unsigned DrainTimeout = 5000;
@@ -53,6 +53,9 @@ module tb_act;
   alloc_req_t  alloc;
   logic        alloc_rsp_valid;
   alloc_rsp_t  alloc_rsp;
+  logic        err_valid;
+  table_e      err_table;
+  logic [31:0] err_address;
 
   sme_act u_dut (
       .clk_i            (clk),
@@ -77,7 +80,10 @@ module tb_act;
       .act_req_ready_o  (act_req_ready),
       .act_req_i        (act_req),
       .act_rsp_valid_o  (act_rsp_valid),
-      .act_rsp_o        (act_rsp)
+      .act_rsp_o        (act_rsp),
+      .err_valid_o      (err_valid),
+      .err_table_o      (err_table),
+      .err_address_o    (err_address)
   );
 
   initial clk = 1'b0;
@@ -132,6 +138,9 @@ module tb_act;
   int unsigned     cut_high      [NumPolicies];
   bit              journal       [NumPolicies];
   logic            epoch_model;
+  // when a bad counter or descriptor row was last rewritten
+  longint unsigned counter_good_from[NumPolicies];
+  longint unsigned desc_good_from   [NumPolicies];
 
   task automatic model_reset();
     for (int i = 0; i < NumPolicies; i++) begin
@@ -145,6 +154,8 @@ module tb_act;
       cleared_upto[i] = 0;
       cut_pending[i]  = 1'b0;
       journal[i]      = 1'b0;
+      counter_good_from[i] = 0;
+      desc_good_from[i]    = 0;
     end
     epoch_model = 1'b0;
   endtask
@@ -609,6 +620,7 @@ module tb_act;
       if (rsp.uncorrectable !== 1'b1) fail($sformatf("counter %0d bad row not reported", id));
       if (clears) begin
         counter_bad[id] = 1'b0;
+        counter_good_from[id] = cycle;
         cut_pending[id] = 1'b1;
         cut_low[id]     = issued_by(id, op_accepted);
         cut_high[id]    = issued_by(id, op_responded - 1);
@@ -705,6 +717,7 @@ module tb_act;
     act_op(req, rsp);
     model_desc[id]     = d;
     model_desc_bad[id] = 1'b0;
+    desc_good_from[id] = cycle;
   endtask
 
   task automatic op_desc_read(int unsigned id);
@@ -1209,6 +1222,471 @@ module tb_act;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Error reports, scrubbing and poison
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RowWidth = $clog2(NumPolicies);
+  localparam int unsigned MaxCodeWidth = sme_ecc_pkg::SecdedMaxCodeWidth;
+  // A report may trail the rewrite of its row by the depth of the counter pipe and the report
+  // registers.
+  localparam int unsigned ReportSlack = 16;
+  // 1 ms at 400 MHz
+  localparam int unsigned PassLimit = 400000;
+  localparam int unsigned ReportTables = 3;
+
+  typedef logic [MaxCodeWidth-1:0] raw_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     table_index;
+    int unsigned     row;
+  } report_t;
+
+  report_t reports[$];
+  int unsigned report_bad_address;
+  int unsigned report_unexpected;
+
+  // table index 0 action, 1 counter, 2 descriptor, as in flip_bits
+  function automatic int unsigned code_width(int unsigned table_index);
+    case (table_index)
+      0: return ActionCodeWidth;
+      1: return CounterCodeWidth;
+      default: return DescCodeWidth;
+    endcase
+  endfunction
+
+  function automatic raw_t poison_word(int unsigned table_index);
+    case (table_index)
+      0: return raw_t'(sme_ecc_pkg::secded_poison($bits(action_row_t)) & {ActionCodeWidth{1'b1}});
+      1: return raw_t'(sme_ecc_pkg::secded_poison(128) & {CounterCodeWidth{1'b1}});
+      default:
+      return raw_t'(sme_ecc_pkg::secded_poison($bits(descriptor_t)) & {DescCodeWidth{1'b1}});
+    endcase
+  endfunction
+
+  function automatic raw_t raw_word(int unsigned table_index, int unsigned row);
+    case (table_index)
+      0: return raw_t'(u_dut.u_action_ram.g_array.mem_q[row]);
+      1: return raw_t'(u_dut.u_counter.u_ram.g_array.mem_q[row]);
+      default: return raw_t'(u_dut.u_maint.u_desc_ram.g_array.mem_q[row]);
+    endcase
+  endfunction
+
+  function automatic table_e table_code(int unsigned table_index);
+    case (table_index)
+      0: return TABLE_ACTION;
+      1: return TABLE_COUNTER;
+      default: return TABLE_DESCRIPTOR;
+    endcase
+  endfunction
+
+  function automatic bit row_known_bad(int unsigned table_index, int unsigned row);
+    case (table_index)
+      0: return model_row_bad[row];
+      1: return counter_bad[row] || cycle <= counter_good_from[row] + ReportSlack;
+      default: return model_desc_bad[row] || cycle <= desc_good_from[row] + ReportSlack;
+    endcase
+  endfunction
+
+  function automatic void mark_bad(int unsigned table_index, int unsigned row);
+    case (table_index)
+      0: model_row_bad[row] = 1'b1;
+      1: counter_bad[row] = 1'b1;
+      default: model_desc_bad[row] = 1'b1;
+    endcase
+  endfunction
+
+  // Every report names a table of this block, a policy id, and a row known to be bad
+  always @(negedge clk) begin
+    if (rst_n && init_done) begin
+      if (err_valid === 1'b1) begin
+        report_t     r;
+        int unsigned index;
+        index = ReportTables;
+        for (int unsigned t = 0; t < ReportTables; t++) begin
+          if (err_table === table_code(t)) index = t;
+        end
+        if (index == ReportTables || $isunknown(err_address) ||
+            err_address[31:RowWidth] != '0) begin
+          if (report_bad_address < 4) begin
+            $error("cycle %0d: report of table %0d address %h", cycle, err_table, err_address);
+          end
+          report_bad_address++;
+          errors++;
+        end else begin
+          r = '{cycle: cycle, table_index: index, row: int'(err_address)};
+          if (!row_known_bad(index, r.row)) begin
+            if (report_unexpected < 4) begin
+              $error("cycle %0d: report of good row %0d in table %0d", cycle, r.row, index);
+            end
+            report_unexpected++;
+            errors++;
+          end
+          reports.push_back(r);
+        end
+      end else if (err_valid !== 1'b0) begin
+        fail("report valid unknown");
+      end
+    end
+  end
+
+  function automatic int unsigned reports_of(int unsigned table_index, int unsigned row,
+                                             longint unsigned from, longint unsigned upto);
+    int unsigned count;
+    count = 0;
+    foreach (reports[i]) begin
+      if (reports[i].table_index == table_index && reports[i].row == row &&
+          reports[i].cycle >= from && reports[i].cycle <= upto) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Races seen inside the block, so that the race tests can show they met one
+  int unsigned counter_races;
+  int unsigned action_cancels;
+  int unsigned desc_cancels;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_counter.compute_q.valid && u_dut.u_counter.compute_q.scrub &&
+          (u_dut.u_counter.compute_single_q || u_dut.u_counter.compute_bad_q) &&
+          |u_dut.u_counter.forward) begin
+        counter_races++;
+      end
+      if (u_dut.u_maint.action_stale && (u_dut.u_maint.action_fix_q ||
+                                         u_dut.u_maint.action_result &&
+                                         u_dut.u_maint.action_flawed)) begin
+        action_cancels++;
+      end
+      if (u_dut.u_maint.desc_stale && (u_dut.u_maint.desc_fix_q ||
+                                       u_dut.u_maint.scrub_desc_check_q &&
+                                       u_dut.u_maint.desc_flawed)) begin
+        desc_cancels++;
+      end
+    end
+  end
+
+  // Waits at a falling edge until the scrubber starts on a row by its walk
+  task automatic wait_scrub_start(int unsigned row);
+    longint unsigned deadline;
+    deadline = cycle + PassLimit;
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_maint.scrub_read_grant && !u_dut.u_maint.revisit_q &&
+          u_dut.u_maint.next_row == RowWidth'(row)) begin
+        break;
+      end
+      if (cycle > deadline) begin
+        fail($sformatf("scrubber never reached row %0d", row));
+        break;
+      end
+    end
+  endtask
+
+  // Waits until the scrubber has reported a poisoned marker row twice more, which takes a full
+  // pass over every row in between
+  task automatic wait_full_pass(int unsigned marker);
+    longint unsigned start;
+    start = cycle;
+    while (reports_of(1, marker, start, cycle) < 2) begin
+      @(negedge clk);
+      if (cycle > start + 2 * PassLimit) begin
+        fail("no full scrub pass within two pass limits");
+        break;
+      end
+    end
+  endtask
+
+  task automatic flip_single(int unsigned table_index, int unsigned row);
+    flip_bits(table_index, row, $urandom % code_width(table_index), 0, 1'b0);
+  endtask
+
+  task automatic flip_double(int unsigned table_index, int unsigned row);
+    int unsigned first;
+    int unsigned second;
+    two_positions(code_width(table_index), first, second);
+    flip_bits(table_index, row, first, second, 1'b1);
+    mark_bad(table_index, row);
+  endtask
+
+  // Single errors are written back unchanged, double errors become poison, and one more flip of
+  // a poisoned word leaves it uncorrectable until the next pass poisons it again
+  task automatic test_scrub_words();
+    int unsigned singles[$];
+    int unsigned doubles[$];
+    raw_t        original[ReportTables][$];
+    int unsigned marker;
+    longint unsigned start;
+    clear_coverage();
+    pick_active(6);
+    foreach (active_ids[i]) begin
+      op_write_copy(active_ids[i], !epoch_model,
+                    '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'(i)});
+      op_desc_write(active_ids[i], random_desc());
+    end
+    commit_staged();
+    for (int i = 0; i < 4; i++) begin
+      singles.push_back(100 + i);
+      op_write_copy(100 + i, epoch_model, random_copy());
+      op_desc_write(100 + i, random_desc());
+      doubles.push_back(200 + i);
+      op_write_copy(200 + i, epoch_model, random_copy());
+      op_desc_write(200 + i, random_desc());
+    end
+    marker = 3000;
+    flip_double(1, marker);
+
+    // traffic on other rows the whole time
+    ready_mode = '{1, 0};
+    set_traffic(100, 90, 0);
+    traffic_on = 1'b1;
+    start = cycle;
+    foreach (singles[i]) begin
+      for (int unsigned t = 0; t < ReportTables; t++) begin
+        original[t].push_back(raw_word(t, singles[i]));
+        flip_single(t, singles[i]);
+        flip_double(t, doubles[i]);
+      end
+    end
+    wait_full_pass(marker);
+    foreach (singles[i]) begin
+      for (int unsigned t = 0; t < ReportTables; t++) begin
+        if (raw_word(t, singles[i]) !== original[t][i]) begin
+          fail($sformatf("table %0d row %0d not written back", t, singles[i]));
+        end
+        if (raw_word(t, doubles[i]) !== poison_word(t)) begin
+          fail($sformatf("table %0d row %0d not poisoned", t, doubles[i]));
+        end
+        if (reports_of(t, doubles[i], start, cycle) == 0) begin
+          fail($sformatf("table %0d row %0d never reported", t, doubles[i]));
+        end
+        if (reports_of(t, singles[i], start, cycle) != 0) begin
+          fail($sformatf("table %0d row %0d with one flip reported", t, singles[i]));
+        end
+      end
+    end
+
+    // one more flip of a poisoned word
+    foreach (doubles[i]) begin
+      for (int unsigned t = 0; t < ReportTables; t++) flip_single(t, doubles[i]);
+    end
+    foreach (doubles[i]) begin
+      op_read(doubles[i]);
+      op_desc_read(doubles[i]);
+      op_counter(doubles[i], 1'b0, 1'b0);
+    end
+    wait_full_pass(marker);
+    foreach (doubles[i]) begin
+      for (int unsigned t = 0; t < ReportTables; t++) begin
+        if (raw_word(t, doubles[i]) !== poison_word(t)) begin
+          fail($sformatf("table %0d row %0d not poisoned again", t, doubles[i]));
+        end
+      end
+    end
+    quiesce();
+    check_counters_exact();
+    foreach (singles[i]) begin
+      op_read(singles[i]);
+      op_desc_read(singles[i]);
+    end
+  endtask
+
+  // Lookups, increments and maintenance reads report what they find, and poison it soon after
+  task automatic test_reports();
+    int unsigned     hot;
+    int unsigned     idle;
+    longint unsigned start;
+    longint unsigned op_start;
+    clear_coverage();
+    hot  = 40;
+    idle = 41;
+    active_ids.delete();
+    active_ids.push_back(hot);
+    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h9});
+    commit_staged();
+    repeat (2) @(posedge clk);
+
+    // lookups meet a bad action row and a bad counter row
+    flip_double(0, hot);
+    flip_double(1, hot);
+    ready_mode = '{0, 0};
+    set_traffic(100, 100, 0);
+    start = cycle;
+    traffic_on = 1'b1;
+    repeat (200) @(posedge clk);
+    quiesce();
+    require(reports_of(0, hot, start, start + 2 * ResultLatency) > 0,
+            "lookup of a bad action row not reported at once");
+    require(reports_of(1, hot, start, start + 2 * ResultLatency) > 0,
+            "increment of a bad counter row not reported at once");
+    require(raw_word(0, hot) === poison_word(0), "action row found by lookups not poisoned");
+    require(raw_word(1, hot) === poison_word(1), "counter row found by lookups not poisoned");
+    require(reason_seen[REASON_ECC] > 100, "too few ECC results");
+
+    // maintenance reads of bad rows
+    for (int unsigned t = 0; t < ReportTables; t++) flip_double(t, idle);
+    op_start = cycle;
+    op_read(idle);
+    repeat (ReportSlack) @(posedge clk);
+    require(reports_of(0, idle, op_start, cycle) > 0, "READ of a bad row not reported");
+    op_start = cycle;
+    op_desc_read(idle);
+    repeat (ReportSlack) @(posedge clk);
+    require(reports_of(2, idle, op_start, cycle) > 0,
+            "DESC_READ of a bad row not reported");
+    op_start = cycle;
+    op_counter(idle, 1'b0, 1'b0);
+    repeat (ReportSlack) @(posedge clk);
+    require(reports_of(1, idle, op_start, cycle) > 0,
+            "COUNTER_READ of a bad row not reported");
+    repeat (100) @(posedge clk);
+    for (int unsigned t = 0; t < ReportTables; t++) begin
+      require(raw_word(t, idle) === poison_word(t), $sformatf(
+              "table %0d row found by maintenance not poisoned", t));
+    end
+
+    // a clear still rewrites a poisoned counter row
+    op_counter(hot, 1'b0, 1'b1);
+    op_counter(hot, 1'b0, 1'b0);
+    op_counter(idle, 1'b0, 1'b1);
+  endtask
+
+  // A scrub op that meets a flawed counter row while increments of the row are in flight. The
+  // flip goes in just before the scrubber reads the row, so no increment has rewritten it yet.
+  task automatic test_scrub_counter_race();
+    int unsigned hot;
+    clear_coverage();
+    counter_races = 0;
+    hot = 1234;
+    active_ids.delete();
+    active_ids.push_back(hot);
+    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h1});
+    commit_staged();
+    ready_mode = '{0, 0};
+    set_traffic(100, 100, 0);
+    traffic_on = 1'b1;
+    for (int pass = 0; pass < 3; pass++) begin
+      wait_scrub_start(hot);
+      @(negedge clk);
+      flip_single(1, hot);
+    end
+    quiesce();
+    check_counters_exact();
+    require(counter_races > 0, "the scrubber never met a flawed row under increments");
+    require(inc_cycle[hot].size() > 10000, $sformatf("only %0d increments", inc_cycle[hot].size()));
+  endtask
+
+  // Maintenance writes of a row between the scrubber's read and its write-back, at a range of
+  // offsets. A write-back that was not cancelled would bring the old row or descriptor back.
+  task automatic test_scrub_write_race();
+    int unsigned row;
+    clear_coverage();
+    action_cancels = 0;
+    desc_cancels   = 0;
+    row = 2345;
+    for (int unsigned lead = 0; lead < 10; lead++) begin
+      wait_scrub_start(row - 1);
+      flip_single(0, row);
+      flip_single(2, row);
+      repeat (lead) @(posedge clk);
+      if (lead % 2 == 0) begin
+        op_write_copy(row, $urandom % 2, random_copy());
+        op_desc_write(row, random_desc());
+      end else begin
+        op_desc_write(row, random_desc());
+        op_write_copy(row, $urandom % 2, random_copy());
+      end
+      repeat (20) @(posedge clk);
+      op_read(row);
+      op_desc_read(row);
+    end
+    require(action_cancels > 0, "no action write-back was cancelled");
+    require(desc_cancels > 0, "no descriptor write-back was cancelled");
+  endtask
+
+  // Time between two scrub reports of the same poisoned word, which is one pass over all three
+  // tables, with no load and then with lookups in three of four cycles and maintenance
+  int unsigned pass_time_max[2];
+  // kept outside the task, so that the forked loop is sure to see it cleared
+  bit          background_ops;
+
+  task automatic measure_pass(int unsigned load, int unsigned row);
+    longint unsigned start;
+    longint unsigned last[ReportTables];
+    int unsigned     seen[ReportTables];
+    bit              done;
+    int unsigned     next;
+    start = cycle;
+    foreach (seen[t]) seen[t] = 0;
+    done = 1'b0;
+    next = reports.size();
+    pass_time_max[load] = 0;
+    while (!done) begin
+      @(posedge clk);
+      for (; next < reports.size(); next++) begin
+        report_t r;
+        r = reports[next];
+        if (r.row == row) begin
+          if (seen[r.table_index] > 0 && r.cycle - last[r.table_index] > pass_time_max[load]) begin
+            pass_time_max[load] = int'(r.cycle - last[r.table_index]);
+          end
+          seen[r.table_index]++;
+          last[r.table_index] = r.cycle;
+        end
+      end
+      done = 1'b1;
+      foreach (seen[t]) if (seen[t] < 3) done = 1'b0;
+      if (cycle > start + 3 * PassLimit) begin
+        fail("three scrub passes not seen");
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_scrub_pass_time();
+    int unsigned row;
+    clear_coverage();
+    row = 4000;
+    for (int unsigned t = 0; t < ReportTables; t++) flip_double(t, row);
+    measure_pass(0, row);
+
+    pick_active(8);
+    foreach (active_ids[i]) begin
+      op_write_copy(active_ids[i], !epoch_model,
+                    '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'(i)});
+    end
+    commit_staged();
+    ready_mode = '{0, 0};
+    set_traffic(100, 100, 0);
+    traffic_on = 1'b1;
+    background_ops = 1'b1;
+    fork
+      measure_pass(1, row);
+      while (background_ops) begin
+        int unsigned id;
+        id = active_ids[$urandom%active_ids.size()];
+        case ($urandom % 3)
+          0: op_read(id);
+          1: op_desc_read(id);
+          default: op_write_copy(id, !epoch_model, random_copy());
+        endcase
+      end
+    join_any
+    background_ops = 1'b0;
+    wait fork;
+    abort_staged();
+    quiesce();
+    check_counters_exact();
+    $display("scrub pass: %0d cycles idle, %0d cycles at full load", pass_time_max[0],
+             pass_time_max[1]);
+    require(pass_time_max[0] > 0 && pass_time_max[0] < PassLimit, "pass too long without load");
+    require(pass_time_max[1] > 0 && pass_time_max[1] < PassLimit, "pass too long at full load");
+    require(results_checked > 3 * int'(pass_time_max[1]) / 2, "lookups did not run at full rate");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1256,6 +1734,28 @@ module tb_act;
 
     test_alloc_merge();
     verdict("act_alloc_merge");
+
+    test_reports();
+    verdict("act_reports");
+
+    test_scrub_words();
+    verdict("act_scrub_words");
+
+    test_scrub_counter_race();
+    verdict("act_scrub_counter_race");
+
+    test_scrub_write_race();
+    verdict("act_scrub_write_race");
+
+    test_scrub_pass_time();
+    verdict("act_scrub_pass_time");
+
+    if (report_bad_address != 0 || report_unexpected != 0) begin
+      $display("FAIL act_report_check: %0d malformed and %0d unexpected reports",
+               report_bad_address, report_unexpected);
+    end else begin
+      $display("PASS act_report_check");
+    end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
