@@ -1,31 +1,31 @@
 // Move path stack of the cuckoo search
 //
-// Entry i holds the slot of the i-th victim of the path. A query slot is compared with every
-// live entry in parallel and the answer is registered, so member_o belongs to the query of the
-// previous cycle. The read port is combinational for the move execution.
+// Entry i holds the slot of the i-th victim of the path. Every cycle we register which bank
+// slots of the current search node are already on the path, so the victim pick leaves them out
+// at once. The read port is combinational for the move execution.
 `include "sme_assert.svh"
 
 module sme_ins_path
   import sme_pkg::*;
   import sme_ins_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
-    input  logic                           push_i,
-    input  slot_loc_t                      push_slot_i,
-    input  logic                           pop_i,
-    output logic      [PathDepthWidth-1:0] depth_o,
-    input  slot_loc_t                      query_i,
-    output logic                           member_o,
-    input  logic      [PathIndexWidth-1:0] read_index_i,
-    output slot_loc_t                      read_slot_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             push_i,
+    input  slot_loc_t                                        push_slot_i,
+    input  logic                                             pop_i,
+    output logic      [PathDepthWidth-1:0]                   depth_o,
+    input  logic      [      NumBanks-1:0][BankRowWidth-1:0] rows_i,
+    output logic      [     BankSlots-1:0]                   on_path_o,
+    input  logic      [PathIndexWidth-1:0]                   read_index_i,
+    output slot_loc_t                                        read_slot_o
 );
 
   slot_loc_t [      MaxMoves-1:0] slot_q;
   logic      [PathDepthWidth-1:0] depth_q;
-  logic      [      MaxMoves-1:0] hit;
-  logic                           member_q;
+  logic      [     BankSlots-1:0] on_path_d;
+  logic      [     BankSlots-1:0] on_path_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -45,23 +45,26 @@ module sme_ins_path
     end
   end
 
-  // Membership
+  // Node slots on the path
   always_comb begin
+    on_path_d = '0;
     for (int unsigned i = 0; i < MaxMoves; i++) begin
-      hit[i] = (PathDepthWidth'(i) < depth_q) && (slot_q[i] == query_i);
+      if (PathDepthWidth'(i) < depth_q && rows_i[slot_q[i].bank] == slot_q[i].row) begin
+        on_path_d[{slot_q[i].bank, slot_q[i].slot}] = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      member_q <= 1'b0;
+      on_path_q <= '0;
     end else begin
-      member_q <= |hit;
+      on_path_q <= on_path_d;
     end
   end
 
   assign depth_o     = depth_q;
-  assign member_o    = member_q;
+  assign on_path_o   = on_path_q;
   assign read_slot_o = slot_q[read_index_i];
 
   `SME_ASSERT_KNOWN(PushKnown, push_i)

@@ -21,7 +21,7 @@ package sme_ins_pkg;
   localparam int unsigned PlaceAttempts = 4;
   localparam int unsigned AttemptWidth = $clog2(PlaceAttempts + 1);
 
-  // move searches per entry before a dead end or the move bound sends it to the stash
+  // random walks per entry, over all its attempts
   localparam int unsigned PlaceSearches = 3;
   localparam int unsigned SearchCountWidth = $clog2(PlaceSearches + 1);
 

@@ -4,8 +4,8 @@
 // compatible tuple. Without one, we search a move path by reading and probing victims, never
 // writing, and then execute it from its free end backwards, so every moved entry is written at
 // its new place before its old slot is reused. An entry that fits no tuple, or finds no path in
-// PlaceSearches random walks, goes to the stash, and one that cannot go there either ends the
-// policy with full_o.
+// PlaceSearches random walks of at most MaxMoves victim reads each, goes to the stash, and one
+// that cannot go there either ends the policy with full_o.
 `include "sme_assert.svh"
 
 module sme_ins_place
@@ -53,8 +53,6 @@ module sme_ins_place
     PL_DECIDE,
     PL_ROTATE,
     PL_PICK,
-    PL_QUERY,
-    PL_CHECK,
     PL_VICTIM_READ,
     PL_VICTIM_PROBE,
     PL_MOVE_READ,
@@ -88,8 +86,9 @@ module sme_ins_place
   logic         [          NumTuples-1:0]                   compat_new_q;
   logic         [       AttemptWidth-1:0]                   attempts_q;
   logic                                                     search_allowed;
-  logic         [   SearchCountWidth-1:0]                   searches_q;
-  logic                                                     restart_allowed;
+  logic         [   SearchCountWidth-1:0]                   walks_q;
+  logic         [     PathDepthWidth-1:0]                   reads_q;
+  logic                                                     walk_over;
 
   // probe snapshot of the current search node (the new entry or the last victim)
   logic                                                     node_victim_q;
@@ -114,6 +113,8 @@ module sme_ins_place
   logic         [      BankSlotWidth-1:0]                   rotation_q;
   logic                                                     pick_found;
   logic         [      BankSlotWidth-1:0]                   pick_offset;
+  logic         [      BankSlotWidth-1:0]                   pick_index;
+  slot_loc_t                                                pick_loc;
   logic         [      BankSlotWidth-1:0]                   pick_index_q;
   slot_loc_t                                                pick_loc_q;
   entry_t                                                   victim_q;
@@ -138,7 +139,7 @@ module sme_ins_place
   logic                                                     path_push;
   logic                                                     path_pop;
   logic         [     PathDepthWidth-1:0]                   path_depth;
-  logic                                                     path_member;
+  logic         [          BankSlots-1:0]                   on_path;
   logic         [     PathIndexWidth-1:0]                   path_read_index;
   slot_loc_t                                                path_read_slot;
 
@@ -163,8 +164,10 @@ module sme_ins_place
   assign entry_ready_o = (state_q == PL_TAKE) || (state_q == PL_DRAIN);
   assign take = entry_valid_i && entry_ready_o;
 
-  assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1;
-  assign restart_allowed = 32'(searches_q) < PlaceSearches - 1;
+  assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1 && 32'(walks_q) < PlaceSearches;
+  assign walk_over = !pick_found || 32'(reads_q) == MaxMoves;
+  assign pick_index = pick_offset + rotation_q;
+  assign pick_loc = slot_at(pick_index, rows_q);
   assign probe_done = mnt_done && (state_q == PL_PROBE || state_q == PL_VICTIM_PROBE);
 
   assign read_entry = mnt_rsp_i.read_entry[read_slot_q];
@@ -187,11 +190,11 @@ module sme_ins_place
       .rst_ni      (rst_ni),
       .clear_i     (path_clear),
       .push_i      (path_push),
-      .push_slot_i (pick_loc_q),
+      .push_slot_i (pick_loc),
       .pop_i       (path_pop),
       .depth_o     (path_depth),
-      .query_i     (pick_loc_q),
-      .member_o    (path_member),
+      .rows_i      (rows_q),
+      .on_path_o   (on_path),
       .read_index_i(path_read_index),
       .read_slot_o (path_read_slot)
   );
@@ -285,21 +288,8 @@ module sme_ins_place
       // A walk that ends at a dead end or the move bound starts over from the new entry with a
       // different rotation, so that the stash is kept for entries that cannot be placed at all
       PL_PICK: begin
-        if (!pick_found || 32'(path_depth) == MaxMoves) begin
-          state_d = restart_allowed ? PL_RESTART : PL_STASH_CHOOSE;
-        end else begin
-          state_d = PL_QUERY;
-        end
-      end
-
-      PL_QUERY: begin
-        state_d = PL_CHECK;
-      end
-
-      PL_CHECK: begin
-        if (path_member) begin
-          excluded_set = 1'b1;
-          state_d      = PL_ROTATE;
+        if (walk_over) begin
+          state_d = search_allowed ? PL_RESTART : PL_STASH_CHOOSE;
         end else begin
           path_push = 1'b1;
           state_d   = PL_VICTIM_READ;
@@ -463,7 +453,8 @@ module sme_ins_place
       state_q       <= PL_IDLE;
       last_q        <= 1'b0;
       attempts_q    <= '0;
-      searches_q    <= '0;
+      walks_q       <= '0;
+      reads_q       <= '0;
       node_victim_q <= 1'b0;
       lfsr_q        <= LfsrSeed;
       full_q        <= 1'b0;
@@ -481,15 +472,21 @@ module sme_ins_place
       if (take) begin
         last_q     <= entry_last_i;
         attempts_q <= '0;
-        searches_q <= '0;
+        walks_q    <= '0;
       end
 
       if (state_q == PL_RETRY) begin
         attempts_q <= attempts_q + 1'b1;
       end
 
-      if (state_q == PL_RESTART) begin
-        searches_q <= searches_q + 1'b1;
+      if (state_q == PL_DECIDE && state_d == PL_ROTATE && !node_victim_q) begin
+        walks_q <= walks_q + 1'b1;
+      end
+
+      if (path_clear) begin
+        reads_q <= '0;
+      end else if (mnt_issue && state_q == PL_VICTIM_READ) begin
+        reads_q <= reads_q + 1'b1;
       end
 
       if (probe_done) begin
@@ -580,13 +577,14 @@ module sme_ins_place
     end
 
     if (state_q == PL_ROTATE) begin
-      rotated_q  <= BankSlots'({cand_q & ~excluded_q, cand_q & ~excluded_q} >> lfsr_q[BankSlotWidth-1:0]);
+      rotated_q  <= BankSlots'({cand_q & ~excluded_q & ~on_path, cand_q & ~excluded_q & ~on_path} >>
+                               lfsr_q[BankSlotWidth-1:0]);
       rotation_q <= lfsr_q[BankSlotWidth-1:0];
     end
 
     if (state_q == PL_PICK) begin
-      pick_index_q <= pick_offset + rotation_q;
-      pick_loc_q   <= slot_at(pick_offset + rotation_q, rows_q);
+      pick_index_q <= pick_index;
+      pick_loc_q   <= pick_loc;
     end
 
     if (state_q == PL_VICTIM_READ && mnt_done) begin
@@ -626,7 +624,9 @@ module sme_ins_place
   `SME_ASSERT_KNOWN(StateKnown, state_q)
   `SME_ASSERT(StartWhenIdle, start_i |-> state_q == PL_IDLE)
   `SME_ASSERT(PathWithinBound, 32'(path_depth) <= MaxMoves)
-  `SME_ASSERT(SearchesWithinBound, 32'(searches_q) < PlaceSearches)
+  `SME_ASSERT(WalksWithinBound, 32'(walks_q) <= PlaceSearches)
+  `SME_ASSERT(ReadsWithinBound, 32'(reads_q) <= MaxMoves)
+  `SME_ASSERT(PushNotOnPath, path_push |-> !on_path[pick_index])
   `SME_ASSERT(NoRetireOp, mnt_req_valid_o |-> mnt_req_o.op != MNT_RETIRE)
   `SME_ASSERT(
       SearchNeverWrites,
@@ -666,7 +666,7 @@ module sme_ins_place
   endfunction
 
   assign move_write_target = state_q == PL_WRITE_NEW ? new_target_q : move_target;
-  assign revisit = path_push && shadow_pushed[shadow_index(pick_loc_q)] == shadow_serial;
+  assign revisit = path_push && shadow_pushed[shadow_index(pick_loc)] == shadow_serial;
   assign source_overwritten = mnt_issue && state_q == PL_MOVE_READ && shadow_written[shadow_index(
       path_read_slot
   )] == shadow_serial;
@@ -689,7 +689,7 @@ module sme_ins_place
       shadow_moved  <= 1'b0;
     end else begin
       if (path_push) begin
-        shadow_pushed[shadow_index(pick_loc_q)] <= shadow_serial;
+        shadow_pushed[shadow_index(pick_loc)] <= shadow_serial;
       end
       if (state_q == PL_VICTIM_READ && mnt_done && !read_uncorrectable) begin
         shadow_victim[PathIndexWidth'(path_depth-1'b1)] <= read_entry;

@@ -219,6 +219,79 @@ module tb_ins;
     end
   end
 
+  // Cost of each entry of a POLICY_ADD, from the cycle that takes it from the expander to the
+  // next take or the completion. We count maintenance requests and the cycles in which sme_ins
+  // waits on no other unit. The bounds are those of the design notes, and the largest counts
+  // are printed at the end so that the margin can be seen.
+  localparam int unsigned Walks = 3;
+  localparam int unsigned EntryOps = 2 * Walks * (2 * MaxMoves + 1) + 2;
+  localparam int unsigned OwnCyclesPerOp = 3;
+  localparam int unsigned OwnCyclesPerEntry = 24;
+
+  bit          mnt_in_flight;
+  bit          act_in_flight;
+  bit          hcheck_in_flight;
+  bit          count_pending;
+  bit          entry_open;
+  bit          waiting;
+  int unsigned entry_ops;
+  int unsigned entry_own;
+  int unsigned largest_entry_ops;
+  int unsigned largest_own_excess;
+
+  function automatic void check_entry_cost();
+    int unsigned excess;
+    if (entry_ops > EntryOps) begin
+      tb_error($sformatf("one entry took %0d maintenance operations, bound %0d", entry_ops,
+                         EntryOps));
+    end
+    if (entry_own > OwnCyclesPerOp * entry_ops + OwnCyclesPerEntry) begin
+      tb_error($sformatf("one entry took %0d cycles of its own for %0d operations", entry_own,
+                         entry_ops));
+    end
+    excess = entry_own > OwnCyclesPerOp * entry_ops ? entry_own - OwnCyclesPerOp * entry_ops : 0;
+    if (entry_ops > largest_entry_ops) largest_entry_ops = entry_ops;
+    if (excess > largest_own_excess) largest_own_excess = excess;
+  endfunction
+
+  assign waiting = mnt_req_valid || mnt_in_flight || act_req_valid || act_in_flight ||
+      hcheck_valid || hcheck_in_flight || count_pending ||
+      (r2p_entry_ready && !r2p_entry_valid);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mnt_in_flight    = 1'b0;
+      act_in_flight    = 1'b0;
+      hcheck_in_flight = 1'b0;
+      count_pending    = 1'b0;
+      entry_open       = 1'b0;
+    end else begin
+      if (entry_open && (r2p_entry_valid && r2p_entry_ready || cpl_valid)) begin
+        check_entry_cost();
+        entry_open = 1'b0;
+      end
+      if (running_op == OP_POLICY_ADD && accepted != completed && r2p_entry_valid &&
+          r2p_entry_ready) begin
+        entry_open = 1'b1;
+        entry_ops  = 0;
+        entry_own  = 0;
+      end
+      if (entry_open) begin
+        if (mnt_req_valid && mnt_req_ready) entry_ops++;
+        if (!waiting) entry_own++;
+      end
+
+      if (mnt_req_valid && mnt_req_ready) mnt_in_flight = 1'b1;
+      else if (mnt_rsp_valid) mnt_in_flight = 1'b0;
+      if (act_req_valid && act_req_ready) act_in_flight = 1'b1;
+      else if (act_rsp_valid) act_in_flight = 1'b0;
+      if (hcheck_valid && hcheck_ready) hcheck_in_flight = 1'b1;
+      else if (hcheck_rsp_valid) hcheck_in_flight = 1'b0;
+      if (r2p_start) count_pending = 1'b1;
+      else if (r2p_count_valid) count_pending = 1'b0;
+    end
+  end
+
   initial begin
     cycle = 0;
     repeat (WatchdogCycles) @(posedge clk);
@@ -2134,6 +2207,8 @@ module tb_ins;
     test_wide_port_groups();
     test_random_ops(400);
     test_cuckoo_fill(2100);
+    $display("largest entry of an add: %0d maintenance operations, %0d cycles of its own beyond %0d per operation",
+             largest_entry_ops, largest_own_excess, OwnCyclesPerOp);
     if (failures != 0) begin
       $fatal(1, "%0d tests failed", failures);
     end
