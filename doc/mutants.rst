@@ -79,7 +79,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:505``
+     - ``rtl/ins/sme_ins_place.sv:502``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -159,7 +159,7 @@ Mutants
      - killed
    * - m014
      - act
-     - ``rtl/act/sme_act_maint.sv:160``
+     - ``rtl/act/sme_act_maint.sv:225``
      - control
      - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
      - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
@@ -231,7 +231,7 @@ Mutants
      - killed
    * - m023
      - act
-     - ``rtl/act/sme_act_counter.sv:204``
+     - ``rtl/act/sme_act_counter.sv:236``
      - data
      - ``assign write_data   = init_write_i ? '0 : update_value_q[0];``
      - ``assign write_data   = init_write_i ? update_value_q[0] : '0;``
