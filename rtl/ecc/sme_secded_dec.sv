@@ -3,7 +3,8 @@
 // The syndrome is one balanced XOR tree per check bit. A syndrome equal to a data column flips
 // that data bit, one equal to a unit vector is an error in a check bit, and any other nonzero
 // syndrome is uncorrectable. Odd syndromes that match no column (three or more errors, or the
-// poison word) are therefore reported as uncorrectable rather than miscorrected.
+// poison word) are therefore reported as uncorrectable rather than miscorrected. A word of two
+// segments is uncorrectable when either segment is, and corrected otherwise when either was.
 module sme_secded_dec
   import sme_ecc_pkg::*;
 #(
@@ -17,41 +18,60 @@ module sme_secded_dec
     output logic                 double_o
 );
 
-  localparam secded_columns_t Columns = secded_columns(DataWidth);
-  localparam secded_rows_t Rows = secded_rows(DataWidth);
+  localparam int unsigned Segments = secded_segments(DataWidth);
+  localparam int unsigned LowWidth = secded_low_width(DataWidth);
+  localparam int unsigned LowParity = secded_segment_parity_width(LowWidth);
 
-  if (DataWidth < 2 || DataWidth > SecdedMaxDataWidth) begin : g_width_check
-    $error("sme_secded_dec: DataWidth %0d outside 2..%0d", DataWidth, SecdedMaxDataWidth);
+  if (DataWidth < 2 || DataWidth > SecdedMaxWordWidth) begin : g_width_check
+    $error("sme_secded_dec: DataWidth %0d outside 2..%0d", DataWidth, SecdedMaxWordWidth);
   end
 
   logic [  DataWidth-1:0] data;
   logic [ParityWidth-1:0] check;
-  logic [ParityWidth-1:0] syndrome;
-  logic [  DataWidth-1:0] data_flip;
-  logic [ParityWidth-1:0] check_flip;
+  logic [   Segments-1:0] segment_single;
+  logic [   Segments-1:0] segment_double;
 
   assign data  = code_i[DataWidth-1:0];
   assign check = code_i[CodeWidth-1:DataWidth];
 
-  // Syndrome
-  always_comb begin
-    for (int unsigned row = 0; row < ParityWidth; row++) begin
-      syndrome[row] = check[row] ^ (^(data & Rows[row][DataWidth-1:0]));
+  for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
+    localparam int unsigned DataLsb = segment * LowWidth;
+    localparam int unsigned Width = (segment == 0) ? LowWidth : DataWidth - LowWidth;
+    localparam int unsigned CheckLsb = segment * LowParity;
+    localparam int unsigned Parity = secded_segment_parity_width(Width);
+    localparam secded_columns_t Columns = secded_columns(Width);
+    localparam secded_rows_t Rows = secded_rows(Width);
+
+    logic [ Width-1:0] segment_data;
+    logic [Parity-1:0] syndrome;
+    logic [ Width-1:0] data_flip;
+    logic [Parity-1:0] check_flip;
+
+    assign segment_data = data[DataLsb+:Width];
+
+    // Syndrome
+    always_comb begin
+      for (int unsigned row = 0; row < Parity; row++) begin
+        syndrome[row] = check[CheckLsb+row] ^ (^(segment_data & Rows[row][Width-1:0]));
+      end
     end
+
+    // Error position
+    always_comb begin
+      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+        data_flip[bit_index] = syndrome == Columns[bit_index][Parity-1:0];
+      end
+      for (int unsigned row = 0; row < Parity; row++) begin
+        check_flip[row] = syndrome == Parity'(2 ** row);
+      end
+    end
+
+    assign data_o[DataLsb+:Width]  = segment_data ^ data_flip;
+    assign segment_single[segment] = |{data_flip, check_flip};
+    assign segment_double[segment] = |syndrome && !segment_single[segment];
   end
 
-  // Error position
-  always_comb begin
-    for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
-      data_flip[bit_index] = syndrome == Columns[bit_index][ParityWidth-1:0];
-    end
-    for (int unsigned row = 0; row < ParityWidth; row++) begin
-      check_flip[row] = syndrome == ParityWidth'(2 ** row);
-    end
-  end
-
-  assign data_o   = data ^ data_flip;
-  assign single_o = |{data_flip, check_flip};
-  assign double_o = |syndrome && !single_o;
+  assign double_o = |segment_double;
+  assign single_o = |segment_single && !double_o;
 
 endmodule

@@ -10,17 +10,28 @@ module sme_secded_enc
     output logic [CodeWidth-1:0] code_o
 );
 
-  localparam secded_rows_t Rows = secded_rows(DataWidth);
+  localparam int unsigned Segments = secded_segments(DataWidth);
+  localparam int unsigned LowWidth = secded_low_width(DataWidth);
+  localparam int unsigned LowParity = secded_segment_parity_width(LowWidth);
 
-  if (DataWidth < 2 || DataWidth > SecdedMaxDataWidth) begin : g_width_check
-    $error("sme_secded_enc: DataWidth %0d outside 2..%0d", DataWidth, SecdedMaxDataWidth);
+  if (DataWidth < 2 || DataWidth > SecdedMaxWordWidth) begin : g_width_check
+    $error("sme_secded_enc: DataWidth %0d outside 2..%0d", DataWidth, SecdedMaxWordWidth);
   end
 
   logic [ParityWidth-1:0] check;
 
-  always_comb begin
-    for (int unsigned row = 0; row < ParityWidth; row++) begin
-      check[row] = ^(data_i & Rows[row][DataWidth-1:0]);
+  // one code per segment
+  for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
+    localparam int unsigned DataLsb = segment * LowWidth;
+    localparam int unsigned Width = (segment == 0) ? LowWidth : DataWidth - LowWidth;
+    localparam int unsigned CheckLsb = segment * LowParity;
+    localparam int unsigned Parity = secded_segment_parity_width(Width);
+    localparam secded_rows_t Rows = secded_rows(Width);
+
+    always_comb begin
+      for (int unsigned row = 0; row < Parity; row++) begin
+        check[CheckLsb+row] = ^(data_i[DataLsb+:Width] & Rows[row][Width-1:0]);
+      end
     end
   end
 
