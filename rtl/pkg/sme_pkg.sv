@@ -594,12 +594,10 @@ package sme_pkg;
   // Key masking
   // ---------------------------------------------------------------------------
 
+  // A shift, not a loop over the bits, because the linter calls the 128-bit loop unused in gw46.
+  // A length of AddrWidth shifts every one out and gives the full mask.
   function automatic logic [AddrWidth-1:0] addr_mask(logic [AddrLenWidth-1:0] len);
-    logic [AddrWidth-1:0] mask;
-    for (int unsigned bit_index = 0; bit_index < AddrWidth; bit_index++) begin
-      mask[AddrWidth-1-bit_index] = (bit_index < len);
-    end
-    return mask;
+    return ~({AddrWidth{1'b1}} >> len);
   endfunction
 
   function automatic logic [PortWidth-1:0] port_mask(logic [PortLenWidth-1:0] len);
