@@ -8,9 +8,11 @@ BUILD_DIR := $(ROOT)/build
 TOP := sme_top
 
 # shipped builds and their file lists
-BUILDS := gw4 gw4q
+BUILDS := gw4 gw4q gw46 gw46q
 FILELIST_gw4 := rtl/gw4.f
 FILELIST_gw4q := rtl/gw4q.f
+FILELIST_gw46 := rtl/gw46.f
+FILELIST_gw46q := rtl/gw46q.f
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -18,7 +20,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth model clean
+.PHONY: all ci lint test elab synth synth-gw46 model clean
 all: ci
 
 # The long jobs go first so that make -j starts them early
@@ -57,6 +59,12 @@ synth-unit-%:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$*,$(FILELIST_gw4),SME_ASAP7_MACROS,syn/sme_top.sdc,$(SYNTH_DIR))
 	@$(call SYNTH_CHECK,$(SYNTH_DIR)/$*)
+
+# the gw46 top at full size, results in their own folder
+synth-gw46:
+	@mkdir -p $(SYNTH_DIR)/gw46
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_gw46),SME_ASAP7_MACROS,syn/sme_top.sdc,$(SYNTH_DIR)/gw46)
+	@$(call SYNTH_CHECK,$(SYNTH_DIR)/gw46/$(TOP))
 
 # ---------------------------------------------------------------------------
 # test: unit and top-level tests, each in the simulator and in Verilator
