@@ -6,8 +6,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sme_rst_sync.sv" -match "*sync_q*"
 
 // SA update pipeline. Ops and commands travel as whole records, and each stage or unit reads
-// only its own fields: the compute stage leaves the limits and the scrub flag, sme_life the
-// answer fields, and the write stage the op's inputs.
+// only its own fields: the compute stage leaves the limits, sme_life the answer fields, and
+// the write stage the op's inputs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'op_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'command_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'read_op_i'*"
@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_update.sv" -match "*'write_q
 // bits of T - S above the window position.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_check.sv" -match "*'back_low'*"
+
+// The codec's width limit is read only by the codec modules, which the lint of a RAM wrapper
+// or FIFO on its own does not elaborate.
+lint_off -rule UNUSEDPARAM -file "*rtl/ecc/sme_ecc_pkg.sv" -match "*SecdedMaxWordWidth*"

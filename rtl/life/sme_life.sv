@@ -1,7 +1,8 @@
 // SA lifetimes: the limits table, limit compares and the event port
 //
 // Every update op reads its SA's limits in its read stage, except command ops, which write them
-// there instead (SA_OP_ADD and SA_OP_LIMITS), and a scrub op that owes a write-back. The limits
+// there instead (SA_OP_ADD and SA_OP_LIMITS). A scrub op's correction is written back to the other
+// bank of the limits table while a later op reads, so no op is turned away for it. The limits
 // reach the compute stage decoded, where we compare the counts the op would leave against them
 // and the pipeline turns the result into crossings. The write stage posts at most one owed event
 // a cycle, and tells the pipeline which one was taken so that the row can record it.
@@ -23,7 +24,6 @@ module sme_life
     // op in the read stage
     input  upd_op_t read_op_i,
     input  sa_op_t  command_i,
-    output logic    writeback_pending_o,
 
     // compute stage
     input  logic                   compute_valid_i,
@@ -45,7 +45,11 @@ module sme_life
     output logic                        evt_valid_o,
     output evt_t                        evt_o,
     input  logic                        evt_taken_i,
-    output event_set_t                  reported_o
+    output event_set_t                  reported_o,
+
+    // uncorrectable limits words read by ops
+    output logic                  report_valid_o,
+    output logic [SaRowWidth-1:0] report_row_o
 );
 
   localparam int unsigned LimitsParity = secded_parity_width(LimitsWidth);
@@ -55,80 +59,107 @@ module sme_life
   ));
 
   // ---------------------------------------------------------------------------
-  // Limits table
+  // Limits table, even and odd rows in two banks
   // ---------------------------------------------------------------------------
 
-  logic                             command_write;
-  logic                             scrub_read;
-  logic                             writeback;
-  logic                             table_req;
-  logic                             table_we;
-  logic       [     SaRowWidth-1:0] table_row;
-  sa_limits_t                       table_wdata;
-  logic       [LimitsCodeWidth-1:0] table_wcode;
-  logic       [LimitsCodeWidth-1:0] table_rcode;
-  logic       [LimitsCodeWidth-1:0] encoded;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned LimitsRowWidth = SaRowWidth - 1;
+
+  if (NumSas % Banks != 0) begin : g_bank_check
+    $error("sme_life: the limits banks need an even number of SAs");
+  end
+
+  logic                                   command_write;
+  logic                                   scrub_read;
+  logic                                   op_access;
+  logic                                   op_read;
+  logic                                   op_bank;
+  logic                                   writeback;
+  logic       [          Banks-1:0]       bank_req;
+  logic       [          Banks-1:0]       bank_we;
+  logic       [          Banks-1:0][LimitsRowWidth-1:0] bank_row;
+  logic       [          Banks-1:0][LimitsCodeWidth-1:0] bank_wcode;
+  logic       [          Banks-1:0][LimitsCodeWidth-1:0] bank_rcode;
+  logic       [LimitsCodeWidth-1:0]       command_code;
+  logic       [LimitsCodeWidth-1:0]       pending_code;
+  logic       [LimitsCodeWidth-1:0]       corrected_code;
 
   // scrub write-back owed
-  logic                             pending_q;
-  logic       [     SaRowWidth-1:0] pending_row_q;
-  sa_limits_t                       pending_data_q;
-  logic                             pending_poison_q;
+  logic                                   pending_q;
+  logic       [     SaRowWidth-1:0]       pending_row_q;
+  sa_limits_t                             pending_data_q;
+  logic                                   pending_poison_q;
 
   // scrub read in flight, dropped when a command rewrites its row meanwhile
-  logic       [     SaRowWidth-1:0] scrub_row_q;
-  logic                             scrub_clean_q;
+  logic       [     SaRowWidth-1:0]       scrub_row_q;
+  logic                                   scrub_clean_q;
 
   assign command_write = read_op_i.valid && read_op_i.kind == UPD_COMMAND &&
                          (command_i.op == SA_OP_ADD || command_i.op == SA_OP_LIMITS);
-  assign writeback = read_op_i.valid && read_op_i.kind == UPD_SCRUB &&
-                     read_op_i.limits_writeback && pending_q;
-  assign scrub_read = read_op_i.valid && read_op_i.kind == UPD_SCRUB && !writeback;
+  assign scrub_read = read_op_i.valid && read_op_i.kind == UPD_SCRUB;
+  assign op_access = read_op_i.valid && read_op_i.index_ok;
+  assign op_read = op_access && !command_write;
+  assign op_bank = read_op_i.index[0];
 
-  assign table_req = init_write_i || (read_op_i.valid && read_op_i.index_ok);
-  assign table_we = init_write_i || command_write || writeback;
-
-  always_comb begin
-    if (init_write_i) begin
-      table_row = init_row_i;
-    end else if (writeback) begin
-      table_row = pending_row_q;
-    end else begin
-      table_row = read_op_i.index;
-    end
-  end
-
-  always_comb begin
-    if (init_write_i) begin
-      table_wdata = '0;
-    end else if (writeback) begin
-      table_wdata = pending_data_q;
-    end else begin
-      table_wdata = command_i.limits;
-    end
-  end
+  // A corrected word goes back in the first cycle its bank is free. The scrub op of the next row
+  // always leaves it free, so the write-back never takes a scrub slot of its own.
+  assign writeback = pending_q && !init_write_i && !(op_access && op_bank == pending_row_q[0]);
 
   sme_secded_enc #(
       .DataWidth(LimitsWidth)
-  ) u_enc (
-      .data_i(table_wdata),
-      .code_o(encoded)
+  ) u_command_enc (
+      .data_i(command_i.limits),
+      .code_o(command_code)
+  );
+
+  sme_secded_enc #(
+      .DataWidth(LimitsWidth)
+  ) u_pending_enc (
+      .data_i(pending_data_q),
+      .code_o(corrected_code)
   );
 
   // an uncorrectable row is written back as poison, never re-encoded
-  assign table_wcode = writeback && pending_poison_q ? LimitsPoison : encoded;
+  assign pending_code = pending_poison_q ? LimitsPoison : corrected_code;
 
-  sme_ram_1rw #(
-      .Width(LimitsCodeWidth),
-      .Depth(NumSas)
-  ) u_table (
-      .clk_i  (clk_i),
-      .req_i  (table_req),
-      .we_i   (table_we),
-      .addr_i (table_row),
-      .wdata_i(table_wcode),
-      .rdata_o(table_rcode)
-  );
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic op_here;
+    logic writeback_here;
+
+    assign op_here = op_access && op_bank == bank[0];
+    assign writeback_here = writeback && pending_row_q[0] == bank[0];
+
+    always_comb begin
+      if (init_write_i) begin
+        bank_req[bank]   = init_row_i[0] == bank[0];
+        bank_we[bank]    = 1'b1;
+        bank_row[bank]   = init_row_i[SaRowWidth-1:1];
+        bank_wcode[bank] = '0;
+      end else if (writeback_here) begin
+        bank_req[bank]   = 1'b1;
+        bank_we[bank]    = 1'b1;
+        bank_row[bank]   = pending_row_q[SaRowWidth-1:1];
+        bank_wcode[bank] = pending_code;
+      end else begin
+        bank_req[bank]   = op_here;
+        bank_we[bank]    = command_write;
+        bank_row[bank]   = read_op_i.index[SaRowWidth-1:1];
+        bank_wcode[bank] = command_code;
+      end
+    end
+
+    sme_ram_1rw #(
+        .Width(LimitsCodeWidth),
+        .Depth(NumSas / Banks)
+    ) u_table (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[bank]),
+        .we_i   (bank_we[bank]),
+        .addr_i (bank_row[bank]),
+        .wdata_i(bank_wcode[bank]),
+        .rdata_o(bank_rcode[bank])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Read pipeline: RAM register, then ECC
@@ -136,36 +167,55 @@ module sme_life
 
   logic                             fetch_read_q;
   logic                             fetch_scrub_q;
+  logic                             fetch_report_q;
+  logic                             fetch_bank_q;
+  logic       [     SaRowWidth-1:0] fetch_row_q;
   logic                             decode_read_q;
   logic                             decode_scrub_q;
+  logic                             decode_report_q;
+  logic       [     SaRowWidth-1:0] decode_row_q;
   logic       [LimitsCodeWidth-1:0] decode_code_q;
   sa_limits_t                       decoded;
   logic                             decoded_single;
   logic                             decoded_double;
   sa_limits_t                       limits_q;
   logic                             limits_bad_q;
+  logic                             report_q;
+  logic       [     SaRowWidth-1:0] report_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_read_q   <= 1'b0;
-      fetch_scrub_q  <= 1'b0;
-      decode_read_q  <= 1'b0;
-      decode_scrub_q <= 1'b0;
+      fetch_read_q    <= 1'b0;
+      fetch_scrub_q   <= 1'b0;
+      fetch_report_q  <= 1'b0;
+      decode_read_q   <= 1'b0;
+      decode_scrub_q  <= 1'b0;
+      decode_report_q <= 1'b0;
+      report_q        <= 1'b0;
     end else begin
-      fetch_read_q   <= table_req && !table_we;
-      fetch_scrub_q  <= scrub_read && table_req;
-      decode_read_q  <= fetch_read_q;
-      decode_scrub_q <= fetch_scrub_q;
+      fetch_read_q    <= op_read;
+      fetch_scrub_q   <= scrub_read;
+      fetch_report_q  <= op_read && read_op_i.kind != UPD_COMMAND;
+      decode_read_q   <= fetch_read_q;
+      decode_scrub_q  <= fetch_scrub_q;
+      decode_report_q <= fetch_report_q;
+      report_q        <= decode_report_q && decoded_double;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (op_read) begin
+      fetch_bank_q <= op_bank;
+      fetch_row_q  <= read_op_i.index;
+    end
     if (fetch_read_q) begin
-      decode_code_q <= table_rcode;
+      decode_code_q <= bank_rcode[fetch_bank_q];
+      decode_row_q  <= fetch_row_q;
     end
     if (decode_read_q) begin
       limits_q     <= decoded;
       limits_bad_q <= decoded_double;
+      report_row_q <= decode_row_q;
     end
   end
 
@@ -177,6 +227,10 @@ module sme_life
       .single_o(decoded_single),
       .double_o(decoded_double)
   );
+
+  // uncorrectable words read by allocations, commits and the scrub
+  assign report_valid_o = report_q;
+  assign report_row_o   = report_row_q;
 
   // ---------------------------------------------------------------------------
   // Scrub write-back
@@ -196,7 +250,7 @@ module sme_life
       pending_q     <= 1'b0;
       scrub_clean_q <= 1'b0;
     end else begin
-      if (scrub_read && table_req) begin
+      if (scrub_read) begin
         scrub_clean_q <= 1'b1;
       end else if (command_hits_scrub) begin
         scrub_clean_q <= 1'b0;
@@ -211,7 +265,7 @@ module sme_life
   end
 
   always_ff @(posedge clk_i) begin
-    if (scrub_read && table_req) begin
+    if (scrub_read) begin
       scrub_row_q <= read_op_i.index;
     end
     if (scrub_found) begin
@@ -220,8 +274,6 @@ module sme_life
       pending_poison_q <= decoded_double;
     end
   end
-
-  assign writeback_pending_o = pending_q || scrub_found;
 
   // ---------------------------------------------------------------------------
   // Limit compares at the compute stage
@@ -321,7 +373,7 @@ module sme_life
   `SME_ASSERT(OneEventPosted, $onehot0(post))
   `SME_ASSERT(TakenOnlyWhenPosted, evt_taken_i |-> evt_valid_o)
   `SME_ASSERT(NoOpDuringInit, init_write_i |-> !read_op_i.valid)
-  `SME_ASSERT(OneTableWrite, $onehot0({init_write_i, command_write, writeback}))
-  `SME_ASSERT(WritebackOnlyInScrub, writeback |-> !command_write)
+  `SME_ASSERT(WritebackBeforeNextScrub, scrub_read && pending_q |-> writeback)
+  `SME_ASSERT(NoWritebackDuringInit, init_write_i |-> !writeback)
 
 endmodule

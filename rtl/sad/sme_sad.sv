@@ -3,7 +3,8 @@
 // Keys live in two cuckoo ways of SadRows buckets of five slots, each slot with its own SECDED
 // code. Every way is a ping-pong pair of single-port copies, so the lookup pipeline reads both
 // ways in every cycle while the maintenance engine reads and writes each copy in its free cycle,
-// copy 0 first. A hit leaves SadLatency cycles after its request was accepted.
+// copy 0 first. A scrubber borrows the maintenance ports between operations. A hit leaves
+// SadLatency cycles after its request was accepted.
 `include "sme_assert.svh"
 
 module sme_sad
@@ -40,6 +41,10 @@ module sme_sad
     $error("sme_sad: built for two ways, SadWays is %0d", SadWays);
   end
 
+  if (AddressRowLsb + SadRowWidth > AddressCopyLsb) begin : g_address_check
+    $error("sme_sad: the bucket does not fit its field of the error address");
+  end
+
   logic                                        lkp_req;
   logic         [SadWays-1:0][SadRowWidth-1:0] lkp_row;
   bucket_code_t [SadWays-1:0]                  lkp_code;
@@ -50,7 +55,43 @@ module sme_sad
   bucket_code_t [SadWays-1:0]                  mnt_wdata;
   logic         [SadWays-1:0]                  mnt_ready;
   logic         [SadWays-1:0]                  mnt_rvalid;
-  bucket_code_t [SadWays-1:0]                  mnt_rdata;
+  logic                                        mnt_idle;
+
+  logic         [SadWays-1:0]                  scrub_req;
+  logic         [SadWays-1:0]                  scrub_we;
+  logic         [SadWays-1:0][SadRowWidth-1:0] scrub_row;
+  bucket_code_t [SadWays-1:0]                  scrub_wdata;
+  logic         [SadWays-1:0]                  scrub_rvalid;
+  logic                                        scrub_hold;
+  logic                                        scrub_busy;
+
+  logic         [SadWays-1:0]                  way_req;
+  logic         [SadWays-1:0]                  way_we;
+  logic         [SadWays-1:0][SadRowWidth-1:0] way_row;
+  bucket_code_t [SadWays-1:0]                  way_wdata;
+  logic         [SadWays-1:0]                  way_ready;
+  logic         [SadWays-1:0]                  way_rvalid;
+  bucket_code_t [SadWays-1:0]                  way_rdata;
+
+  logic                                        lookup_report_valid;
+  logic         [                      31:0]   lookup_report_address;
+  logic                                        mnt_report_valid;
+  logic         [                      31:0]   mnt_report_address;
+  logic                                        scrub_report_valid;
+  logic         [                      31:0]   scrub_report_address;
+
+  // Copy of the ping-pong phase flop, which resets and toggles exactly as the one in each way.
+  // Lookups read copy 0 in even cycles, maintenance reads copy 0 in odd ones, and the read data
+  // arrives a cycle later.
+  logic odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_q <= 1'b0;
+    end else begin
+      odd_q <= !odd_q;
+    end
+  end
 
   // lookups
   sme_sad_lookup u_lookup (
@@ -61,11 +102,14 @@ module sme_sad
       .sa_req_ready_o(sa_req_ready_o),
       .sa_req_i      (sa_req_i),
       .sa_credit_i   (sa_credit_i),
-      .lkp_req_o     (lkp_req),
-      .lkp_row_o     (lkp_row),
-      .lkp_code_i    (lkp_code),
-      .hit_valid_o   (hit_valid_o),
-      .hit_o         (hit_o)
+      .lkp_req_o       (lkp_req),
+      .lkp_row_o       (lkp_row),
+      .lkp_copy_i      (odd_q),
+      .lkp_code_i      (lkp_code),
+      .hit_valid_o     (hit_valid_o),
+      .hit_o           (hit_o),
+      .report_valid_o  (lookup_report_valid),
+      .report_address_o(lookup_report_address)
   );
 
   // maintenance
@@ -73,6 +117,8 @@ module sme_sad
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_o    (init_done_o),
+      .hold_i         (scrub_hold),
+      .idle_o         (mnt_idle),
       .sad_req_valid_i(sad_req_valid_i),
       .sad_req_ready_o(sad_req_ready_o),
       .sad_req_i      (sad_req_i),
@@ -83,9 +129,52 @@ module sme_sad
       .mnt_row_o      (mnt_row),
       .mnt_wdata_o    (mnt_wdata),
       .mnt_ready_i    (mnt_ready),
-      .mnt_rvalid_i   (mnt_rvalid),
-      .mnt_rdata_i    (mnt_rdata)
+      .mnt_rvalid_i     (mnt_rvalid),
+      .mnt_rdata_i      (way_rdata),
+      .mnt_rdata_copy_i (odd_q),
+      .report_valid_o   (mnt_report_valid),
+      .report_address_o (mnt_report_address)
   );
+
+  // scrubber
+  sme_sad_scrub u_scrub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_o),
+      .engine_idle_i   (mnt_idle),
+      .hold_o          (scrub_hold),
+      .busy_o          (scrub_busy),
+      .req_o           (scrub_req),
+      .we_o            (scrub_we),
+      .row_o           (scrub_row),
+      .wdata_o         (scrub_wdata),
+      .ready_i         (way_ready),
+      .rvalid_i        (scrub_rvalid),
+      .rdata_i         (way_rdata),
+      .rdata_copy_i    (odd_q),
+      .report_valid_o  (scrub_report_valid),
+      .report_address_o(scrub_report_address)
+  );
+
+  // The scrubber takes the ports only while the engine is idle, and its reads have returned
+  // before it lets go, so the read data goes to whichever of the two holds the ports.
+  always_comb begin
+    if (scrub_busy) begin
+      way_req   = scrub_req;
+      way_we    = scrub_we;
+      way_row   = scrub_row;
+      way_wdata = scrub_wdata;
+    end else begin
+      way_req   = mnt_req;
+      way_we    = mnt_we;
+      way_row   = mnt_row;
+      way_wdata = mnt_wdata;
+    end
+  end
+
+  assign mnt_ready    = scrub_busy ? '0 : way_ready;
+  assign mnt_rvalid   = scrub_busy ? '0 : way_rvalid;
+  assign scrub_rvalid = scrub_busy ? way_rvalid : '0;
 
   // ways
   for (genvar way = 0; way < SadWays; way++) begin : g_way
@@ -98,13 +187,13 @@ module sme_sad
         .lkp_req_i   (lkp_req),
         .lkp_addr_i  (lkp_row[way]),
         .lkp_rdata_o (lkp_code[way]),
-        .mnt_req_i   (mnt_req[way]),
-        .mnt_we_i    (mnt_we[way]),
-        .mnt_addr_i  (mnt_row[way]),
-        .mnt_wdata_i (mnt_wdata[way]),
-        .mnt_ready_o (mnt_ready[way]),
-        .mnt_rvalid_o(mnt_rvalid[way]),
-        .mnt_rdata_o (mnt_rdata[way])
+        .mnt_req_i   (way_req[way]),
+        .mnt_we_i    (way_we[way]),
+        .mnt_addr_i  (way_row[way]),
+        .mnt_wdata_i (way_wdata[way]),
+        .mnt_ready_o (way_ready[way]),
+        .mnt_rvalid_o(way_rvalid[way]),
+        .mnt_rdata_o (way_rdata[way])
     );
   end
 
@@ -112,9 +201,20 @@ module sme_sad
   `SME_ASSERT(NoLookupBeforeSweep, sa_req_ready_o |-> init_done_o)
   `SME_ASSERT(NoMaintenanceBeforeSweep, sad_req_ready_o |-> init_done_o)
 
-  // error reports
-  assign err_valid_o   = 1'b0;
-  assign err_table_o   = TABLE_BANK;
-  assign err_address_o = '0;
+  `SME_ASSERT(EngineIdleWhileScrubbing, scrub_busy |-> mnt_idle && mnt_req == '0)
+
+  // Error reports, one a cycle. The scrubber goes first and the engine before lookups. A report
+  // that loses is dropped, because the word stays uncorrectable and the scrubber reports it on
+  // its next visit.
+  always_comb begin
+    err_valid_o   = scrub_report_valid || mnt_report_valid || lookup_report_valid;
+    err_table_o   = TABLE_SAD;
+    err_address_o = lookup_report_address;
+    if (scrub_report_valid) begin
+      err_address_o = scrub_report_address;
+    end else if (mnt_report_valid) begin
+      err_address_o = mnt_report_address;
+    end
+  end
 
 endmodule

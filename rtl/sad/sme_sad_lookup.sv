@@ -23,10 +23,15 @@ module sme_sad_lookup
     // bucket reads
     output logic                                        lkp_req_o,
     output logic         [SadWays-1:0][SadRowWidth-1:0] lkp_row_o,
+    input  logic                                        lkp_copy_i,
     input  bucket_code_t [SadWays-1:0]                  lkp_code_i,
 
     output logic     hit_valid_o,
-    output sad_hit_t hit_o
+    output sad_hit_t hit_o,
+
+    // first uncorrectable slot of a lookup
+    output logic        report_valid_o,
+    output logic [31:0] report_address_o
 );
 
   localparam int unsigned CreditWidth = $clog2(ResultFifoDepth + 1);
@@ -128,6 +133,23 @@ module sme_sad_lookup
 
   assign lkp_req_o = valid_q[ReadStage];
 
+  // bucket rows and copy read, for error reports
+  logic [SlotStage:ReadStage+1][SadWays-1:0][SadRowWidth-1:0] read_row_q;
+  logic [SlotStage:ReadStage+1]                               read_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ReadStage]) begin
+      read_row_q[ReadStage+1]  <= lkp_row_o;
+      read_copy_q[ReadStage+1] <= lkp_copy_i;
+    end
+    for (int unsigned stage = ReadStage + 1; stage < SlotStage; stage++) begin
+      if (valid_q[stage]) begin
+        read_row_q[stage+1]  <= read_row_q[stage];
+        read_copy_q[stage+1] <= read_copy_q[stage];
+      end
+    end
+  end
+
   // read data and ECC
   always_ff @(posedge clk_i) begin
     if (valid_q[ReadStage+1]) begin
@@ -161,6 +183,47 @@ module sme_sad_lookup
       bad_q <= |{bucket_q[1].bad, bucket_q[0].bad};
     end
   end
+
+  // error report: first uncorrectable slot, way 0 first
+  logic                    report_found;
+  logic                    report_way;
+  logic [SadSlotWidth-1:0] report_slot;
+  logic                    report_valid_q;
+  logic [            31:0] report_address_q;
+
+  always_comb begin
+    report_found = 1'b0;
+    report_way   = 1'b0;
+    report_slot  = '0;
+    for (int unsigned way = 0; way < SadWays; way++) begin
+      for (int unsigned slot = 0; slot < SadSlots; slot++) begin
+        if (bucket_q[way].bad[slot] && !report_found) begin
+          report_found = 1'b1;
+          report_way   = way[0];
+          report_slot  = SadSlotWidth'(slot);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= valid_q[SlotStage] && report_found;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[SlotStage] && report_found) begin
+      report_address_q <= sad_error_address(
+          report_way, read_copy_q[SlotStage], read_row_q[SlotStage][report_way], report_slot
+      );
+    end
+  end
+
+  assign report_valid_o   = report_valid_q;
+  assign report_address_o = report_address_q;
 
   // first matching slot, way 0 first
   always_comb begin

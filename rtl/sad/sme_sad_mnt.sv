@@ -15,6 +15,8 @@ module sme_sad_mnt
     input  logic clk_i,
     input  logic rst_ni,
     output logic init_done_o,
+    input  logic hold_i,
+    output logic idle_o,
 
     input  logic     sad_req_valid_i,
     output logic     sad_req_ready_o,
@@ -29,7 +31,12 @@ module sme_sad_mnt
     output bucket_code_t [SadWays-1:0]                  mnt_wdata_o,
     input  logic         [SadWays-1:0]                  mnt_ready_i,
     input  logic         [SadWays-1:0]                  mnt_rvalid_i,
-    input  bucket_code_t [SadWays-1:0]                  mnt_rdata_i
+    input  bucket_code_t [SadWays-1:0]                  mnt_rdata_i,
+    input  logic                                        mnt_rdata_copy_i,
+
+    // first uncorrectable slot of each read
+    output logic        report_valid_o,
+    output logic [31:0] report_address_o
 );
 
   typedef enum logic [3:0] {
@@ -93,6 +100,8 @@ module sme_sad_mnt
 
   // read pipeline
   way_mask_t                         raw_valid_q;
+  logic                              raw_copy_q;
+  logic                              bucket_copy_q;
   bucket_code_t [       SadWays-1:0] raw_q;
   bucket_t      [       SadWays-1:0] bucket;
   way_mask_t                         bucket_valid_q;
@@ -239,6 +248,12 @@ module sme_sad_mnt
         raw_q[way] <= mnt_rdata_i[way];
       end
     end
+    if (mnt_rvalid_i != '0) begin
+      raw_copy_q <= mnt_rdata_copy_i;
+    end
+    if (raw_valid_q != '0) begin
+      bucket_copy_q <= raw_copy_q;
+    end
   end
 
   for (genvar way = 0; way < SadWays; way++) begin : g_decode
@@ -285,6 +300,48 @@ module sme_sad_mnt
   end
 
   assign read_done = |(class_valid_q & access_mask_q);
+
+  // ---------------------------------------------------------------------------
+  // Error report: the first uncorrectable slot of a read, way 0 first
+  // ---------------------------------------------------------------------------
+
+  logic                    report_valid_q;
+  logic [            31:0] report_address_q;
+  logic                    report_found;
+  logic                    report_way;
+  logic [SadSlotWidth-1:0] report_slot;
+
+  always_comb begin
+    report_found = 1'b0;
+    report_way   = 1'b0;
+    report_slot  = '0;
+    for (int unsigned way = 0; way < SadWays; way++) begin
+      if (bucket_valid_q[way] && bucket_q[way].bad != '0 && !report_found) begin
+        report_found = 1'b1;
+        report_way   = way[0];
+        report_slot  = first_slot(bucket_q[way].bad);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= report_found;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_found) begin
+      report_address_q <= sad_error_address(
+          report_way, bucket_copy_q, access_row_q[report_way], report_slot
+      );
+    end
+  end
+
+  assign report_valid_o   = report_valid_q;
+  assign report_address_o = report_address_q;
 
   // ---------------------------------------------------------------------------
   // Move path
@@ -342,7 +399,8 @@ module sme_sad_mnt
   // Control
   // ---------------------------------------------------------------------------
 
-  assign sad_req_ready_o = state_q == StIdle;
+  assign sad_req_ready_o = state_q == StIdle && !hold_i;
+  assign idle_o          = state_q == StIdle;
   assign accept          = sad_req_valid_i && sad_req_ready_o;
   assign access_go       = &(mnt_ready_i | ~access_mask_q);
 

@@ -35,6 +35,23 @@ package sme_sad_pkg;
     logic [SadSlotWidth-1:0] slot;
   } sad_loc_t;
 
+  // error log address: way in bit 20, copy in bit 16, bucket from bit 4, slot in the low bits
+  localparam int unsigned AddressWayLsb = 20;
+  localparam int unsigned AddressCopyLsb = 16;
+  localparam int unsigned AddressRowLsb = 4;
+
+  function automatic logic [31:0] sad_error_address(logic way, logic copy,
+                                                    logic [SadRowWidth-1:0] row,
+                                                    logic [SadSlotWidth-1:0] slot);
+    logic [31:0] address;
+    address = '0;
+    address[AddressWayLsb] = way;
+    address[AddressCopyLsb] = copy;
+    address[AddressRowLsb+:SadRowWidth] = row;
+    address[SadSlotWidth-1:0] = slot;
+    return address;
+  endfunction
+
   localparam int unsigned PathDepthWidth = $clog2(SadMaxMoves + 1);
   localparam int unsigned PathIndexWidth = $clog2(SadMaxMoves);
 

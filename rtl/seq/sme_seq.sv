@@ -86,6 +86,8 @@ module sme_seq
   logic        [SaRowWidth-1:0] replica_row;
   sa_replica_t                  replica_data;
   logic                         replica_poison;
+  logic                         replica_report;
+  logic        [SaRowWidth-1:0] replica_report_row;
 
   sme_seq_check u_check (
       .clk_i           (clk_i),
@@ -99,7 +101,9 @@ module sme_seq
       .replica_we_i    (replica_we),
       .replica_row_i   (replica_row),
       .replica_data_i  (replica_data),
-      .replica_poison_i(replica_poison)
+      .replica_poison_i(replica_poison),
+      .report_valid_o  (replica_report),
+      .report_row_o    (replica_report_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -137,7 +141,6 @@ module sme_seq
 
   upd_op_t                      read_op;
   sa_op_t                       command;
-  logic                         writeback_pending;
   logic                         compute_valid;
   dir_e                         compute_dir;
   logic       [   SeqWidth-1:0] compute_seq;
@@ -153,6 +156,10 @@ module sme_seq
   logic       [ SaRowWidth-1:0] owed_index;
   logic       [ SaGenWidth-1:0] owed_gen;
   event_set_t                   reported;
+  logic                         master_report;
+  logic       [ SaRowWidth-1:0] master_report_row;
+  logic                         limits_report;
+  logic       [ SaRowWidth-1:0] limits_report_row;
 
   sme_seq_update u_update (
       .clk_i               (clk_i),
@@ -182,7 +189,6 @@ module sme_seq
       .replica_poison_o    (replica_poison),
       .read_op_o           (read_op),
       .command_o           (command),
-      .writeback_pending_i (writeback_pending),
       .compute_valid_o     (compute_valid),
       .compute_dir_o       (compute_dir),
       .compute_seq_o       (compute_seq),
@@ -197,7 +203,9 @@ module sme_seq
       .owed_o              (owed),
       .owed_index_o        (owed_index),
       .owed_gen_o          (owed_gen),
-      .reported_i          (reported)
+      .reported_i          (reported),
+      .report_valid_o      (master_report),
+      .report_row_o        (master_report_row)
   );
 
   sme_life u_life (
@@ -207,7 +215,6 @@ module sme_seq
       .init_row_i         (init_row_q),
       .read_op_i          (read_op),
       .command_i          (command),
-      .writeback_pending_o(writeback_pending),
       .compute_valid_i    (compute_valid),
       .dir_i              (compute_dir),
       .seq_i              (compute_seq),
@@ -225,8 +232,86 @@ module sme_seq
       .evt_valid_o        (evt_valid_o),
       .evt_o              (evt_o),
       .evt_taken_i        (evt_taken_i),
-      .reported_o         (reported)
+      .reported_o         (reported),
+      .report_valid_o     (limits_report),
+      .report_row_o       (limits_report_row)
   );
+
+  // ---------------------------------------------------------------------------
+  // Error reports
+  // ---------------------------------------------------------------------------
+
+  // Each source can report in every cycle, so each waits in a short queue of its own and the
+  // queues take turns. A report that finds its queue full is dropped, and the log then counts
+  // one repeat fewer.
+  localparam int unsigned ReportSources = 3;
+  localparam int unsigned ReportDepth = 2;
+
+  logic   [ReportSources-1:0]                  report_push;
+  logic   [ReportSources-1:0][SaRowWidth-1:0] report_push_row;
+  logic   [ReportSources-1:0]                  unused_room;
+  logic   [ReportSources-1:0]                  report_waiting;
+  logic   [ReportSources-1:0][SaRowWidth-1:0] report_row;
+  logic   [ReportSources-1:0]                  report_grant;
+  table_e [ReportSources-1:0]                  report_table;
+  logic                                        err_valid_q;
+  table_e                                      err_table_q;
+  logic   [SaRowWidth-1:0]                     err_row_q;
+
+  assign report_push     = {limits_report, replica_report, master_report};
+  assign report_push_row = {limits_report_row, replica_report_row, master_report_row};
+  assign report_table    = {TABLE_SA_LIMIT, TABLE_SA_REPLICA, TABLE_SA_MASTER};
+
+  for (genvar source = 0; source < ReportSources; source++) begin : g_report
+    logic [$clog2(ReportDepth+1)-1:0] unused_count;
+
+    sme_fifo #(
+        .Width(SaRowWidth),
+        .Depth(ReportDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(report_push[source]),
+        .push_ready_o(unused_room[source]),
+        .push_data_i (report_push_row[source]),
+        .pop_valid_o (report_waiting[source]),
+        .pop_ready_i (report_grant[source]),
+        .pop_data_o  (report_row[source]),
+        .count_o     (unused_count)
+    );
+  end
+
+  sme_rr_arb #(
+      .N(ReportSources)
+  ) u_report_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (report_waiting),
+      .grant_o  (report_grant),
+      .advance_i(1'b1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= report_waiting != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < ReportSources; source++) begin
+      if (report_grant[source]) begin
+        err_table_q <= report_table[source];
+        err_row_q   <= report_row[source];
+      end
+    end
+  end
+
+  // tables 6 to 8 give the SA index in the low bits of the address
+  assign err_valid_o   = err_valid_q;
+  assign err_table_o   = err_table_q;
+  assign err_address_o = 32'(err_row_q);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -241,10 +326,5 @@ module sme_seq
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))
-
-  // error reports
-  assign err_valid_o   = 1'b0;
-  assign err_table_o   = TABLE_BANK;
-  assign err_address_o = '0;
 
 endmodule

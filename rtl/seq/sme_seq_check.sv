@@ -30,7 +30,11 @@ module sme_seq_check
     input logic                         replica_we_i,
     input logic        [SaRowWidth-1:0] replica_row_i,
     input sa_replica_t                  replica_data_i,
-    input logic                         replica_poison_i
+    input logic                         replica_poison_i,
+
+    // uncorrectable replica words read for an SA found
+    output logic                  report_valid_o,
+    output logic [SaRowWidth-1:0] report_row_o
 );
 
   localparam int unsigned HeadCodeWidth = ReplicaHeadWidth + secded_parity_width(ReplicaHeadWidth);
@@ -155,6 +159,26 @@ module sme_seq_check
   // the scrubber rewrites the replica from the master, so a corrected word needs nothing here
   logic unused_single;
   assign unused_single = ^decoded_single;
+
+  logic                  report_q;
+  logic [SaRowWidth-1:0] report_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= 1'b0;
+    end else begin
+      report_q <= decode_valid_q && decode_q.found && |decoded_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_valid_q) begin
+      report_row_q <= decode_q.index;
+    end
+  end
+
+  assign report_valid_o = report_q;
+  assign report_row_o   = report_row_q;
 
   // ---------------------------------------------------------------------------
   // High half inference, RFC 4303 Appendix A with W = WindowSize

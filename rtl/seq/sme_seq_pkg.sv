@@ -94,7 +94,6 @@ package sme_seq_pkg;
     logic                   icv_ok;
     logic                   synced;
     logic [TagWidth-1:0]    tag;
-    logic                   limits_writeback;
   } upd_op_t;
 
   // commit queue entry: the request and whether ENGINE_SYNC had been seen when it was taken

@@ -54,7 +54,6 @@ module sme_seq_update
     // sme_life
     output upd_op_t                      read_op_o,
     output sa_op_t                       command_o,
-    input  logic                         writeback_pending_i,
     output logic                         compute_valid_o,
     output dir_e                         compute_dir_o,
     output logic       [   SeqWidth-1:0] compute_seq_o,
@@ -69,7 +68,11 @@ module sme_seq_update
     output event_set_t                   owed_o,
     output logic       [ SaRowWidth-1:0] owed_index_o,
     output logic       [ SaGenWidth-1:0] owed_gen_o,
-    input  event_set_t                   reported_i
+    input  event_set_t                   reported_i,
+
+    // uncorrectable master rows met by ops
+    output logic                  report_valid_o,
+    output logic [SaRowWidth-1:0] report_row_o
 );
 
   localparam int unsigned StateParity = secded_parity_width(StateWidth);
@@ -144,10 +147,9 @@ module sme_seq_update
       issue_op.index_ok = 1'b1;
       issue_op.gen      = command_q.gen;
     end else if (issue_scrub) begin
-      issue_op.kind             = UPD_SCRUB;
-      issue_op.index            = scrub_row_q;
-      issue_op.index_ok         = 1'b1;
-      issue_op.limits_writeback = writeback_pending_i;
+      issue_op.kind     = UPD_SCRUB;
+      issue_op.index    = scrub_row_q;
+      issue_op.index_ok = 1'b1;
     end else begin
       issue_op.kind     = UPD_COMMIT;
       issue_op.index    = SaRowWidth'(commit_i.req.sa.index);
@@ -163,12 +165,10 @@ module sme_seq_update
 
   assign commit_pop_o = issue_commit;
 
-  // A scrub op that carries a limits write-back cannot read its own row's limits, so the
-  // pointer stays and the next scrub op visits the same row again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_row_q <= '0;
-    end else if (issue_scrub && !writeback_pending_i) begin
+    end else if (issue_scrub) begin
       scrub_row_q <= scrub_row_q == SaRowWidth'(NumSas - 1) ? '0 : scrub_row_q + 1'b1;
     end
   end
@@ -426,6 +426,7 @@ module sme_seq_update
 
   logic                  write_en_q;
   logic                  replica_en_q;
+  logic                  report_q;
   logic                  poison_q;
   alloc_status_e         alloc_status_q;
   logic           [63:0] alloc_seq_q;
@@ -435,9 +436,11 @@ module sme_seq_update
     if (!rst_ni) begin
       write_en_q   <= 1'b0;
       replica_en_q <= 1'b0;
+      report_q     <= 1'b0;
     end else begin
       write_en_q   <= compute_q.valid && next_write;
       replica_en_q <= compute_q.valid && next_replica_write;
+      report_q     <= compute_q.valid && compute_q.index_ok && operand_bad;
     end
   end
 
@@ -519,6 +522,10 @@ module sme_seq_update
       history_bad_q[source]  <= history_bad_q[source-1];
     end
   end
+
+  // An op that met an uncorrectable row, read or forwarded, reports it from the write stage.
+  assign report_valid_o = report_q;
+  assign report_row_o   = write_q.index;
 
   // Answers
   assign alloc_rsp_valid_o = write_q.valid && write_q.kind == UPD_ALLOC;

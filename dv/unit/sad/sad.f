@@ -13,6 +13,7 @@ rtl/sad/sme_sad_merge.sv
 rtl/sad/sme_sad_path.sv
 rtl/sad/sme_sad_lookup.sv
 rtl/sad/sme_sad_mnt.sv
+rtl/sad/sme_sad_scrub.sv
 rtl/sad/sme_sad.sv
 dv/unit/sad/tb_sad_pkg.sv
 dv/unit/sad/tb_sad.sv

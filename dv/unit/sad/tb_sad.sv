@@ -30,6 +30,9 @@ module tb_sad;
   sad_req_t op_req;
   logic     rsp_valid;
   sad_rsp_t rsp;
+  logic     err_valid;
+  table_e   err_table;
+  logic [31:0] err_address;
 
   sme_sad u_dut (
       .clk_i          (clk),
@@ -46,7 +49,10 @@ module tb_sad;
       .sad_req_ready_o(op_ready),
       .sad_req_i      (op_req),
       .sad_rsp_valid_o(rsp_valid),
-      .sad_rsp_o      (rsp)
+      .sad_rsp_o      (rsp),
+      .err_valid_o    (err_valid),
+      .err_table_o    (err_table),
+      .err_address_o  (err_address)
   );
 
   // The whole block's sweep ends a few cycles after this unit's.
@@ -216,7 +222,7 @@ module tb_sad;
     return total;
   endfunction
 
-  // Both copies agree, uncorrectable slots hold exactly the word put there, every other slot is
+  // Both copies agree, uncorrectable slots hold the word put there or the poison, every other slot is
   // correctable, empty slots are zero, and the live slots hold exactly the model's keys, each
   // once and in one of its own two buckets.
   logic        duplicates_allowed;
@@ -243,7 +249,7 @@ module tb_sad;
           code = code_of(copy0, slot);
           tb_decode(code, data, bad);
           if (bad_code.exists(slot_id(way, row, slot))) begin
-            if (code !== bad_code[slot_id(way, row, slot)]) begin
+            if (code !== bad_code[slot_id(way, row, slot)] && code !== PoisonCode) begin
               if (mismatches++ < 5) begin
                 fail($sformatf(
                      "way %0d row %0d slot %0d: uncorrectable word changed", way, row, slot));
@@ -349,9 +355,13 @@ module tb_sad;
     logic [SaRowWidth-1:0] index;
     logic                  other_found;
     logic [SaRowWidth-1:0] other_index;
+    logic                  bad_either;
   } expect_t;
 
   expect_t         pending          [$];
+  bit              one_copy_bucket  [int unsigned];
+  int unsigned     one_copy_bad_hits;
+  int unsigned     one_copy_good_hits;
   int unsigned     outstanding;
   int unsigned     hits_seen;
   int unsigned     lookups_checked;
@@ -378,6 +388,8 @@ module tb_sad;
     item.seq_low     = req.seq_low;
     item.key         = '{vrf: req.vrf, family: req.family, dst_addr: req.dst_addr, spi: req.spi};
     item.bad         = key_meets_bad(item.key);
+    item.bad_either  = one_copy_bucket.exists(bucket_id(0, tb_row(item.key, 0))) ||
+        one_copy_bucket.exists(bucket_id(1, tb_row(item.key, 1)));
     item.found       = model_index.exists(item.key);
     item.index       = item.found ? model_index[item.key] : '0;
     item.either      = 1'b0;
@@ -414,10 +426,14 @@ module tb_sad;
       fail($sformatf("hit %0d cycles after acceptance", cycle - item.accepted));
     end
     if (hit.tag != item.tag || hit.seq_low != item.seq_low) fail("hit context differs");
+    if (item.bad_either) begin
+      if (hit.uncorrectable) one_copy_bad_hits++;
+      else one_copy_good_hits++;
+    end
     if (item.bad) begin
       if (!hit.uncorrectable) fail("no uncorrectable flag next to an uncorrectable slot");
     end else if (hit.uncorrectable) begin
-      fail("uncorrectable flag without an uncorrectable slot");
+      if (!item.bad_either) fail("uncorrectable flag without an uncorrectable slot");
     end else if (!same_hit(
             item.found, item.index
         ) && !(item.either && same_hit(
@@ -579,6 +595,43 @@ module tb_sad;
       note_written_keys();
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Error reports: each names a slot that holds an uncorrectable word
+  // ---------------------------------------------------------------------------
+
+  bit          report_allowed[int unsigned];
+  int unsigned reports_seen  [logic [31:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      int unsigned way;
+      int unsigned copy;
+      int unsigned row;
+      int unsigned slot;
+      way  = err_address[20];
+      copy = err_address[16];
+      row  = (err_address >> 4) % SadRows;
+      slot = err_address[3:0];
+      if (err_table != TABLE_SAD) begin
+        fail($sformatf("error report for table %0d", err_table));
+      end else if (slot >= SadSlots || err_address != tb_error_address(way, copy, row, slot)) begin
+        fail($sformatf("malformed error address %h", err_address));
+      end else if (!bad_code.exists(slot_id(way, row, slot)) &&
+                   !report_allowed.exists(slot_id(way, row, slot))) begin
+        fail($sformatf("error report %h for a slot with no uncorrectable word", err_address));
+      end
+      if (!reports_seen.exists(err_address)) reports_seen[err_address] = 0;
+      reports_seen[err_address]++;
+    end
+  end
+
+  function automatic int unsigned reports_of(int unsigned way, int unsigned copy,
+                                             int unsigned row, int unsigned slot);
+    logic [31:0] address;
+    address = tb_error_address(way, copy, row, slot);
+    return reports_seen.exists(address) ? reports_seen[address] : 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Maintenance driver
@@ -965,6 +1018,203 @@ module tb_sad;
     verdict();
   endtask
 
+  // The scrubber with a lookup in every cycle: a correctable flip in every bucket of both copies
+  // is repaired within one pass, an uncorrectable slot in one copy is reported with that copy and
+  // poisoned in both, and lookups report the copy they read.
+  localparam longint unsigned ScrubLimit = 400000;
+  localparam int unsigned OneCopySlots = 6;
+
+  // an absent key of the given bucket whose other bucket holds no uncorrectable slot
+  function automatic sa_key_t key_in_bucket(int unsigned way, int unsigned row);
+    sa_key_t key;
+    do key = random_key();
+    while (tb_row(key, way) != row || model_index.exists(key) ||
+           bad_bucket.exists(bucket_id(1 - way, tb_row(key, 1 - way))));
+    return key;
+  endfunction
+
+  task automatic test_scrub();
+    tb_row_t         original [int unsigned];
+    tb_row_t         expected;
+    int unsigned     left;
+    longint unsigned started;
+    longint unsigned repaired;
+    int unsigned     bad_way  [OneCopySlots];
+    int unsigned     bad_copy [OneCopySlots];
+    int unsigned     bad_row  [OneCopySlots];
+    int unsigned     bad_slot [OneCopySlots];
+    int unsigned     reported [OneCopySlots][2];
+    int unsigned     row;
+    int unsigned     slot;
+    int unsigned     both;
+    tb_row_t         value;
+    tb_slot_t        data;
+    logic            bad;
+    sa_key_t         key;
+    start_test("sad_scrub");
+
+    // correctable flips everywhere, lookups in every cycle; the slots made uncorrectable by the
+    // tests before end up poisoned, and a slot that still holds an earlier flip gets no second
+    lookup_rate = 100;
+    credit_rate = 100;
+    live_rate   = 80;
+    hot_rate    = 0;
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    for (int unsigned way = 0; way < SadWays; way++) begin
+      for (int unsigned bucket = 0; bucket < SadRows; bucket++) begin
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          value = ram_peek(way, copy, bucket);
+          for (int unsigned position = 0; position < SadSlots; position++) begin
+            tb_decode(code_of(value, position), data, bad);
+            expected[position*CodeBits+:CodeBits] =
+                bad_code.exists(slot_id(way, bucket, position)) ? PoisonCode : tb_encode(data);
+          end
+          original[bucket_id(way, bucket)*2+copy] = expected;
+          slot = pick(SadSlots);
+          if (code_of(value, slot) !== code_of(expected, slot)) continue;
+          value[slot*CodeBits+pick(CodeBits)] ^= 1'b1;
+          ram_poke(way, copy, bucket, value);
+        end
+      end
+    end
+    started  = cycle;
+    repaired = 0;
+    while (repaired == 0 && cycle - started < ScrubLimit) begin
+      repeat (1024) @(posedge clk);
+      left = 0;
+      foreach (original[index]) begin
+        if (ram_peek(index / 2 / SadRows, index % 2, (index / 2) % SadRows) !== original[index]) left++;
+      end
+      if (left == 0) repaired = cycle - started;
+    end
+    $display(
+        "tb_sad: scrub under a lookup every cycle: %0d words repaired after %0d cycles (0: not all), limit %0d",
+        original.size(), repaired, ScrubLimit);
+    if (repaired == 0) begin
+      fail($sformatf("%0d words still flipped after %0d cycles", left, ScrubLimit));
+      foreach (original[index]) begin
+        value = ram_peek(index / 2 / SadRows, index % 2, (index / 2) % SadRows);
+        if (value !== original[index]) begin
+          for (int unsigned position = 0; position < SadSlots; position++) begin
+            if (code_of(value, position) !== code_of(original[index], position)) begin
+              $display("tb_sad: way %0d bucket %0d copy %0d slot %0d holds %h, expected %h",
+                       index / 2 / SadRows, (index / 2) % SadRows, index % 2, position,
+                       code_of(value, position), code_of(original[index], position));
+            end
+          end
+        end
+      end
+    end
+    drain();
+    check_tables();
+
+    // uncorrectable slots in one copy only, lookups off
+    for (int unsigned count = 0; count < OneCopySlots; count++) begin
+      do begin
+        row = pick(SadRows);
+      end while (bad_bucket.exists(bucket_id(count % 2, row)));
+      bad_way[count]  = count % 2;
+      bad_copy[count] = (count / 2) % 2;
+      bad_row[count]  = row;
+      bad_slot[count] = pick(SadSlots);
+      @(negedge clk);
+      value = ram_peek(bad_way[count], bad_copy[count], row);
+      tb_decode(code_of(value, bad_slot[count]), data, bad);
+      if (data.valid && model_index.exists(data.key)) model_remove(data.key);
+      value[bad_slot[count]*CodeBits+pick(DataBits)] ^= 1'b1;
+      value[bad_slot[count]*CodeBits+DataBits+pick(CheckBits)] ^= 1'b1;
+      ram_poke(bad_way[count], bad_copy[count], row, value);
+      report_allowed[slot_id(bad_way[count], row, bad_slot[count])] = 1'b1;
+      bad_bucket[bucket_id(bad_way[count], row)] = 1'b1;
+    end
+    started  = cycle;
+    repaired = 0;
+    while (repaired == 0 && cycle - started < ScrubLimit) begin
+      repeat (256) @(posedge clk);
+      both = 0;
+      for (int unsigned count = 0; count < OneCopySlots; count++) begin
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          if (code_of(ram_peek(bad_way[count], copy, bad_row[count]), bad_slot[count]) ===
+              PoisonCode) begin
+            both++;
+          end
+        end
+      end
+      if (both == 2 * OneCopySlots) repaired = cycle - started;
+    end
+    $display("tb_sad: %0d slots bad in one copy poisoned in both after %0d cycles (0: not all)",
+             OneCopySlots, repaired);
+    if (repaired == 0) fail("a slot bad in one copy was not poisoned in both within a pass");
+    for (int unsigned count = 0; count < OneCopySlots; count++) begin
+      if (reports_of(bad_way[count], bad_copy[count], bad_row[count], bad_slot[count]) == 0) begin
+        fail($sformatf("no report of way %0d copy %0d bucket %0d slot %0d", bad_way[count],
+                       bad_copy[count], bad_row[count], bad_slot[count]));
+      end
+      bad_code[slot_id(bad_way[count], bad_row[count], bad_slot[count])] = PoisonCode;
+      report_allowed.delete(slot_id(bad_way[count], bad_row[count], bad_slot[count]));
+    end
+    check_tables();
+
+    // lookups of the poisoned buckets report both copies
+    hot_keys.delete();
+    for (int unsigned count = 0; count < OneCopySlots; count++) begin
+      hot_keys.push_back(key_in_bucket(bad_way[count], bad_row[count]));
+      for (int unsigned copy = 0; copy < 2; copy++) begin
+        reported[count][copy] = reports_of(bad_way[count], copy, bad_row[count], bad_slot[count]);
+      end
+    end
+    hot_rate    = 100;
+    lookup_rate = 100;
+    repeat (400) @(posedge clk);
+    drain();
+    both = 0;
+    for (int unsigned count = 0; count < OneCopySlots; count++) begin
+      if (reports_of(bad_way[count], 0, bad_row[count], bad_slot[count]) > reported[count][0] &&
+          reports_of(bad_way[count], 1, bad_row[count], bad_slot[count]) > reported[count][1]) begin
+        both++;
+      end
+    end
+    if (both == 0) fail("lookups of poisoned buckets reported neither copy");
+
+    // a slot bad in copy 1 only is seen by lookups that read copy 1, and reported as such
+    do begin
+      row = (u_dut.u_scrub.row_q + SadRows / 2 + pick(64)) % SadRows;
+    end while (bad_bucket.exists(bucket_id(0, row)));
+    key  = key_in_bucket(0, row);
+    slot = pick(SadSlots);
+    @(negedge clk);
+    value = ram_peek(0, 1, row);
+    original[0] = value;
+    value[slot*CodeBits] ^= 1'b1;
+    value[slot*CodeBits+1] ^= 1'b1;
+    ram_poke(0, 1, row, value);
+    report_allowed[slot_id(0, row, slot)] = 1'b1;
+    one_copy_bucket[bucket_id(0, row)] = 1'b1;
+    one_copy_bad_hits  = 0;
+    one_copy_good_hits = 0;
+    hot_keys.delete();
+    hot_keys.push_back(key);
+    lookup_rate = 100;
+    repeat (64) @(posedge clk);
+    drain();
+    @(negedge clk);
+    ram_poke(0, 1, row, original[0]);
+    one_copy_bucket.delete();
+    report_allowed.delete(slot_id(0, row, slot));
+    $display("tb_sad: lookups of a bucket bad in copy 1: %0d flagged, %0d clean", one_copy_bad_hits,
+             one_copy_good_hits);
+    if (one_copy_bad_hits == 0 || one_copy_good_hits == 0) begin
+      fail("lookups did not alternate between the copies");
+    end
+    if (reports_of(0, 1, row, slot) == 0) fail("no lookup report of the copy 1 slot");
+    if (reports_of(0, 0, row, slot) != 0) fail("lookup report names copy 0 for a copy 1 error");
+    hot_keys.delete();
+    hot_rate = 0;
+    check_tables();
+    verdict();
+  endtask
+
   // reset in the middle of traffic, then requests waiting from the first cycle after it
   task automatic test_reset();
     sad_status_e status;
@@ -1079,6 +1329,7 @@ module tb_sad;
     test_full();
     test_ecc();
     test_move_error();
+    test_scrub();
     test_reset();
 
     if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);

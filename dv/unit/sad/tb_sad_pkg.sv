@@ -23,6 +23,13 @@ package tb_sad_pkg;
   } tb_slot_t;
 
   localparam secded_columns_t Columns = secded_columns(DataBits);
+  localparam tb_code_t PoisonCode = tb_code_t'(secded_poison(DataBits));
+
+  // error log address of a slot: way in bit 20, copy in bit 16, bucket from bit 4, slot below
+  function automatic logic [31:0] tb_error_address(int unsigned way, int unsigned copy,
+                                                   int unsigned row, int unsigned slot);
+    return (32'(way) << 20) | (32'(copy) << 16) | (32'(row) << 4) | 32'(slot);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // SECDED, from the code's columns

@@ -9,6 +9,7 @@ rtl/common/sme_ram_1rw.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_fifo_ram.sv
+rtl/common/sme_rr_arb.sv
 rtl/seq/sme_seq_pkg.sv
 rtl/life/sme_life.sv
 rtl/seq/sme_seq_compute.sv

@@ -50,6 +50,9 @@ module tb_seq;
   evt_t              evt;
   logic              evt_taken;
   logic              evt_room = 1'b1;
+  logic              err_valid;
+  table_e            err_table;
+  logic       [31:0] err_address;
 
   // the event queue takes a posted event when it has room
   assign evt_taken = evt_valid && evt_room;
@@ -83,7 +86,10 @@ module tb_seq;
       .sa_op_rsp_o       (op_rsp),
       .evt_valid_o       (evt_valid),
       .evt_o             (evt),
-      .evt_taken_i       (evt_taken)
+      .evt_taken_i       (evt_taken),
+      .err_valid_o       (err_valid),
+      .err_table_o       (err_table),
+      .err_address_o     (err_address)
   );
 
   always #5 clk = !clk;
@@ -549,6 +555,8 @@ module tb_seq;
   longint unsigned        count_events = 0;
   longint unsigned        count_dropped_events = 0;
   int unsigned            ecc_events                 [int unsigned];
+  int unsigned            ecc_reports                [string];
+  bit                     ecc_injected               [string];
   int unsigned            outcome_counts             [string];
   longint unsigned        count_loose_checks = 0;
   longint unsigned        count_no_credit = 0;
@@ -587,7 +595,7 @@ module tb_seq;
         "checks with more than one allowed answer, because a change of their SA overlapped them: %0d",
         count_loose_checks);
     foreach (ecc_events[table_code]) begin
-      $display("ECC_UNCORRECTABLE events for table %0d: %0d", table_code, ecc_events[table_code]);
+      $display("error reports for table %0d: %0d", table_code, ecc_events[table_code]);
     end
   endfunction
 
@@ -902,6 +910,30 @@ module tb_seq;
     sample_commits();
     sample_ops();
     sample_events();
+    sample_reports();
+  endfunction
+
+  // Error reports: tables 6 to 8 with the SA index as the address, and only after an injection
+  function automatic void sample_reports();
+    string key;
+    if (err_valid === 1'b0) return;
+    if ($isunknown({err_valid, err_table, err_address})) begin
+      note_error("error report with unknown bits");
+      return;
+    end
+    key = $sformatf("%0d/%0d", err_table, err_address);
+    if (!(err_table inside {TABLE_SA_MASTER, TABLE_SA_REPLICA, TABLE_SA_LIMIT})) begin
+      note_error($sformatf("error report for table %0d", err_table));
+    end else if (err_address >= NumSas) begin
+      note_error($sformatf("error report address %h", err_address));
+    end else if (!ecc_injected.exists(key)) begin
+      note_error($sformatf("error report for table %0d row %0d, where no uncorrectable word was put",
+                           err_table, err_address), "report without an error");
+    end
+    if (!ecc_reports.exists(key)) ecc_reports[key] = 0;
+    ecc_reports[key]++;
+    if (!ecc_events.exists(err_table)) ecc_events[err_table] = 0;
+    ecc_events[err_table]++;
   endfunction
 
   function automatic void sample_results();
@@ -1224,13 +1256,9 @@ module tb_seq;
     bit          owed;
     string       key;
     if (!evt_valid) return;
+    // the error log posts ECC_UNCORRECTABLE from the reports on err_*, so this port never does
     if (evt.kind == EVENT_ECC_UNCORRECTABLE) begin
-      if (!ecc_events_allowed) note_error("ECC_UNCORRECTABLE event with no error injected");
-      if (evt.data[0] > 32'(TABLE_SA_LIMIT) || evt.data[0] < 32'(TABLE_SAD)) begin
-        note_error($sformatf("ECC_UNCORRECTABLE event for table %0d", evt.data[0]));
-      end
-      if (!ecc_events.exists(evt.data[0])) ecc_events[evt.data[0]] = 0;
-      ecc_events[evt.data[0]]++;
+      note_error("ECC_UNCORRECTABLE event on the lifetime event port");
       return;
     end
     index = evt.data[0][21:8];
@@ -1284,7 +1312,7 @@ module tb_seq;
     case (ram)
       0: return $bits(`TB_SEQ_MASTER[0]);
       1: return $bits(`TB_SEQ_REPLICA[0]);
-      default: return $bits(`TB_SEQ_LIMITS[0]);
+      default: return $bits(`TB_SEQ_LIMITS_EVEN[0]);
     endcase
   endfunction
 
@@ -1293,7 +1321,9 @@ module tb_seq;
     case (ram)
       0: return `TB_SEQ_MASTER[index][position];
       1: return `TB_SEQ_REPLICA[index][position];
-      default: return `TB_SEQ_LIMITS[index][position];
+      default:
+      return index % 2 == 0 ? `TB_SEQ_LIMITS_EVEN[index/2][position] :
+          `TB_SEQ_LIMITS_ODD[index/2][position];
     endcase
   endfunction
 
@@ -1302,7 +1332,13 @@ module tb_seq;
     case (ram)
       0: `TB_SEQ_MASTER[index][position] = !`TB_SEQ_MASTER[index][position];
       1: `TB_SEQ_REPLICA[index][position] = !`TB_SEQ_REPLICA[index][position];
-      default: `TB_SEQ_LIMITS[index][position] = !`TB_SEQ_LIMITS[index][position];
+      default: begin
+        if (index % 2 == 0) begin
+          `TB_SEQ_LIMITS_EVEN[index/2][position] = !`TB_SEQ_LIMITS_EVEN[index/2][position];
+        end else begin
+          `TB_SEQ_LIMITS_ODD[index/2][position] = !`TB_SEQ_LIMITS_ODD[index/2][position];
+        end
+      end
     endcase
   endfunction
 `else
@@ -1336,6 +1372,9 @@ module tb_seq;
       ram_flip(replica, index, 1);
       if (replica) row.replica_bad = 2'd1;
       else row.master_bad = 2'd1;
+      // a poisoned master row poisons the replica row with it
+      ecc_injected[$sformatf("%0d/%0d", TABLE_SA_REPLICA, index)] = 1'b1;
+      if (!replica) ecc_injected[$sformatf("%0d/%0d", TABLE_SA_MASTER, index)] = 1'b1;
     end else begin
       ram_flip(replica, index, random_below(ram_width(replica)));
     end

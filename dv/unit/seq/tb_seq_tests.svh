@@ -1399,32 +1399,34 @@
   endtask
 
   // -------------------------------------------------------------------------
-  // Uncorrectable SA words are logged as ECC_UNCORRECTABLE events
+  // Uncorrectable SA words are reported on err_*, from which the error log posts
+  // ECC_UNCORRECTABLE; the unit itself posts no such event
   // -------------------------------------------------------------------------
 
-  task automatic wait_ecc_event(input table_e table_code, input int unsigned count_before,
-                                input string what);
+  function automatic int unsigned report_count(input table_e table_code, input int unsigned index);
+    string key = $sformatf("%0d/%0d", table_code, index);
+    return ecc_reports.exists(key) ? ecc_reports[key] : 0;
+  endfunction
+
+  task automatic wait_report(input table_e table_code, input int unsigned index,
+                             input int unsigned count_before, input string what);
     int unsigned waited = 0;
-    while ((ecc_events.exists(
-        table_code
-    ) ? ecc_events[table_code] : 0) == count_before) begin
+    while (report_count(table_code, index) == count_before) begin
       step(1);
       waited++;
       if (waited > EventPrompt * 4) begin
-        note_error($sformatf("no ECC_UNCORRECTABLE event for table %0d after %s", table_code, what
-                   ));
+        note_error($sformatf("no error report for table %0d row %0d after %s", table_code, index,
+                             what));
         return;
       end
     end
   endtask
 
-  function automatic int unsigned ecc_count(input table_e table_code);
-    return ecc_events.exists(table_code) ? ecc_events[table_code] : 0;
-  endfunction
-
   task automatic test_ecc_events();
     sa_handle_t  outbound;
     sa_handle_t  inbound;
+    sa_handle_t  second;
+    sa_handle_t  unused;
     int unsigned count_before;
     model_row_t  row;
     start_test();
@@ -1433,25 +1435,49 @@
     ecc_events_allowed = 1'b1;
     add_sa(50, 1'b0, 1'b0, no_limits(), outbound);
     add_sa(51, 1'b1, 1'b0, no_limits(), inbound);
+    add_sa(52, 1'b1, 1'b1, no_limits(), second);
     commit_now(inbound, 1);
+    commit_now(second, 1);
     wait_quiet();
 
     // master word read by an allocation
-    count_before = ecc_count(TABLE_SA_MASTER);
+    count_before = report_count(TABLE_SA_MASTER, 50);
     inject(1'b0, 50, 1'b1);
     alloc_burst(outbound, 1);
-    wait_ecc_event(TABLE_SA_MASTER, count_before,
-                   "an allocation read an uncorrectable master word");
+    wait_report(TABLE_SA_MASTER, 50, count_before,
+                "an allocation read an uncorrectable master word");
+    wait_quiet();
+
+    // master word read by a commit
+    count_before = report_count(TABLE_SA_MASTER, 52);
+    inject(1'b0, 52, 1'b1);
+    commit_now(second, 2);
+    wait_report(TABLE_SA_MASTER, 52, count_before, "a commit read an uncorrectable master word");
     wait_quiet();
 
     // replica word read by a check
-    count_before = ecc_count(TABLE_SA_REPLICA);
+    count_before = report_count(TABLE_SA_REPLICA, 51);
     inject(1'b1, 51, 1'b1);
     push_check(51, 2);
-    wait_ecc_event(TABLE_SA_REPLICA, count_before, "a check read an uncorrectable replica word");
+    wait_report(TABLE_SA_REPLICA, 51, count_before, "a check read an uncorrectable replica word");
     wait_quiet();
     row = row_of(51);
     row.replica_bad = 2'd2;
     set_row(51, row);
+
+    // limits word of an unused row read by an allocation, which is answered STALE
+    count_before = report_count(TABLE_SA_LIMIT, 60);
+    @(negedge clk);
+    ram_flip(2, 60, 0);
+    ram_flip(2, 60, 1);
+    ecc_injected[$sformatf("%0d/%0d", TABLE_SA_LIMIT, 60)] = 1'b1;
+    step(1);
+    unused       = '0;
+    unused.index = SaIndexWidth'(60);
+    alloc_burst(unused, 1);
+    wait_report(TABLE_SA_LIMIT, 60, count_before,
+                "an allocation read an uncorrectable limits word");
+    wait_quiet();
+    foreach (ecc_reports[key]) $display("error reports for table/row %s: %0d", key, ecc_reports[key]);
     finish_checks();
   endtask
