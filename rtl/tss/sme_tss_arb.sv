@@ -4,7 +4,10 @@
 // slots without entering one. The engine is then free again within three slots, so a scrubber
 // that keeps asking enters at least one maintenance slot in every 16. Slots are counted only
 // while the scrubber has work (asking or its operation in flight), so the init sweep and the
-// reporting of its finds don't make it due.
+// reporting of its finds don't make it due. Otherwise the scrubber waits until the inserter
+// has not asked for InsQuietCycles cycles, because an inserter between two operations of one
+// search asks again a few cycles later, and a scrub operation in that gap would double the
+// time of every placement.
 `include "sme_assert.svh"
 
 module sme_tss_arb
@@ -35,13 +38,18 @@ module sme_tss_arb
 
   localparam int unsigned ScrubDueSlots = 12;
   localparam int unsigned SlotCountWidth = $clog2(ScrubDueSlots + 1);
+  localparam int unsigned InsQuietCycles = 8;
+  localparam int unsigned QuietCountWidth = $clog2(InsQuietCycles + 1);
 
-  logic [SlotCountWidth-1:0] slots_q;
-  logic                      due;
+  logic [ SlotCountWidth-1:0] slots_q;
+  logic [QuietCountWidth-1:0] quiet_q;
+  logic                       due;
+  logic                       ins_quiet;
 
   // grant
   assign due            = 32'(slots_q) >= ScrubDueSlots;
-  assign scrub_grant_o  = engine_ready_i && scrub_valid_i && (due || !ins_valid_i);
+  assign ins_quiet      = !ins_valid_i && 32'(quiet_q) >= InsQuietCycles;
+  assign scrub_grant_o  = engine_ready_i && scrub_valid_i && (due || ins_quiet);
   assign ins_ready_o    = engine_ready_i && !(scrub_valid_i && due);
   assign engine_valid_o = scrub_grant_o || (ins_valid_i && ins_ready_o);
   assign engine_scrub_o = scrub_grant_o;
@@ -55,6 +63,17 @@ module sme_tss_arb
       slots_q <= '0;
     end else if (phase_i == 2'd3 && scrub_active_i && !due) begin
       slots_q <= slots_q + 1'b1;
+    end
+  end
+
+  // cycles since the inserter last asked, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (ins_valid_i) begin
+      quiet_q <= '0;
+    end else if (32'(quiet_q) < InsQuietCycles) begin
+      quiet_q <= quiet_q + 1'b1;
     end
   end
 
