@@ -92,9 +92,14 @@ clean:
 
 LOG_DIR := $(BUILD_DIR)/logs
 
+# Wall-clock limit of one run. The fill tests run millions of cycles and take over ten minutes
+# when make -j loads every core, so the limit sits well above that; a hang is caught earlier by
+# the testbench's cycle watchdog.
+RUN_TIMEOUT ?= 3600
+
 define sim_test
 	@mkdir -p $(LOG_DIR)
-	@timeout 900 $(call SIM_RUN,$(2),$(3),$(4),$(5)) > $(LOG_DIR)/$(1).log 2>&1 \
+	@timeout $(RUN_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) > $(LOG_DIR)/$(1).log 2>&1 \
 	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
@@ -107,7 +112,7 @@ endef
 
 define vl_test
 	@mkdir -p $(LOG_DIR)
-	@timeout 900 $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 $(5) > $(LOG_DIR)/$(1).log 2>&1 \
+	@timeout $(RUN_TIMEOUT) $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 $(5) > $(LOG_DIR)/$(1).log 2>&1 \
 	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
