@@ -12,6 +12,12 @@ same seed picks each row's operator from the fixed list in the draw script. Comm
 declarations, port lists, assertion macros, verification-only code, elaboration checks,
 reset tests and ``unused_`` lint sinks are never drawn.
 
+A unit is normally the set of files in its folder under ``rtl``, and its rows run its own unit
+test. The SECDED coder (unit ecc) runs ``test-common-secded`` and the top level runs
+``test-cls-sim``. The error log with its event merge (unit log) and the bank scrubber (unit
+scrub) sit in the folders of ecc and tss but are drawn as units of their own, which run
+``test-ecc`` and ``test-tss``.
+
 A row is killed when its test prints a ``FAIL`` line, an assertion fails or the testbench's
 cycle watchdog expires. A compile error (no build) or a wall-clock time-out is not a kill.
 Before the rows, each test is run once unmutated and must pass.
@@ -37,6 +43,9 @@ Draws
    * - 7919
      - m001 to m030
      - csr r2p hash tss pri act ins common ecc top
+   * - 104729
+     - m031 to m038
+     - sad log scrub
 
 Mutants
 -------
@@ -292,4 +301,68 @@ Mutants
      - ``depth_q <= depth_q + 1'b1;``
      - ``depth_q <= depth_q + 1'b0;``
      - ``test-ins``
+     - killed
+   * - m031
+     - sad
+     - ``rtl/sad/sme_sad_lookup.sv:244``
+     - control
+     - ``hit_valid_q <= 1'b0;``
+     - ``hit_valid_q <= 1'b1;``
+     - ``test-sad``
+     - killed
+   * - m032
+     - sad
+     - ``rtl/sad/sme_sad.sv:92``
+     - control
+     - ``odd_q <= !odd_q;``
+     - ``odd_q <= odd_q;``
+     - ``test-sad``
+     - killed
+   * - m033
+     - sad
+     - ``rtl/sad/sme_sad_lookup.sv:272``
+     - control
+     - ``for (int unsigned step = 1; step < Delay; step++) begin``
+     - ``for (int unsigned step = 1; step <= Delay; step++) begin``
+     - ``test-sad``
+     -
+   * - m034
+     - sad
+     - ``rtl/sad/sme_sad_merge.sv:18``
+     - control
+     - ``for (genvar slot = 0; slot < SadSlots; slot++) begin : g_slot``
+     - ``for (genvar slot = 0; slot <= SadSlots; slot++) begin : g_slot``
+     - ``test-sad``
+     - equivalent: dv/mutants/proofs/m034.eqy
+   * - m035
+     - sad
+     - ``rtl/sad/sme_sad_mnt.sv:388``
+     - data
+     - ``match_index = bucket_q[way].slot[slot].index;``
+     - ``match_index = bucket_q[way+1].slot[slot].index;``
+     - ``test-sad``
+     - killed
+   * - m036
+     - sad
+     - ``rtl/sad/sme_sad.sv:90``
+     - data
+     - ``odd_q <= 1'b0;``
+     - ``odd_q <= 1'b1;``
+     - ``test-sad``
+     - killed
+   * - m037
+     - sad
+     - ``rtl/sad/sme_sad_mnt.sv:425``
+     - data
+     - ``write_go      = 1'b0;``
+     - ``write_go      = 1'b1;``
+     - ``test-sad``
+     - killed
+   * - m038
+     - sad
+     - ``rtl/sad/sme_sad_mnt.sv:482``
+     - data
+     - ``access_mask_d = {|owned_q[1], |owned_q[0]};``
+     - ``access_mask_d = {|owned_q[2], |owned_q[0]};``
+     - ``test-sad``
      - killed

@@ -24,6 +24,12 @@ same seed picks each row's operator from the fixed list in the draw script. Comm
 declarations, port lists, assertion macros, verification-only code, elaboration checks,
 reset tests and ``unused_`` lint sinks are never drawn.
 
+A unit is normally the set of files in its folder under ``rtl``, and its rows run its own unit
+test. The SECDED coder (unit ecc) runs ``test-common-secded`` and the top level runs
+``test-cls-sim``. The error log with its event merge (unit log) and the bank scrubber (unit
+scrub) sit in the folders of ecc and tss but are drawn as units of their own, which run
+``test-ecc`` and ``test-tss``.
+
 A row is killed when its test prints a ``FAIL`` line, an assertion fails or the testbench's
 cycle watchdog expires. A compile error (no build) or a wall-clock time-out is not a kill.
 Before the rows, each test is run once unmutated and must pass.
