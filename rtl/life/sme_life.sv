@@ -4,8 +4,9 @@
 // there instead (SA_OP_ADD and SA_OP_LIMITS). A scrub op's correction is written back to the other
 // bank of the limits table while a later op reads, so no op is turned away for it. The limits
 // reach the compute stage decoded, where we compare the counts the op would leave against them
-// and the pipeline turns the result into crossings. The write stage posts at most one owed event
-// a cycle, and tells the pipeline which one was taken so that the row can record it.
+// and the pipeline turns the result into crossings. The write stage posts the first owed event
+// of an op and tells the pipeline whether it was taken, so that the row can record it. When the
+// op owes more, we ask the pipeline for an event op on the row, which posts the next one.
 `include "sme_assert.svh"
 
 module sme_life
@@ -46,6 +47,8 @@ module sme_life
     output evt_t                        evt_o,
     input  logic                        evt_taken_i,
     output event_set_t                  reported_o,
+    output logic                        again_o,
+    output logic       [SaRowWidth-1:0] again_row_o,
 
     // uncorrectable limits words read by ops
     output logic                  report_valid_o,
@@ -97,7 +100,7 @@ module sme_life
   assign command_write = read_op_i.valid && read_op_i.kind == UPD_COMMAND &&
                          (command_i.op == SA_OP_ADD || command_i.op == SA_OP_LIMITS);
   assign scrub_read = read_op_i.valid && read_op_i.kind == UPD_SCRUB;
-  assign op_access = read_op_i.valid && read_op_i.index_ok;
+  assign op_access = read_op_i.valid && read_op_i.index_ok && read_op_i.kind != UPD_EVENT;
   assign op_read = op_access && !command_write;
   assign op_bank = read_op_i.index[0];
 
@@ -363,6 +366,11 @@ module sme_life
 
   assign evt_valid_o = |post;
   assign reported_o  = evt_taken_i ? post : '0;
+
+  // Only a taken event asks for the next one. After a refusal the rest waits for the row's next
+  // op or scrub visit, so a full queue is not asked again every few cycles.
+  assign again_o     = evt_taken_i && |(owed_q & ~post);
+  assign again_row_o = owed_index_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

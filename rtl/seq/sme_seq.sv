@@ -156,6 +156,8 @@ module sme_seq
   logic       [ SaRowWidth-1:0] owed_index;
   logic       [ SaGenWidth-1:0] owed_gen;
   event_set_t                   reported;
+  logic                         again;
+  logic       [ SaRowWidth-1:0] again_row;
   logic                         master_report;
   logic       [ SaRowWidth-1:0] master_report_row;
   logic                         limits_report;
@@ -204,6 +206,8 @@ module sme_seq
       .owed_index_o        (owed_index),
       .owed_gen_o          (owed_gen),
       .reported_i          (reported),
+      .again_i             (again),
+      .again_row_i         (again_row),
       .report_valid_o      (master_report),
       .report_row_o        (master_report_row)
   );
@@ -233,6 +237,8 @@ module sme_seq
       .evt_o              (evt_o),
       .evt_taken_i        (evt_taken_i),
       .reported_o         (reported),
+      .again_o            (again),
+      .again_row_o        (again_row),
       .report_valid_o     (limits_report),
       .report_row_o       (limits_report_row)
   );

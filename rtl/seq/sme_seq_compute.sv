@@ -200,6 +200,10 @@ module sme_seq_compute
         end
       end
 
+      UPD_EVENT: begin
+        owes = !operand_bad_i && state.valid;
+      end
+
       default: ;
     endcase
 
@@ -221,7 +225,8 @@ module sme_seq_compute
     // Every live allocation and commit writes its row back, changed or not. That keeps the
     // write enable off the limit compares, and rewriting a correct word is harmless.
     write_o            = op_i.valid && (owes || rewrite || fresh || poison);
-    replica_write_o    = write_o && (op_i.kind != UPD_ALLOC || poison);
+    // allocations and event ops change nothing that the replica holds
+    replica_write_o    = write_o && (poison || !(op_i.kind inside {UPD_ALLOC, UPD_EVENT}));
   end
 
 endmodule

@@ -76,11 +76,13 @@ package sme_seq_pkg;
   localparam int unsigned ReplicaHeadWidth = $bits(sa_replica_head_t);
   localparam int unsigned LimitsWidth = $bits(sa_limits_t);
 
-  typedef enum logic [1:0] {
-    UPD_ALLOC   = 2'd0,
-    UPD_COMMIT  = 2'd1,
-    UPD_COMMAND = 2'd2,
-    UPD_SCRUB   = 2'd3
+  // UPD_EVENT only raises the events its row still owes, in a cycle that no other op wants
+  typedef enum logic [2:0] {
+    UPD_ALLOC   = 3'd0,
+    UPD_COMMIT  = 3'd1,
+    UPD_COMMAND = 3'd2,
+    UPD_SCRUB   = 3'd3,
+    UPD_EVENT   = 3'd4
   } upd_kind_e;
 
   typedef struct packed {

@@ -6,7 +6,8 @@
 // master before the writes of the four ops issued ahead of it have landed, so the compute stage
 // forwards from the op in the write stage and from the three that wrote in the cycles before.
 // Inbound rows are copied to the check replica in the write stage, and a commit is answered in
-// the same cycle.
+// the same cycle. An op that leaves more than one event owed is followed by event ops on its row,
+// which take only cycles that nothing else uses.
 `include "sme_assert.svh"
 
 module sme_seq_update
@@ -69,6 +70,8 @@ module sme_seq_update
     output logic       [ SaRowWidth-1:0] owed_index_o,
     output logic       [ SaGenWidth-1:0] owed_gen_o,
     input  event_set_t                   reported_i,
+    input  logic                         again_i,
+    input  logic       [ SaRowWidth-1:0] again_row_i,
 
     // uncorrectable master rows met by ops
     output logic                  report_valid_o,
@@ -123,6 +126,9 @@ module sme_seq_update
   logic                     issue_command;
   logic                     issue_scrub;
   logic                     issue_commit;
+  logic                     issue_event;
+  logic                     event_waiting;
+  logic    [SaRowWidth-1:0] event_row;
   upd_op_t                  issue_op;
 
   assign running = !init_write_i;
@@ -131,10 +137,12 @@ module sme_seq_update
   assign issue_command = running && !alloc_valid_i && slot == CommandSlot && command_waiting_q;
   assign issue_commit = running && !alloc_valid_i && !issue_scrub && !issue_command &&
                         commit_valid_i;
+  assign issue_event = running && !alloc_valid_i && !issue_scrub && !issue_command &&
+                       !commit_valid_i && event_waiting;
 
   always_comb begin
     issue_op       = '0;
-    issue_op.valid = issue_alloc || issue_command || issue_scrub || issue_commit;
+    issue_op.valid = issue_alloc || issue_command || issue_scrub || issue_commit || issue_event;
     if (issue_alloc) begin
       issue_op.kind     = UPD_ALLOC;
       issue_op.index    = SaRowWidth'(alloc_i.sa.index);
@@ -149,6 +157,10 @@ module sme_seq_update
     end else if (issue_scrub) begin
       issue_op.kind     = UPD_SCRUB;
       issue_op.index    = scrub_row_q;
+      issue_op.index_ok = 1'b1;
+    end else if (issue_event) begin
+      issue_op.kind     = UPD_EVENT;
+      issue_op.index    = event_row;
       issue_op.index_ok = 1'b1;
     end else begin
       issue_op.kind     = UPD_COMMIT;
@@ -172,6 +184,33 @@ module sme_seq_update
       scrub_row_q <= scrub_row_q == SaRowWidth'(NumSas - 1) ? '0 : scrub_row_q + 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Rows that still owe events
+  // ---------------------------------------------------------------------------
+
+  // A row that finds all eight entries in use is left to its next op or scrub visit, which raise
+  // what it still owes. Repeated rows are not merged, since an event op that finds nothing owed
+  // is harmless.
+  localparam int unsigned EventRows = 8;
+
+  logic                           unused_event_room;
+  logic [$clog2(EventRows+1)-1:0] unused_event_count;
+
+  sme_fifo #(
+      .Width(SaRowWidth),
+      .Depth(EventRows)
+  ) u_event_rows (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(again_i),
+      .push_ready_o(unused_event_room),
+      .push_data_i (again_row_i),
+      .pop_valid_o (event_waiting),
+      .pop_ready_i (issue_event),
+      .pop_data_o  (event_row),
+      .count_o     (unused_event_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Command holding register
@@ -579,7 +618,8 @@ module sme_seq_update
   // The release edge itself is not checked, because disable iff sees the new reset value there
   // while the wheel still holds its reset phase.
   `SME_ASSERT(PhaseCounts, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
-  `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit}))
+  `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit,
+                                  issue_event}))
   `SME_ASSERT(AllocLatencyFixed, alloc_valid_i |-> ##(AllocLatency) alloc_rsp_valid_o)
   `SME_ASSERT(AllocAnsweredOnlyWhenAsked, alloc_rsp_valid_o |-> $past(alloc_valid_i, AllocLatency))
   `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage) commit_done_o)

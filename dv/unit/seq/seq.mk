@@ -16,6 +16,7 @@ SEQ_TESTS := \
   seq_esn_wrap \
   seq_exhaust \
   seq_limits \
+  seq_events \
   seq_sync \
   seq_delete \
   seq_reset \

@@ -508,6 +508,7 @@ module tb_seq;
   int unsigned            commit_ready_rate = 80;
   int unsigned            result_ready_rate = 80;
   int unsigned            evt_taken_rate = 100;
+  int                     evt_room_left = -1;
   int unsigned            check_rate = 100;
   int unsigned            random_alloc_rate = 0;
   int unsigned            random_commit_depth = 0;
@@ -563,6 +564,7 @@ module tb_seq;
   longint unsigned        count_commit_blocked = 0;
   int unsigned            event_posts                [string];
   int unsigned            event_takes                [string];
+  string                  taken_log                  [int unsigned] [$];
 
   function automatic void count_outcome(input string outcome);
     if (!outcome_counts.exists(outcome)) outcome_counts[outcome] = 0;
@@ -746,7 +748,7 @@ module tb_seq;
 
     sa_res_ready = chance(result_ready_rate);
     commit_rsp_ready = chance(commit_ready_rate);
-    evt_room = chance(evt_taken_rate);
+    evt_room = chance(evt_taken_rate) && evt_room_left != 0;
 
     drive_hits();
     drive_allocs();
@@ -1292,6 +1294,8 @@ module tb_seq;
     count_events++;
     if (!event_takes.exists(key)) event_takes[key] = 0;
     event_takes[key]++;
+    taken_log[index].push_back(evt.kind.name());
+    if (evt_room_left > 0) evt_room_left--;
     case (evt.kind)
       EVENT_SA_SOFT_LIMIT: row.soft_owed = 1'b0;
       EVENT_SA_HARD_LIMIT: row.hard_owed = 1'b0;
@@ -1341,6 +1345,28 @@ module tb_seq;
       end
     endcase
   endfunction
+
+  // The code is linear, so a change of state fields is made by adding its own code to the word.
+  localparam int unsigned StateCodeWidth = sme_seq_pkg::StateWidth +
+      sme_ecc_pkg::secded_parity_width(sme_seq_pkg::StateWidth);
+
+  sme_seq_pkg::sa_state_t    state_change = '0;
+  logic [StateCodeWidth-1:0] state_change_code;
+
+  sme_secded_enc #(
+      .DataWidth(sme_seq_pkg::StateWidth)
+  ) u_state_change (
+      .data_i(state_change),
+      .code_o(state_change_code)
+  );
+
+  task automatic master_change(input int unsigned index, input sme_seq_pkg::sa_state_t change);
+    @(negedge clk);
+    state_change = change;
+    #1;
+    `TB_SEQ_MASTER[index][StateCodeWidth-1:0] =
+        `TB_SEQ_MASTER[index][StateCodeWidth-1:0] ^ state_change_code;
+  endtask
 `else
   localparam bit HaveBackdoor = 1'b0;
 
@@ -1356,6 +1382,9 @@ module tb_seq;
   function automatic void ram_flip(input int unsigned ram, input int unsigned index,
                                    input int unsigned position);
   endfunction
+
+  task automatic master_change(input int unsigned index, input sme_seq_pkg::sa_state_t change);
+  endtask
 `endif
 
   task automatic need_backdoor();
@@ -1655,6 +1684,7 @@ module tb_seq;
       "seq_esn_wrap": test_esn_wrap();
       "seq_exhaust": test_exhaust();
       "seq_limits": test_limits();
+      "seq_events": test_events();
       "seq_sync": test_sync();
       "seq_delete": test_delete();
       "seq_reset": test_reset();

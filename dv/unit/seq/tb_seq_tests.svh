@@ -620,6 +620,137 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // Several events owed by one op
+  // -------------------------------------------------------------------------
+
+  function automatic string taken_text(input int unsigned index);
+    string text = "";
+    if (taken_log.exists(index)) begin
+      foreach (taken_log[index][k]) text = {text, text == "" ? "" : " ", taken_log[index][k]};
+    end
+    return text;
+  endfunction
+
+  // Waits for the count events of one SA, then a while longer for any extra, and checks the order
+  task automatic expect_taken(input int unsigned index, input int unsigned count,
+                              input string expected, input string what);
+    int unsigned waited = 0;
+    while (!taken_log.exists(index) || taken_log[index].size() < count) begin
+      if (waited == EventPrompt) break;
+      step(1);
+      waited++;
+    end
+    step(EventPrompt);
+    if (taken_text(index) != expected) begin
+      note_error($sformatf("%s: SA %0d took \"%s\", expected \"%s\" within %0d cycles", what,
+                           index, taken_text(index), expected, EventPrompt));
+    end else begin
+      $display("%s: %0d events taken %0d cycles after the op was queued", what, count, waited);
+    end
+  endtask
+
+  task automatic test_events();
+    sa_handle_t             handle;
+    sa_limits_t             limits;
+    sme_seq_pkg::sa_state_t change;
+    model_row_t             row;
+    start_test();
+    sync_engine();
+    need_backdoor();
+
+    // an allocation that reaches the soft and the hard limit
+    limits = '0;
+    limits.soft_packets = 2;
+    limits.hard_packets = 2;
+    add_sa(500, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 2);
+    expect_taken(500, 2, "EVENT_SA_SOFT_LIMIT EVENT_SA_HARD_LIMIT", "allocation at both limits");
+    wait_quiet();
+    check_row(500);
+
+    // a commit that reaches both
+    limits = '0;
+    limits.soft_packets = 1;
+    limits.hard_packets = 1;
+    add_sa(501, 1'b1, 1'b0, limits, handle);
+    commit_now(handle, 1);
+    expect_taken(501, 2, "EVENT_SA_SOFT_LIMIT EVENT_SA_HARD_LIMIT", "commit at both limits");
+    wait_quiet();
+    expect_check(501, 2, VERDICT_STOPPED, 0);
+    wait_quiet();
+
+    // a soft event lost to a full queue, then the exhaustion, from one allocation
+    limits = '0;
+    limits.soft_packets = 1;
+    add_sa(502, 1'b0, 1'b0, limits, handle);
+    change = '0;
+    change.seq = LastNumber32 - 1;
+    master_change(502, change);
+    row = row_of(502);
+    row.seq = LastNumber32 - 1;
+    set_row(502, row);
+    evt_taken_rate = 0;
+    alloc_burst(handle, 1);
+    wait_event(502, EVENT_SA_SOFT_LIMIT, 1'b0, EventPrompt, "soft limit with the queue full");
+    wait_quiet();
+    step(50);
+    evt_taken_rate = 100;
+    alloc_burst(handle, 1);
+    expect_taken(502, 2, "EVENT_SA_SOFT_LIMIT EVENT_SA_SEQ_EXHAUSTED",
+                 "owed soft limit and exhaustion");
+    wait_quiet();
+    check_row(502);
+
+    // All three from one allocation. No sequence of ops leaves the hard limit owed on an SA
+    // that is not stopped, so the row is set up through the backdoor.
+    add_sa(503, 1'b0, 1'b0, no_limits(), handle);
+    change = '0;
+    change.seq = LastNumber32;
+    change.crossed[sme_seq_pkg::EventSoft] = 1'b1;
+    change.crossed[sme_seq_pkg::EventHard] = 1'b1;
+    row = row_of(503);
+    row.seq = LastNumber32;
+    row.soft_latched = 1'b1;
+    row.soft_owed = 1'b1;
+    row.hard_owed = 1'b1;
+    master_change(503, change);
+    set_row(503, row);
+    alloc_burst(handle, 1);
+    expect_taken(503, 3, "EVENT_SA_SOFT_LIMIT EVENT_SA_HARD_LIMIT EVENT_SA_SEQ_EXHAUSTED",
+                 "three events from one allocation");
+    wait_quiet();
+    check_row(503);
+
+    // the queue takes the soft event and refuses the hard one, which the next op raises
+    limits = '0;
+    limits.soft_packets = 2;
+    limits.hard_packets = 2;
+    add_sa(504, 1'b0, 1'b1, limits, handle);
+    evt_room_left = 1;
+    alloc_burst(handle, 2);
+    wait_event(504, EVENT_SA_HARD_LIMIT, 1'b0, EventPrompt,
+               "hard limit after the queue took the soft one");
+    wait_quiet();
+    step(50);
+    evt_room_left = -1;
+    if (takes_of(504, EVENT_SA_HARD_LIMIT) != 0) begin
+      note_error("SA 504: a hard event was taken while the queue was full");
+    end
+    alloc_burst(handle, 1);
+    expect_taken(504, 2, "EVENT_SA_SOFT_LIMIT EVENT_SA_HARD_LIMIT",
+                 "refused hard event raised by the next allocation");
+    wait_quiet();
+
+    finish_checks();
+    foreach (rows[index]) begin
+      if (takes_of(index, EVENT_SA_SOFT_LIMIT) > 1 || takes_of(index, EVENT_SA_HARD_LIMIT) > 1 ||
+          takes_of(index, EVENT_SA_SEQ_EXHAUSTED) > 1) begin
+        note_error($sformatf("SA %0d: a limit event was taken twice", index));
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Commits are STALE until SA_OP_SYNC after every reset
   // -------------------------------------------------------------------------
 
