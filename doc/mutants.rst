@@ -325,7 +325,7 @@ Mutants
      - ``for (int unsigned step = 1; step < Delay; step++) begin``
      - ``for (int unsigned step = 1; step <= Delay; step++) begin``
      - ``test-sad``
-     -
+     - equivalent: dv/mutants/proofs/m033.eqy
    * - m034
      - sad
      - ``rtl/sad/sme_sad_merge.sv:18``
