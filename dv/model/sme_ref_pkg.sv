@@ -180,6 +180,24 @@ package sme_ref_pkg;
   evt_t journal_events[$];
   int unsigned journal_responses;
 
+  // A command pushed while the journal's command has completed opens a journal of its
+  // own. The completed one is kept as the previous journal, because commits accepted
+  // before its completion can still be answered, until the new command is applied or the
+  // margin runs out. It only ever replays steps that matched the state as it was.
+  bit previous_open = 1'b0;
+  cmd_t previous_cmd;
+  longint unsigned previous_push = 0;
+  longint unsigned previous_done = 0;
+  ref_sa_step_t previous[$];
+
+  ref_sa_t previous_table[int unsigned];
+  logic [SaGenWidth-1:0] previous_generation[int unsigned];
+  bit previous_synced;
+  ref_sa_life_t previous_lives[$];
+  ref_sa_snapshot_t previous_history[int unsigned][$];
+  evt_t previous_events[$];
+  int unsigned previous_responses;
+
   // ---------------------------------------------------------------------------
   // Prefix covers
   // ---------------------------------------------------------------------------
@@ -437,6 +455,8 @@ package sme_ref_pkg;
     sa_events_seen.delete();
     journal_open = 1'b0;
     journal.delete();
+    previous_open = 1'b0;
+    previous.delete();
   endfunction
 
   // called just before a COMMIT is pushed
@@ -523,6 +543,8 @@ package sme_ref_pkg;
   ref_poison_t poisoned_slots[int unsigned];
   ref_poison_t poisoned_stash[int unsigned];
   bit poisoned_actions[int unsigned];
+  bit poisoned_counters[int unsigned];
+  bit poisoned_descriptors[int unsigned];
   prefix_entry_t lost_entries[policy_ref_t][$];
 
   function automatic logic [SeedWidth-1:0] ref_reset_seed(input int unsigned bank);
@@ -603,6 +625,105 @@ package sme_ref_pkg;
     poisoned_actions[id] = 1'b1;
   endfunction
 
+  // Counter and descriptor rows are not read for a result. A command that reads its
+  // own row answers ECC_ERROR.
+  function automatic void ref_poison_counter(input int unsigned id);
+    poisoned_counters[id] = 1'b1;
+  endfunction
+
+  function automatic void ref_poison_descriptor(input int unsigned id);
+    poisoned_descriptors[id] = 1'b1;
+  endfunction
+
+  // Error log: one entry per address in order of first report, one event each
+  typedef struct packed {
+    logic [3:0]  table_id;
+    logic [31:0] address;
+    logic        optional;
+  } ref_log_entry_t;
+
+  ref_log_entry_t ref_log_words[$];
+
+  // An optional entry is a word that may or may not have been reported yet, such as the
+  // second copy of an SA hash slot before the scrubber has reached it.
+  function automatic void ref_log_report(input int unsigned table_id, input logic [31:0] address,
+                                         input bit optional = 1'b0);
+    foreach (ref_log_words[k]) begin
+      if (ref_log_words[k].table_id == table_id && ref_log_words[k].address == address) begin
+        if (!optional) ref_log_words[k].optional = 1'b0;
+        return;
+      end
+    end
+    ref_log_words.push_back('{table_id: table_id, address: address, optional: optional});
+  endfunction
+
+  function automatic void ref_log_require(input int unsigned table_id);
+    foreach (ref_log_words[k]) begin
+      if (ref_log_words[k].table_id == table_id) ref_log_words[k].optional = 1'b0;
+    end
+  endfunction
+
+  function automatic void ref_log_clear();
+    ref_log_words.delete();
+  endfunction
+
+  // The log read back must hold every required word, may hold the optional ones, and
+  // holds nothing else. Each word has one entry.
+  function automatic string ref_log_compare(input int unsigned level, input logic [31:0] info[16],
+                                            input logic [31:0] address[16]);
+    bit used[16];
+    int unsigned required = 0;
+    int unsigned least;
+    int unsigned most = ref_log_words.size() > 16 ? 16 : ref_log_words.size();
+    foreach (ref_log_words[k]) if (!ref_log_words[k].optional) required++;
+    least = required > 16 ? 16 : required;
+    if (level < least || level > most) begin
+      return $sformatf("ECC_LOG_LEVEL %0d, expected %0d to %0d", level, least, most);
+    end
+    for (int unsigned entry = 0; entry < 16; entry++) begin
+      used[entry] = 1'b0;
+      if ((entry < level) != info[entry][31]) return $sformatf("log entry %0d in use bit wrong", entry);
+      if (entry >= level && (info[entry] != 0 || address[entry] != 0)) begin
+        return $sformatf("log entry %0d not in use but reads 0x%08x 0x%08x", entry, info[entry],
+                         address[entry]);
+      end
+    end
+    for (int unsigned entry = 0; entry < level; entry++) begin
+      bit known = 1'b0;
+      for (int unsigned other = 0; other < entry; other++) begin
+        if (info[other][19:16] == info[entry][19:16] && address[other] == address[entry]) begin
+          return $sformatf("log entries %0d and %0d both hold table %0d address 0x%08x", other,
+                           entry, info[entry][19:16], address[entry]);
+        end
+      end
+      foreach (ref_log_words[k]) begin
+        if (info[entry][19:16] == ref_log_words[k].table_id &&
+            address[entry] == ref_log_words[k].address) begin
+          known = 1'b1;
+        end
+      end
+      if (!known) begin
+        return $sformatf("log entry %0d holds table %0d address 0x%08x, which was not reported",
+                         entry, info[entry][19:16], address[entry]);
+      end
+    end
+    foreach (ref_log_words[k]) begin
+      bit found = 1'b0;
+      if (ref_log_words[k].optional) continue;
+      for (int unsigned entry = 0; entry < level && !found; entry++) begin
+        if (info[entry][19:16] == ref_log_words[k].table_id &&
+            address[entry] == ref_log_words[k].address) begin
+          found = 1'b1;
+        end
+      end
+      if (!found && k < 16) begin
+        return $sformatf("table %0d address 0x%08x not in the log", ref_log_words[k].table_id,
+                         ref_log_words[k].address);
+      end
+    end
+    return "";
+  endfunction
+
   function automatic bit ref_bucket_poisoned(input int unsigned bank, input int unsigned row);
     for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
       if (poisoned_slots.exists(slot_key(bank, row, slot))) return 1'b1;
@@ -629,7 +750,10 @@ package sme_ref_pkg;
   // every slot where one of the policy's entries could be, and its action row
   function automatic bit ref_policy_poisoned(input int unsigned id);
     prefix_entry_t entries[$];
-    if (poisoned_actions.exists(id) || poisoned_stash.size() != 0) return 1'b1;
+    if (poisoned_actions.exists(id) || poisoned_descriptors.exists(id) ||
+        poisoned_stash.size() != 0) begin
+      return 1'b1;
+    end
     if (poisoned_slots.size() == 0) return 1'b0;
     ref_expand(ref_current(id).selector, entries);
     foreach (entries[k]) begin
@@ -664,6 +788,9 @@ package sme_ref_pkg;
     poisoned_slots.delete();
     poisoned_stash.delete();
     poisoned_actions.delete();
+    poisoned_counters.delete();
+    poisoned_descriptors.delete();
+    ref_log_words.delete();
     lost_entries.delete();
   endfunction
 
@@ -1016,6 +1143,8 @@ package sme_ref_pkg;
       OP_COUNTER_READ: begin
         if (id >= NumPolicies) begin
           expected.code = CODE_BAD_ID;
+        end else if (poisoned_counters.exists(id)) begin
+          expected.code = CODE_ECC_ERROR;
         end else if (seen.code == CODE_OK) begin
           packets_read = {seen.data[1], seen.data[0]};
           bytes_read   = {seen.data[3], seen.data[2]};
@@ -1608,7 +1737,10 @@ package sme_ref_pkg;
     entry.cmd = cmd;
     entry.push_cycle = ref_cycle;
     sa_pending.push_back(entry);
-    if (!journal_open || journal_completed) journal_reset();
+    if (!journal_open || journal_completed) begin
+      if (journal_open && ref_cycle <= journal_done + JournalMargin) keep_previous();
+      journal_reset();
+    end
   endfunction
 
   function automatic void apply_pending(input int unsigned position);
@@ -1657,6 +1789,7 @@ package sme_ref_pkg;
         end
       end
       run_sa_command(entry.cmd, entry.push_cycle, entry.expected, entry.mask, life);
+      previous_open = 1'b0;
     end
     expected = entry.expected;
     mask = entry.mask;
@@ -1738,7 +1871,68 @@ package sme_ref_pkg;
     journal_save();
   endfunction
 
+  function automatic void keep_previous();
+    previous_open = 1'b1;
+    previous_cmd = journal_cmd;
+    previous_push = journal_push;
+    previous_done = journal_done;
+    previous = journal;
+    previous_table = journal_table;
+    previous_generation = journal_generation;
+    previous_synced = journal_synced;
+    previous_lives = journal_lives;
+    previous_history = journal_history;
+    previous_events = journal_events;
+    previous_responses = journal_responses;
+  endfunction
+
+  function automatic void previous_restore();
+    sa_table = previous_table;
+    sa_generation = previous_generation;
+    engine_synced = previous_synced;
+    sa_lives = previous_lives;
+    sa_history = previous_history;
+    ref_events = previous_events;
+    sa_commit_responses = previous_responses;
+  endfunction
+
+  // Puts the previous journal's command in front of one of its steps, replays the rest
+  // and then the new step. Returns 1 with the state of the first order that explains it.
+  function automatic bit previous_resolve(input ref_sa_step_t step);
+    cpl_t expected;
+    logic [CplDataWords-1:0][31:0] mask;
+    int life;
+    bit replayed;
+    if (!previous_open || previous.size() == 0) return 1'b0;
+    sa_save();
+    for (int point = 0; point < previous.size(); point++) begin
+      if (point > 0 && previous[point-1].accept_cycle > previous_done) break;
+      previous_restore();
+      replayed = 1'b1;
+      for (int k = 0; k < point && replayed; k++) replayed = step_replay(previous[k]);
+      if (replayed) begin
+        run_sa_command(previous_cmd, previous_push, expected, mask, life);
+        if (life >= 0 && previous_cmd.opcode == OP_SA_ADD) sa_lives[life].add_done = previous_done;
+        if (life >= 0 && previous_cmd.opcode == OP_SA_DELETE) begin
+          sa_lives[life].delete_done = previous_done;
+        end
+        for (int k = point; k < previous.size() && replayed; k++) replayed = step_replay(previous[k]);
+        if (replayed && step_replay(step)) begin
+          previous_open = 1'b0;
+          journal_reset();
+          return 1'b1;
+        end
+      end
+    end
+    sa_restore();
+    return 1'b0;
+  endfunction
+
   function automatic void journal_add(input ref_sa_step_t step);
+    if (previous_open) begin
+      if (ref_cycle > previous_done + JournalMargin) previous_open = 1'b0;
+      else previous.push_back(step);
+    end
     if (!journal_open) return;
     if (journal_completed && ref_cycle > journal_done + JournalMargin) begin
       journal_reset();
@@ -1798,12 +1992,14 @@ package sme_ref_pkg;
         apply_pending(position);
         if (step_matches(step)) begin
           step_apply(step);
+          previous_open = 1'b0;
           journal_reset();
           return 1'b1;
         end
       end
       sa_restore();
     end
+    if (previous_resolve(step)) return 1'b1;
     if (journal_open && journal.size() != 0) begin
       sa_save();
       for (int point = 0; point < journal.size(); point++) begin
@@ -1816,6 +2012,7 @@ package sme_ref_pkg;
           journal_command();
           for (int k = point; k < journal.size() && replayed; k++) replayed = step_replay(journal[k]);
           if (replayed && step_replay(step)) begin
+            previous_open = 1'b0;
             journal_reset();
             return 1'b1;
           end
