@@ -221,6 +221,12 @@ module tb_top;
   // counts itself in at time 0 and out again when it declines the test.
   int unsigned model_users = 0;
 
+  // The gw46 runs carry the build in their verdict, so that a known failure can be
+  // listed for one build without hiding the same test's failure on the other.
+  function automatic string verdict_name();
+    return DualStack ? {test_name, "_gw46"} : test_name;
+  endfunction
+
   function automatic void note_error(input string message);
     if (test_done) return;
     if (error_count == 0) first_error = message;
@@ -469,7 +475,7 @@ module tb_top;
 
   function automatic string request_text(input sel_req_t req);
     return $sformatf(
-        "vrf %0d family %0d src %08x dst %08x proto %0d ports %0d %0d owner %0d %0d/%0d",
+        "vrf %0d family %0d src %0h dst %0h proto %0d ports %0d %0d owner %0d %0d/%0d",
         req.vrf,
         req.family,
         req.src_addr,
@@ -629,10 +635,10 @@ module tb_top;
     end
     test_done = 1'b1;
     if (error_count == 0) begin
-      $display("PASS %s", test_name);
+      $display("PASS %s", verdict_name());
       $finish;
     end else begin
-      $display("FAIL %s: %s", test_name, first_error);
+      $display("FAIL %s: %s", verdict_name(), first_error);
       $fatal(1, "%s failed with %0d errors", test_name, error_count);
     end
   endtask

@@ -1,4 +1,4 @@
-# Top-level tests: one testbench, one file list and one Verilator build for every test area.
+# Top-level tests: one testbench, one file list per build and one Verilator build of gw4.
 # An area's fragment appends its runs to TOP_RUNS as TEST.SEED, and may set TOP_ARGS_TEST
 # (plusargs of every run of TEST) and TOP_VL_ARGS_TEST (added in Verilator only).
 
@@ -49,5 +49,19 @@ test-top-vl-%: $(TOP_VL_DIR)/Vtb_top
 	  $(TOP_VL_ARGS_$(call top_test,$*)))
 
 TEST_TARGETS += test-top
+
+# gw46 runs the same testbench on its own file list, in the simulator only. Areas append
+# to TOP46_RUNS, and TOP46_ARGS_TEST adds plusargs to the gw46 runs of TEST.
+TOP46_FILES := dv/tests/top/top46.f
+
+.PHONY: test-top46 test-top46-sim
+test-top46: test-top46-sim
+test-top46-sim: $$(addprefix test-top46-sim-,$$(TOP46_RUNS))
+
+test-top46-sim-%:
+	$(call sim_test,$*_gw46_sim,$(TOP46_FILES),tb_top,$(call top_seed,$*),$(call top_args,$*) \
+	  $(TOP46_ARGS_$(call top_test,$*)))
+
+TEST_TARGETS += test-top46
 
 include dv/model/model.mk
