@@ -42,14 +42,31 @@ TOP_VL_ARGS_cls_fill_range := +fill_stop=50
 TOP_VL_ARGS_cls_renumber := +renumber_fill=40
 
 # The fills run on past the first refusal up to 85 %, which takes longer than the
-# default watchdog allows.
-TOP_ARGS_cls_fill := +max_cycles=20000000
-TOP_ARGS_cls_fill_host := +max_cycles=20000000
-TOP_ARGS_cls_fill_subnet := +max_cycles=20000000
-TOP_ARGS_cls_fill_range := +max_cycles=20000000
+# default watchdog allows. Near full, one POLICY_ADD may take up to the bound that the
+# design notes give for a 256-entry add (about 11.1 million cycles), so the command
+# timeout sits above it.
+FILL_ARGS := +max_cycles=40000000 +command_timeout=11200000
+TOP_ARGS_cls_fill := $(FILL_ARGS)
+TOP_ARGS_cls_fill_host := $(FILL_ARGS)
+TOP_ARGS_cls_fill_subnet := $(FILL_ARGS)
+TOP_ARGS_cls_fill_range := $(FILL_ARGS)
 
 TOP_RUNS += $(CLS_RUNS)
 
-.PHONY: test-cls-sim test-cls-vl
+# gw46 runs every classifier test, and the IPv6 tests on top, which a single-stack
+# build refuses.
+CLS_V6_TESTS := \
+  cls_v6_ranges \
+  cls_v6_apart \
+  cls_v6_long_prefix \
+  cls_fill_v6
+
+CLS46_RUNS := $(CLS_RUNS) $(addsuffix .1,$(CLS_V6_TESTS))
+TOP_ARGS_cls_fill_v6 := $(FILL_ARGS)
+
+TOP46_RUNS += $(CLS46_RUNS)
+
+.PHONY: test-cls-sim test-cls-vl test-cls46-sim
 test-cls-sim: $(addprefix test-top-sim-,$(CLS_RUNS))
 test-cls-vl: $(addprefix test-top-vl-,$(CLS_RUNS))
+test-cls46-sim: $(addprefix test-top46-sim-,$(CLS46_RUNS))

@@ -102,35 +102,67 @@ function automatic key_t tuple_mask(input key_t key, input lens_t lens);
   return masked;
 endfunction
 
-// The example of the specification: one key under the reset tuples and seeds.
+// the testbench hash of a key under the reset tuples and seeds, against the rows
+// that the specification gives for it
+task automatic check_hash_rows(input key_t key, input logic [NumBanks-1:0][7:0] expected,
+                               input string what);
+  logic [BankRowWidth-1:0] row;
+  for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+    row = bucket_row(tuple_mask(key, ref_reset_tuple(bank / 2)), round_keys(reset_seed(bank)));
+    check(8'(row) == expected[bank], $sformatf(
+          "stimulus: the testbench hash gives row %02x in bank %0d for the %s, the example %02x",
+          row, bank, what, expected[bank]));
+    check(int'(row) == ref_bucket_row(bank, key), $sformatf(
+          "stimulus: the testbench hash gives row %02x in bank %0d for the %s, the model %02x",
+          row, bank, what, ref_bucket_row(bank, key)));
+  end
+endtask
+
+// The examples of the specification, keys under the reset tuples and seeds. They are
+// given for gw4 and gw46, and the quarter-size builds check nothing here.
 task automatic check_hash_example();
-  localparam logic [NumBanks-1:0][7:0] Expected = {
+  localparam logic [NumBanks-1:0][7:0] ExpectedGw4 = {
     8'hcb, 8'hea, 8'h45, 8'h52, 8'hf8, 8'h33, 8'h64, 8'h1f,
     8'h96, 8'h4b, 8'h8b, 8'hd1, 8'h5a, 8'h82, 8'h51, 8'h33
   };
+  localparam logic [NumBanks-1:0][7:0] ExpectedGw46 = {
+    8'h24, 8'h54, 8'h04, 8'h28, 8'h30, 8'h7d, 8'h12, 8'h5b,
+    8'h6e, 8'h19, 8'h1a, 8'h7d, 8'h0e, 8'h5e, 8'h2c, 8'h75
+  };
+  localparam logic [NumBanks-1:0][7:0] ExpectedGw46Ipv6 = {
+    8'h6c, 8'h58, 8'h51, 8'h72, 8'h54, 8'h54, 8'h5c, 8'h40,
+    8'h09, 8'h57, 8'h73, 8'h22, 8'h77, 8'h7c, 8'h0b, 8'h08
+  };
   key_t key = '0;
-  logic [BankRowWidth-1:0] row;
+  bit gw4 = AddrWidth == 32 && BankRowWidth == 8;
+  bit gw46 = AddrWidth == 128 && BankRowWidth == 7;
 
-  if (BankRowWidth != 8) return;
   key.dir = DIR_OUT;
   key.vrf = VrfWidth'(5);
   key.family = FAMILY_IPV4;
-  key.src_addr = AddrWidth'(32'hc0a8_0101);
-  key.dst_addr = AddrWidth'(32'h0a00_0001);
+  key.src_addr = v4(32'hc0a8_0101);
+  key.dst_addr = v4(32'h0a00_0001);
   key.proto = 8'd17;
   key.src_port = 16'd500;
   key.dst_port = 16'd4500;
-  check(HashWidth'(key) == HashWidth'(120'h000a_c0a8_0101_0a00_0001_1101_f411_94),
-        "stimulus: packed key of the hash example");
-  for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-    row = bucket_row(tuple_mask(key, ref_reset_tuple(bank / 2)), round_keys(reset_seed(bank)));
-    check(row == Expected[bank], $sformatf(
-          "stimulus: the testbench hash gives row %02x in bank %0d, the example %02x",
-          row,
-          bank,
-          Expected[bank]
-          ));
+  if (!gw4 && !gw46) begin
+    $display("hash example: none given for this build");
+    return;
   end
+  if (gw4) begin
+    check(HashWidth'(key) == HashWidth'(120'h000a_c0a8_0101_0a00_0001_1101_f411_94),
+          "stimulus: packed key of the hash example");
+    check_hash_rows(key, ExpectedGw4, "IPv4 example");
+    return;
+  end
+  check(HashWidth'(key) == HashWidth'({48'h000a_c0a8_0101, 96'h0, 32'h0a00_0001, 96'h0,
+                                       40'h11_01f4_1194}),
+        "stimulus: packed key of the hash example");
+  check_hash_rows(key, ExpectedGw46, "IPv4 example");
+  key.family = FAMILY_IPV6;
+  key.src_addr = AddrWidth'(128'h2001_0db8_0000_0000_0000_0000_0000_0001);
+  key.dst_addr = AddrWidth'(128'h2001_0db8_0000_0001_0000_0000_0000_0002);
+  check_hash_rows(key, ExpectedGw46Ipv6, "IPv6 example");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -151,7 +183,7 @@ localparam lens_t RevisitExact = '{
     src_len: 32, dst_len: 32, proto_exact: 1, src_port_len: 16, dst_port_len: 16
 };
 
-localparam logic [AddrWidth-1:0] RevisitDst = AddrWidth'(32'h0b01_0000);
+localparam logic [31:0] RevisitDst = 32'h0b01_0000;
 localparam int unsigned RevisitFillerId = 16;
 localparam int unsigned RevisitStashId = 64;
 localparam int unsigned RevisitStashVrf = 3000;
@@ -173,7 +205,7 @@ function automatic key_t revisit_key(input revisit_key_t key);
   full.dir = DIR_OUT;
   full.vrf = key.vrf;
   full.family = FAMILY_IPV4;
-  full.src_addr = AddrWidth'({key.prefix, 16'h0});
+  full.src_addr = v4({key.prefix, 16'h0});
   return full;
 endfunction
 
@@ -219,7 +251,13 @@ function automatic bit find_revisit_keys();
 endfunction
 
 function automatic logic [AddrWidth-1:0] prefix_base(input revisit_key_t key);
-  return AddrWidth'({key.prefix, 16'h0});
+  return v4({key.prefix, 16'h0});
+endfunction
+
+// a high bound span addresses above the key's /16
+function automatic logic [AddrWidth-1:0] prefix_top(input revisit_key_t key,
+                                                    input logic [31:0] span);
+  return v4_top({key.prefix, 16'h0} + span);
 endfunction
 
 // a policy on its own key's VRF with the given source range and any destination
@@ -273,9 +311,9 @@ task automatic revisit_add(input ref_policy_t policy, input string what,
 endtask
 
 task automatic revisit_expect(input revisit_key_t key, input logic [15:0] offset,
-                              input logic [AddrWidth-1:0] dst, input reason_e reason,
+                              input logic [31:0] dst, input reason_e reason,
                               input int unsigned id, input string what);
-  sel_req_t req = base_request(key.vrf, prefix_base(key) + 32'(offset), dst, 6, 1000, 2000);
+  sel_req_t req = base_request(key.vrf, {key.prefix, offset}, dst, 6, 1000, 2000);
   expect_lookup(ChannelOut, req, reason, id, what);
 endtask
 
@@ -315,7 +353,7 @@ task automatic revisit_round(input int unsigned fillers);
   for (int unsigned index = 0; index < fillers; index++) begin
     policy = revisit_policy(RevisitFillerId + index, index % 2 == 0 ? revisit_k0 : revisit_k1,
                             prefix_base(index % 2 == 0 ? revisit_k0 : revisit_k1),
-                            prefix_base(index % 2 == 0 ? revisit_k0 : revisit_k1) | 32'hffff, 1);
+                            prefix_top(index % 2 == 0 ? revisit_k0 : revisit_k1, 32'hffff), 1);
     policy.selector.dst_port_lo = 16'(3000 + index);
     policy.selector.dst_port_hi = 16'(3000 + index);
     revisit_add(policy, $sformatf("filler %0d", index), stashed);
@@ -323,7 +361,7 @@ task automatic revisit_round(input int unsigned fillers);
   end
 
   // policy 0: A on k0 and B on k2, both in tuple 0 only
-  policy = revisit_policy(0, revisit_k0, prefix_base(revisit_k0), prefix_base(revisit_k2) | 32'hffff,
+  policy = revisit_policy(0, revisit_k0, prefix_base(revisit_k0), prefix_top(revisit_k2, 32'hffff),
                           3);
   check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 0,
         "stimulus: policy 0 is A and B");
@@ -335,8 +373,8 @@ task automatic revisit_round(input int unsigned fillers);
   id = RevisitStashId;
   while (stash_held < StashSlots - 1 && id < RevisitStashId + 2 * StashSlots) begin
     policy = wide_policy(id, DIR_OUT, RevisitStashVrf, ACTION_DISCARD, 4);
-    policy.selector.src_lo = AddrWidth'(32'h2000_0000 + (id - RevisitStashId) * 32'h0002_0000);
-    policy.selector.src_hi = policy.selector.src_lo | AddrWidth'(32'h0001_ffff);
+    policy.selector.src_lo = v4(32'h2000_0000 + (id - RevisitStashId) * 32'h0002_0000);
+    policy.selector.src_hi = v4_top(v4_of(policy.selector.src_lo) | 32'h0001_ffff);
     if (StashSlots - 1 - stash_held >= 30) begin
       policy.selector.dst_port_lo = 16'd1;
       policy.selector.dst_port_hi = 16'd65534;
@@ -349,15 +387,15 @@ task automatic revisit_round(input int unsigned fillers);
   // policy 1: C on k1 in tuple 0 only, E in the last stash slot; policy 3: D on k0,
   // in tuple 0 or 1
   policy = revisit_policy(1, revisit_k1, prefix_base(revisit_k1),
-                          prefix_base(revisit_k1) + 32'h0002_ffff, 3);
+                          prefix_top(revisit_k1, 32'h0002_ffff), 3);
   check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 1,
         "stimulus: policy 1 is C and E");
   revisit_add(policy, "policy 1", stashed);
   stash_held += stashed;
-  policy = revisit_policy(3, revisit_k0, prefix_base(revisit_k0), prefix_base(revisit_k0) | 32'hffff,
+  policy = revisit_policy(3, revisit_k0, prefix_base(revisit_k0), prefix_top(revisit_k0, 32'hffff),
                           2);
-  policy.selector.dst_lo = RevisitDst;
-  policy.selector.dst_hi = RevisitDst | 32'hffff;
+  policy.selector.dst_lo = v4(RevisitDst);
+  policy.selector.dst_hi = v4_top(RevisitDst | 32'hffff);
   revisit_add(policy, "policy 3 (D)", stashed);
   stash_held += stashed;
   $display("round with %0d fillers: %0d entries held, %0d of them in the stash", fillers,
@@ -369,7 +407,7 @@ task automatic revisit_round(input int unsigned fillers);
   // Policy 2: F on k0 finds both tuple 0 buckets full and needs a move path, and G has
   // no tuple and finds the stash full, so the policy is rolled back.
   policy = revisit_policy(2, revisit_k0, prefix_base(revisit_k0),
-                          prefix_base(revisit_k2) + 32'h0001_ffff, 3);
+                          prefix_top(revisit_k2, 32'h0001_ffff), 3);
   check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 1,
         "stimulus: policy 2 is F and G");
   add_run(policy, cpl);

@@ -7,6 +7,7 @@ if (1) begin : cls_area
   `include "cls/cls_case_tests.svh"
   `include "cls/cls_renumber_tests.svh"
   `include "cls/cls_family_tests.svh"
+  `include "cls/cls_v6_tests.svh"
 
   // The model scoreboard follows every classifier test from time 0.
   function automatic void start_classifier_test();
@@ -34,7 +35,7 @@ if (1) begin : cls_area
   `CLS_TEST("cls_throughput", test_throughput())
   `CLS_TEST("cls_latency", test_latency())
   `CLS_TEST("cls_stall", test_stall())
-  `CLS_TEST("cls_fill", test_fill())
+  `CLS_TEST("cls_fill", test_fill("cls_fill", FAMILY_IPV4))
   `CLS_TEST("model_path_revisit", test_path_revisit())
   `CLS_TEST("cls_renumber", test_renumber())
   `CLS_TEST("cls_fill_host", test_fill_family(FamilyHost))
@@ -42,4 +43,8 @@ if (1) begin : cls_area
   `CLS_TEST("cls_fill_range", test_fill_family(FamilyRange))
   `CLS_TEST("cls_cross_product_tuples", test_cross_product_tuples())
   `CLS_TEST("cls_tuple_order", test_tuple_order())
+  `CLS_TEST("cls_v6_ranges", test_v6_ranges())
+  `CLS_TEST("cls_v6_apart", test_v6_apart())
+  `CLS_TEST("cls_v6_long_prefix", test_v6_long_prefix())
+  `CLS_TEST("cls_fill_v6", test_fill("cls_fill_v6", FAMILY_IPV6))
 end

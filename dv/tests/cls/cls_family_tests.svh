@@ -4,14 +4,14 @@ typedef enum int {
   FamilyHost,
   FamilySubnet,
   FamilyRange
-} family_e;
+} rule_family_e;
 
 localparam int unsigned FamilySites = 256;
 localparam int unsigned RuleSetEntries = (ExpandedEntries * 110) / 100;
 
 logic [AddrWidth-1:0] family_sites[FamilySites];
 
-function automatic string family_name(input family_e family);
+function automatic string family_name(input rule_family_e family);
   case (family)
     FamilyHost: return "host";
     FamilySubnet: return "subnet";
@@ -56,13 +56,13 @@ function automatic ref_policy_t host_policy(input int unsigned id);
   policy.selector.proto_any = chance(10);
   policy.selector.proto = chance(60) ? 8'd6 : 8'd17;
   if (!chance(30)) begin
-    address = {8'd10, 24'(random_word())};
+    address = v4({8'd10, 24'(random_word())});
     policy.selector.src_lo = address;
-    policy.selector.src_hi = address;
+    policy.selector.src_hi = prefix_high(address, Ipv4Width);
   end
-  address = {12'hac1, 20'(random_word())};
+  address = v4({12'hac1, 20'(random_word())});
   policy.selector.dst_lo = address;
-  policy.selector.dst_hi = address;
+  policy.selector.dst_hi = prefix_high(address, Ipv4Width);
   if (chance(40)) begin
     policy.selector.dst_port_lo = chance(50) ? popular_port() : 16'(random_word());
     policy.selector.dst_port_hi = policy.selector.dst_port_lo;
@@ -105,11 +105,11 @@ function automatic ref_policy_t subnet_policy(input int unsigned id);
     2: policy.selector.proto = 8'd50;
     default: policy.selector.proto = 8'd1;
   endcase
-  address = family_sites[random_below(FamilySites)] | AddrWidth'(16'(random_word()));
+  address = family_sites[random_below(FamilySites)] | v4(32'(16'(random_word())));
   length = subnet_length();
   policy.selector.src_lo = prefix_low(address, length);
   policy.selector.src_hi = prefix_high(address, length);
-  address = family_sites[random_below(FamilySites)] | AddrWidth'(16'(random_word()));
+  address = family_sites[random_below(FamilySites)] | v4(32'(16'(random_word())));
   length = subnet_length();
   policy.selector.dst_lo = prefix_low(address, length);
   policy.selector.dst_hi = prefix_high(address, length);
@@ -158,14 +158,17 @@ function automatic ref_policy_t range_policy(input int unsigned id);
       policy.selector.dst_port_lo = port;
       policy.selector.dst_port_hi = kind < 4 ? port : port + 16'(1 + random_below(500));
     end else begin
-      address = {8'd10, 24'(random_word())};
+      address = v4({8'd10, 24'(random_word())});
       policy.selector.src_lo = address;
-      policy.selector.src_hi = address;
-      address = {8'd11, 24'(random_word())};
+      policy.selector.src_hi = prefix_high(address, Ipv4Width);
+      address = v4({8'd11, 24'(random_word())});
       policy.selector.dst_lo = address;
-      policy.selector.dst_hi = address;
-      if (chance(50)) policy.selector.src_hi = policy.selector.src_lo + AddrWidth'(2 + random_below(300));
-      else policy.selector.dst_hi = policy.selector.dst_lo + AddrWidth'(2 + random_below(300));
+      policy.selector.dst_hi = prefix_high(address, Ipv4Width);
+      if (chance(50)) begin
+        policy.selector.src_hi = v4_top(v4_of(policy.selector.src_lo) + 32'(2 + random_below(300)));
+      end else begin
+        policy.selector.dst_hi = v4_top(v4_of(policy.selector.dst_lo) + 32'(2 + random_below(300)));
+      end
       if (chance(60)) begin
         policy.selector.dst_port_lo = port;
         policy.selector.dst_port_hi = port;
@@ -175,7 +178,7 @@ function automatic ref_policy_t range_policy(input int unsigned id);
   return policy;
 endfunction
 
-function automatic ref_policy_t family_policy(input family_e family, input int unsigned id);
+function automatic ref_policy_t family_policy(input rule_family_e family, input int unsigned id);
   case (family)
     FamilyHost: return host_policy(id);
     FamilySubnet: return subnet_policy(id);
@@ -184,10 +187,10 @@ function automatic ref_policy_t family_policy(input family_e family, input int u
 endfunction
 
 // Policies on ids 0 up until they hold 110 % of the bank entries or the ids run out.
-function automatic void family_rule_set(input family_e family, output ref_policy_t policies[$],
+function automatic void family_rule_set(input rule_family_e family, output ref_policy_t policies[$],
                                         output int unsigned entries);
   foreach (family_sites[k]) begin
-    family_sites[k] = {8'(1 + random_below(223)), 8'(random_word()), 16'h0};
+    family_sites[k] = v4({8'(1 + random_below(223)), 8'(random_word()), 16'h0});
   end
   policies.delete();
   entries = 0;
@@ -227,7 +230,7 @@ endfunction
 
 function automatic string selector_text(input selector_t sel);
   return $sformatf(
-      "dir %0d vrf %0d proto %s src %08x-%08x dst %08x-%08x ports %0d-%0d %0d-%0d",
+      "dir %0d vrf %0d proto %s src %0h-%0h dst %0h-%0h ports %0d-%0d %0d-%0d",
       sel.dir, sel.vrf, sel.proto_any ? "any" : $sformatf("%0d", sel.proto), sel.src_lo, sel.src_hi,
       sel.dst_lo, sel.dst_hi, sel.src_port_lo, sel.src_port_hi, sel.dst_port_lo, sel.dst_port_hi);
 endfunction
@@ -451,7 +454,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
   random_lookups(300, "lookups on a full table");
 endtask
 
-task automatic test_fill_family(input family_e family);
+task automatic test_fill_family(input rule_family_e family);
   ref_policy_t policies[$];
   cls_tuple_pkg::tuple_set_t set;
   int unsigned entries;
@@ -488,10 +491,10 @@ task automatic test_cross_product_tuples();
   policy.selector.dst_port_hi = 510;
   policies.push_back(policy);
   policy = wide_policy(21, DIR_IN, 0, ACTION_DISCARD, 1);
-  policy.selector.src_lo = 32'h0a00_0000;
-  policy.selector.src_hi = 32'h0a00_0002;
-  policy.selector.dst_lo = 32'h0b00_0000;
-  policy.selector.dst_hi = 32'h0b00_0002;
+  policy.selector.src_lo = v4(32'h0a00_0000);
+  policy.selector.src_hi = v4_top(32'h0a00_0002);
+  policy.selector.dst_lo = v4(32'h0b00_0000);
+  policy.selector.dst_hi = v4_top(32'h0b00_0002);
   range_of(PortWidth, 8, low, high);
   policy.selector.src_port_lo = 16'(low);
   policy.selector.src_port_hi = 16'(high);
@@ -531,7 +534,7 @@ task automatic test_cross_product_tuples();
   expect_lookup(ChannelOut, req, REASON_NO_MATCH, 0, "UDP");
   req = base_request(0, 32'h0a00_0002, 32'h0b00_0000, 50, low, high);
   expect_lookup(ChannelIn, req, REASON_MATCH, 21, "inbound corner");
-  req.src_addr = 32'h0a00_0003;
+  req.src_addr = v4(32'h0a00_0003);
   expect_lookup(ChannelIn, req, REASON_NO_MATCH, 0, "inbound source past the range");
   req = base_request(0, 32'h0a00_0001, 32'h0b00_0002, 50, high + 1, low);
   expect_lookup(ChannelIn, req, REASON_NO_MATCH, 0, "inbound source port past the range");
@@ -610,14 +613,14 @@ task automatic test_tuple_order();
   // a longer destination port before a source prefix, whatever the index
   foreach (nine[k]) begin
     nine[k] = wide_policy(k, DIR_OUT, 0, ACTION_BYPASS, 1);
-    nine[k].selector.src_lo = 32'h0a00_0000;
-    nine[k].selector.src_hi = 32'h0aff_ffff;
+    nine[k].selector.src_lo = v4(32'h0a00_0000);
+    nine[k].selector.src_hi = v4_top(32'h0aff_ffff);
     nine[k].selector.dst_port_lo = 16'(100 + k);
     nine[k].selector.dst_port_hi = 16'(100 + k);
   end
   last = wide_policy(20, DIR_OUT, 0, ACTION_BYPASS, 1);
-  last.selector.src_lo = 32'h0a00_0000;
-  last.selector.src_hi = 32'h0aff_ffff;
+  last.selector.src_lo = v4(32'h0a00_0000);
+  last.selector.src_hi = v4_top(32'h0aff_ffff);
   for (int unsigned x_second = 0; x_second < 2; x_second++) begin
     probe_try_order("source /8 against destination port /16", lens_of(8, 0, 0, 0, 0),
                     lens_of(0, 0, 0, 0, 16), x_second, nine, last, 1'b0);
@@ -645,14 +648,14 @@ task automatic test_tuple_order();
   // equal sums go by index
   foreach (nine[k]) begin
     nine[k] = wide_policy(k, DIR_OUT, 0, ACTION_BYPASS, 1);
-    nine[k].selector.src_lo = AddrWidth'(10 + k) << 24;
-    nine[k].selector.src_hi = (AddrWidth'(11 + k) << 24) - 1;
-    nine[k].selector.dst_lo = 32'h0b00_0000;
-    nine[k].selector.dst_hi = 32'h0bff_ffff;
+    nine[k].selector.src_lo = v4(32'(10 + k) << 24);
+    nine[k].selector.src_hi = v4_top((32'(11 + k) << 24) - 1);
+    nine[k].selector.dst_lo = v4(32'h0b00_0000);
+    nine[k].selector.dst_hi = v4_top(32'h0bff_ffff);
   end
   last = wide_policy(20, DIR_OUT, 0, ACTION_BYPASS, 1);
-  last.selector.dst_lo = 32'h0b00_0000;
-  last.selector.dst_hi = 32'h0bff_ffff;
+  last.selector.dst_lo = v4(32'h0b00_0000);
+  last.selector.dst_hi = v4_top(32'h0bff_ffff);
   for (int unsigned x_second = 0; x_second < 2; x_second++) begin
     probe_try_order("destination /8 against source /8", lens_of(0, 8, 0, 0, 0),
                     lens_of(8, 0, 0, 0, 0), x_second, nine, last, !x_second);

@@ -42,6 +42,79 @@ function automatic logic [63:0] random_between(input logic [63:0] low, input log
   endcase
 endfunction
 
+// a value of an address field in [low, high], often one of the bounds
+function automatic logic [AddrWidth-1:0] wide_between(input logic [AddrWidth-1:0] low,
+                                                    input logic [AddrWidth-1:0] high);
+  logic [AddrWidth-1:0] span = high - low;
+  logic [AddrWidth-1:0] draw = '0;
+  if (AddrWidth <= 64) return AddrWidth'(random_between(64'(low), 64'(high)));
+  case (random_below(
+      6
+  ))
+    0: return low;
+    1: return high;
+    default: begin
+      for (int unsigned word = 0; word < (AddrWidth + 31) / 32; word++) begin
+        draw = (draw << 32) | AddrWidth'(random_word());
+      end
+      return span == '1 ? draw : low + draw % (span + 1);
+    end
+  endcase
+endfunction
+
+// -----------------------------------------------------------------------------
+// Addresses
+// -----------------------------------------------------------------------------
+
+// IPv4 addresses sit in the top 32 bits of the field. A low bound carries zeros below
+// them and a high bound ones, so an IPv4 range expands to the same prefixes in every
+// build and matches whatever a lookup carries below the 32 bits.
+localparam int unsigned Ipv4Width = 32;
+localparam int unsigned Ipv4Pad = AddrWidth - Ipv4Width;
+
+function automatic logic [AddrWidth-1:0] v4(input logic [31:0] address);
+  return AddrWidth'(address) << Ipv4Pad;
+endfunction
+
+function automatic logic [AddrWidth-1:0] v4_top(input logic [31:0] address);
+  return v4(address) | ~(AddrWidth'('1) << Ipv4Pad);
+endfunction
+
+function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
+  return 32'(address >> Ipv4Pad);
+endfunction
+
+// random bits below an IPv4 address, none in gw4
+function automatic logic [AddrWidth-1:0] v4_noise();
+  logic [AddrWidth-1:0] noise = '0;
+  for (int unsigned word = 0; word < Ipv4Pad / 32; word++) noise[32*word+:32] = random_word();
+  return noise;
+endfunction
+
+function automatic int unsigned family_width(input family_e family);
+  return family == FAMILY_IPV6 ? AddrWidth : Ipv4Width;
+endfunction
+
+// an address of the family in [low, high], IPv4 ones with zeros below
+function automatic logic [AddrWidth-1:0] address_between(
+    input family_e family, input logic [AddrWidth-1:0] low, input logic [AddrWidth-1:0] high);
+  if (family == FAMILY_IPV6) return wide_between(low, high);
+  return v4(32'(random_between(64'(v4_of(low)), 64'(v4_of(high)))));
+endfunction
+
+// the address one step past an address of the family
+function automatic logic [AddrWidth-1:0] address_step(input family_e family,
+                                                      input logic [AddrWidth-1:0] address,
+                                                      input int step);
+  if (family == FAMILY_IPV6) return address + AddrWidth'(step);
+  return v4(v4_of(address) + 32'(step));
+endfunction
+
+// A test that needs IPv6 policies fails outright on a single-stack build.
+task automatic require_dual_stack();
+  if (!DualStack) fail_now("needs a dual-stack build, this one takes IPv4 only");
+endtask
+
 // -----------------------------------------------------------------------------
 // Command bookkeeping
 // -----------------------------------------------------------------------------
@@ -226,7 +299,10 @@ task automatic serve_collect(output cpl_t cpl);
       continue;
     end
     if (entry[0][31]) break;
-    if (cycle > deadline) fail_now($sformatf("no completion in %0d cycles", command_timeout));
+    if (cycle > deadline) begin
+      fail_now($sformatf("no completion in %0d cycles for %s, arguments %h", command_timeout,
+                         op_text(commands[0].cmd), commands[0].cmd.args));
+    end
   end
   for (int unsigned word = 1; word < 6; word++)
     serve_read(AddrEvqHead0 + 12'(4 * word), entry[word]);
@@ -565,13 +641,47 @@ function automatic logic [15:0] popular_port();
   endcase
 endfunction
 
+// A base address of the family from a pool below a top byte (10 for sources and 11
+// for destinations), in a /16 of its own for each pool value. IPv6 bases add 0x20 to
+// the top byte and draw every bit below the pool byte.
+function automatic logic [AddrWidth-1:0] pool_address(input family_e family,
+                                                      input logic [7:0] top,
+                                                      input int unsigned pool);
+  logic [AddrWidth-1:0] address;
+  if (family == FAMILY_IPV4) return v4({top, 8'(random_below(pool)), 16'(random_word())});
+  for (int unsigned word = 0; word < AddrWidth / 32; word++) address[32*word+:32] = random_word();
+  address[AddrWidth-1-:16] = {8'h20 + top, 8'(random_below(pool))};
+  return address;
+endfunction
+
+// the high bound of a range of span addresses from low, kept inside the /16 of low
+// (the last 16 bits for IPv6) when keep_block is set
+function automatic logic [AddrWidth-1:0] range_top(input family_e family,
+                                                   input logic [AddrWidth-1:0] low,
+                                                   input int unsigned span,
+                                                   input bit keep_block);
+  logic [31:0] low_v4 = v4_of(low);
+  logic [31:0] high_v4;
+  logic [AddrWidth-1:0] high;
+  if (family == FAMILY_IPV4) begin
+    high_v4 = low_v4 + span;
+    if (keep_block && high_v4[31:16] != low_v4[31:16]) high_v4 = low_v4 | 32'h0000_ffff;
+    return v4_top(high_v4);
+  end
+  high = low + AddrWidth'(span);
+  if (keep_block && high[AddrWidth-1:16] != low[AddrWidth-1:16]) high = low | AddrWidth'(16'hffff);
+  return high;
+endfunction
+
 function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
                                               input bit spread = 1'b1);
   ref_policy_t policy = '0;
   logic [63:0] low;
   logic [63:0] high;
   int unsigned length;
+  int unsigned width;
   logic [AddrWidth-1:0] base;
+  family_e family = FAMILY_IPV4;
 
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -582,6 +692,9 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
   policy.selector.vrf = VrfWidth'(random_below(3));
   policy.selector.proto_any = chance(40);
   policy.selector.proto = chance(50) ? 8'd6 : (chance(50) ? 8'd17 : 8'(random_word()));
+  if (DualStack && chance(50)) family = FAMILY_IPV6;
+  policy.selector.family = family;
+  width = family_width(family);
   if (spread && budget > 8) budget = 8;
 
   for (int attempt = 0; attempt < 16; attempt++) begin
@@ -594,8 +707,8 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
         policy.selector.dst_lo = '0;
         policy.selector.dst_hi = '1;
       end else begin
-        length = 8 + random_below(AddrWidth - 7);
-        base = AddrWidth'({8'd11, 8'(random_below(4)), 16'(random_word())});
+        length = 8 + random_below(width - 7);
+        base = pool_address(family, 8'd11, 4);
         policy.selector.dst_lo = base & addr_mask(AddrLenWidth'(length));
         policy.selector.dst_hi = policy.selector.dst_lo | ~addr_mask(AddrLenWidth'(length));
       end
@@ -604,52 +717,47 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
       policy.selector.dst_port_lo = chance(70) ? popular_port() : 16'(random_word());
       policy.selector.dst_port_hi = policy.selector.dst_port_lo;
     end else begin
-      base = AddrWidth'({8'd10, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
+      base = pool_address(family, 8'd10, spread ? 8 : 4);
       case (random_below(
           spread ? 3 : 4
       ))
         0: begin
-          length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
-              random_below(AddrWidth + 1);
+          length = spread ? (chance(30) ? 16 : 16 + random_below(width - 15)) :
+              random_below(width + 1);
           policy.selector.src_lo = base & addr_mask(AddrLenWidth'(length));
           policy.selector.src_hi = policy.selector.src_lo | ~addr_mask(AddrLenWidth'(length));
         end
         1: begin
           policy.selector.src_lo = base;
-          policy.selector.src_hi = base + AddrWidth'(random_below(1000));
-          if (spread && policy.selector.src_hi[AddrWidth-1:16] != base[AddrWidth-1:16]) begin
-            policy.selector.src_hi = base | AddrWidth'(16'hffff);
-          end
+          policy.selector.src_hi = range_top(family, base, random_below(1000), spread);
         end
         2: begin
           policy.selector.src_lo = base;
-          policy.selector.src_hi = base;
+          policy.selector.src_hi = range_top(family, base, 0, spread);
         end
         default: begin
           policy.selector.src_lo = '0;
           policy.selector.src_hi = '1;
         end
       endcase
-      base = AddrWidth'({8'd11, 8'(random_below(spread ? 8 : 4)), 16'(random_word())});
+      base = pool_address(family, 8'd11, spread ? 8 : 4);
       case (random_below(
           spread ? 3 : 4
       ))
         0: begin
-          length = spread ? (chance(30) ? 16 : 16 + random_below(AddrWidth - 15)) :
-              8 + random_below(AddrWidth - 7);
+          length = spread ? (chance(30) ? 16 : 16 + random_below(width - 15)) :
+              8 + random_below(width - 7);
           policy.selector.dst_lo = base & addr_mask(AddrLenWidth'(length));
           policy.selector.dst_hi = policy.selector.dst_lo | ~addr_mask(AddrLenWidth'(length));
         end
         1: begin
           policy.selector.dst_lo = base;
-          policy.selector.dst_hi = base + AddrWidth'(random_below(spread ? 5000 : 100000));
-          if (spread && policy.selector.dst_hi[AddrWidth-1:16] != base[AddrWidth-1:16]) begin
-            policy.selector.dst_hi = base | AddrWidth'(16'hffff);
-          end
+          policy.selector.dst_hi = range_top(family, base, random_below(spread ? 5000 : 100000),
+                                             spread);
         end
         2: begin
           policy.selector.dst_lo = base;
-          policy.selector.dst_hi = base;
+          policy.selector.dst_hi = range_top(family, base, 0, spread);
         end
         default: begin
           policy.selector.dst_lo = '0;
@@ -694,9 +802,12 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
     end
     if (ref_entry_count(policy.selector) <= budget) break;
   end
+  // Too many entries after every attempt: keep the top address of each range.
   if (ref_entry_count(policy.selector) > budget) begin
-    policy.selector.src_lo = policy.selector.src_hi;
-    policy.selector.dst_lo = policy.selector.dst_hi;
+    policy.selector.src_lo = family == FAMILY_IPV4 ? v4(v4_of(policy.selector.src_hi)) :
+        policy.selector.src_hi;
+    policy.selector.dst_lo = family == FAMILY_IPV4 ? v4(v4_of(policy.selector.dst_hi)) :
+        policy.selector.dst_hi;
     policy.selector.src_port_lo = policy.selector.src_port_hi;
     policy.selector.dst_port_lo = policy.selector.dst_port_hi;
   end
@@ -725,8 +836,8 @@ function automatic sel_req_t base_request(input int unsigned vrf, input logic [3
   sel_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.family = FAMILY_IPV4;
-  req.src_addr = AddrWidth'(src);
-  req.dst_addr = AddrWidth'(dst);
+  req.src_addr = v4(src);
+  req.dst_addr = v4(dst);
   req.proto = 8'(proto);
   req.src_port = 16'(src_port);
   req.dst_port = 16'(dst_port);
@@ -741,13 +852,16 @@ function automatic sel_req_t random_request(input int unsigned channel);
   ref_policy_t policy;
   selector_t sel;
   int unsigned id;
+  bit other_family;
 
   req.length = 16'(random_word());
-  req.family = chance(3) ? FAMILY_IPV6 : FAMILY_IPV4;
+  other_family = chance(3);
+  req.family = other_family ? FAMILY_IPV6 : FAMILY_IPV4;
   if (ref_live_ids.size() == 0 || chance(10)) begin
+    if (DualStack) req.family = family_e'(random_below(2));
     req.vrf = VrfWidth'(random_below(4));
-    req.src_addr = AddrWidth'({8'd10, 8'(random_below(8)), 16'(random_word())});
-    req.dst_addr = AddrWidth'({8'd11, 8'(random_below(8)), 16'(random_word())});
+    req.src_addr = pool_address(req.family, 8'd10, 8);
+    req.dst_addr = pool_address(req.family, 8'd11, 8);
     req.proto = chance(50) ? 8'd6 : 8'(random_word());
     req.src_port = 16'(random_word());
     req.dst_port = chance(50) ? popular_port() : 16'(random_below(2048));
@@ -756,9 +870,12 @@ function automatic sel_req_t random_request(input int unsigned channel);
   id = ref_live_ids[random_below(ref_live_ids.size())];
   policy = ref_current(id);
   sel = policy.selector;
+  // A lookup of the other family carries the policy's address bits, which must
+  // not match it.
+  req.family = other_family ? family_e'(!sel.family) : sel.family;
   req.vrf = chance(95) ? sel.vrf : VrfWidth'(random_below(4));
-  req.src_addr = AddrWidth'(random_between(64'(sel.src_lo), 64'(sel.src_hi)));
-  req.dst_addr = AddrWidth'(random_between(64'(sel.dst_lo), 64'(sel.dst_hi)));
+  req.src_addr = address_between(sel.family, sel.src_lo, sel.src_hi);
+  req.dst_addr = address_between(sel.family, sel.dst_lo, sel.dst_hi);
   req.proto = sel.proto_any || chance(5) ? 8'(random_word()) : sel.proto;
   req.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
   req.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
@@ -766,12 +883,16 @@ function automatic sel_req_t random_request(input int unsigned channel);
   case (random_below(
       12
   ))
-    0: req.src_addr = sel.src_lo - 1;
-    1: req.src_addr = sel.src_hi + 1;
+    0: req.src_addr = address_step(sel.family, sel.src_lo, -1);
+    1: req.src_addr = address_step(sel.family, sel.src_hi, 1);
     2: req.dst_port = sel.dst_port_hi + 1;
     3: req.src_port = sel.src_port_lo - 1;
     default: ;
   endcase
+  if (DualStack && req.family == FAMILY_IPV4 && chance(30)) begin
+    req.src_addr |= v4_noise();
+    req.dst_addr |= v4_noise();
+  end
   if (channel == ChannelIn || chance(20)) begin
     req.owner_valid = chance(60);
     req.owner = '{id: policy.id, gen: policy.gen};

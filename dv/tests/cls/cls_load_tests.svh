@@ -224,8 +224,9 @@ task automatic test_reset_traffic();
     foreach (old_policies[k]) begin
       req = random_request(ChannelOut);
       req.vrf = old_policies[k].selector.vrf;
-      req.src_addr = old_policies[k].selector.src_lo;
-      req.dst_addr = old_policies[k].selector.dst_hi;
+      req.family = old_policies[k].selector.family;
+      req.src_addr = address_step(req.family, old_policies[k].selector.src_lo, 0);
+      req.dst_addr = address_step(req.family, old_policies[k].selector.dst_hi, 0);
       req.proto = old_policies[k].selector.proto;
       req.src_port = old_policies[k].selector.src_port_lo;
       req.dst_port = old_policies[k].selector.dst_port_hi;
@@ -379,13 +380,23 @@ endtask
 
 localparam int unsigned ExpandedEntries = NumBanks * BankRows * BucketSlots;
 
+// a random host address of the family, IPv4 ones with zeros below
+function automatic logic [AddrWidth-1:0] random_host(input family_e family);
+  logic [AddrWidth-1:0] address = '0;
+  if (family == FAMILY_IPV4) return v4(random_word());
+  for (int unsigned word = 0; word < AddrWidth / 32; word++) address[32*word+:32] = random_word();
+  return address;
+endfunction
+
 // Policies with spread-out keys and a few entries each, like a large site-to-site
 // configuration.
-function automatic ref_policy_t fill_policy(input int unsigned id);
+function automatic ref_policy_t fill_policy(input int unsigned id,
+                                            input family_e family = FAMILY_IPV4);
   ref_policy_t policy = '0;
   logic [63:0] low;
   logic [63:0] high;
   int unsigned entries = 1 + random_below(15);
+  logic [AddrWidth-1:0] block = ~(AddrWidth'('1) << 8);
 
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -396,13 +407,19 @@ function automatic ref_policy_t fill_policy(input int unsigned id);
   policy.selector.vrf = VrfWidth'(random_word());
   policy.selector.proto_any = chance(20);
   policy.selector.proto = chance(50) ? 8'd6 : 8'd17;
-  policy.selector.src_lo = AddrWidth'(random_word());
+  policy.selector.family = family;
+  policy.selector.src_lo = random_host(family);
   policy.selector.src_hi = policy.selector.src_lo;
-  policy.selector.dst_lo = AddrWidth'(random_word());
+  policy.selector.dst_lo = random_host(family);
   policy.selector.dst_hi = policy.selector.dst_lo;
+  if (family == FAMILY_IPV4) begin
+    policy.selector.src_hi = v4_top(v4_of(policy.selector.src_lo));
+    policy.selector.dst_hi = v4_top(v4_of(policy.selector.dst_lo));
+  end
   if (chance(30)) begin
-    policy.selector.dst_lo = policy.selector.dst_lo & ~AddrWidth'(255);
-    policy.selector.dst_hi = policy.selector.dst_lo | AddrWidth'(255);
+    if (family == FAMILY_IPV4) block = ~(AddrWidth'('1) << (Ipv4Pad + 8));
+    policy.selector.dst_lo = policy.selector.dst_lo & ~block;
+    policy.selector.dst_hi = policy.selector.dst_lo | block;
   end
   policy.selector.src_port_hi = '1;
   range_of(PortWidth, entries, low, high);
@@ -421,7 +438,7 @@ endfunction
 // fill if that came earlier, so both the fill at the first refusal and the refusal
 // rate below the target are measured. With +fill_stop=P the adds stop at P percent
 // of the bank entries instead, which checks only that nothing is refused below P.
-task automatic test_fill();
+task automatic test_fill(input string name = "cls_fill", input family_e family = FAMILY_IPV4);
   int unsigned batch = 32;
   int unsigned stop_percent = 0;
   int unsigned stop_entries;
@@ -445,6 +462,7 @@ task automatic test_fill();
   cpl_t cpl;
   bit failed;
 
+  if (family == FAMILY_IPV6) require_dual_stack();
   void'($value$plusargs("fill_batch=%d", batch));
   void'($value$plusargs("fill_stop=%d", stop_percent));
   stop_entries = (ExpandedEntries * stop_percent) / 100;
@@ -462,7 +480,7 @@ task automatic test_fill();
          (stop_percent == 0 || committed_entries < stop_entries)) begin
     pending.delete();
     while (pending.size() < batch && next_id < NumPolicies)
-    pending.push_back(fill_policy(next_id++));
+    pending.push_back(fill_policy(next_id++, family));
     forever begin
       placed.delete();
       failed = 1'b0;
@@ -513,14 +531,14 @@ task automatic test_fill();
     check(rejected == 0, $sformatf(
           "%0d of %0d adds refused below %0d entries", rejected, attempts, stop_entries));
   end else begin
-    figure("cls_fill_first_full", full_seen ? $sformatf(
+    figure({name, "_first_full"}, full_seen ? $sformatf(
            "%.4f", real'(first_full) / real'(ExpandedEntries)) : "none");
-    figure("cls_fill_reached", $sformatf("%.4f", real'(held) / real'(ExpandedEntries)));
-    figure("cls_fill_rejected_below_target", $sformatf(
+    figure({name, "_reached"}, $sformatf("%.4f", real'(held) / real'(ExpandedEntries)));
+    figure({name, "_rejected_below_target"}, $sformatf(
            "%.5f",
            attempts_to_target == 0 ? 0.0 : real'(rejected_to_target) / real'(attempts_to_target)
            ));
-    figure("cls_fill_longest_add_cycles", $sformatf("%0d", longest_add));
+    figure({name, "_longest_add_cycles"}, $sformatf("%0d", longest_add));
     check(held >= target, $sformatf(
           "filled %0d of %0d expanded entries, target %0d", held, ExpandedEntries, target));
     check(

@@ -21,15 +21,16 @@ function automatic ref_policy_t renumber_twin(input ref_policy_t policy);
   twin.id = PolicyIdWidth'(RenumberTwinId + policy.id);
   twin.prio = RenumberTwinBase + PrioWidth'(policy.id);
   twin.action = policy.action == ACTION_DISCARD ? ACTION_BYPASS : ACTION_DISCARD;
-  twin.selector.src_lo = policy.selector.src_lo & ~AddrWidth'(255);
-  twin.selector.src_hi = twin.selector.src_lo | AddrWidth'(255);
+  twin.selector.src_lo = v4(v4_of(policy.selector.src_lo) & ~32'hff);
+  twin.selector.src_hi = v4_top(v4_of(policy.selector.src_lo) | 32'hff);
   return twin;
 endfunction
 
 // a lookup on the first entry of a renumbered policy
 function automatic sel_req_t renumber_request(input ref_policy_t policy);
-  sel_req_t req = base_request(policy.selector.vrf, policy.selector.src_lo, policy.selector.dst_lo,
-                               policy.selector.proto, 1234, policy.selector.dst_port_lo);
+  sel_req_t req = base_request(policy.selector.vrf, v4_of(policy.selector.src_lo),
+                               v4_of(policy.selector.dst_lo), policy.selector.proto, 1234,
+                               policy.selector.dst_port_lo);
   return req;
 endfunction
 
@@ -71,7 +72,9 @@ endtask
 
 task automatic test_renumber();
   int unsigned fill_percent = 80;
-  int unsigned renumber_count = 512;
+  // 512 policies and their twins hold about half of the 16,384 gw4 entries, and
+  // other builds renumber the same share of their own.
+  int unsigned renumber_count = (512 * ExpandedEntries) / 16384;
   int unsigned target;
   int unsigned held = 0;
   int unsigned next_fill = RenumberFillId;
@@ -151,7 +154,7 @@ task automatic test_renumber();
            renumbered, cycle - commit_pushed);
   repeat (2000) @(posedge clk);
   stop_feeders("renumbering");
-  check(renumbered >= 256, $sformatf("only %0d policies renumbered", renumbered));
+  check(renumbered >= renumber_count / 2, $sformatf("only %0d policies renumbered", renumbered));
   check(during_commit > overlapped_before, "no lookup was in flight across the commit");
 
   foreach (probes[k]) begin
