@@ -15,7 +15,9 @@ CTRL_RUNS := $(addsuffix .1,$(CTRL_DIRECTED)) reset_traffic.2 reset_traffic.3 \
 $(foreach test,$(CTRL_DIRECTED) random,$(eval TOP_ARGS_$(test) := +max_cycles=2000000))
 
 TOP_RUNS += $(CTRL_RUNS)
+TOP46_RUNS += $(CTRL_RUNS)
 
-.PHONY: test-ctrl-sim test-ctrl-vl
+.PHONY: test-ctrl-sim test-ctrl-vl test-ctrl46-sim
 test-ctrl-sim: $(addprefix test-top-sim-,$(CTRL_RUNS))
 test-ctrl-vl: $(addprefix test-top-vl-,$(CTRL_RUNS))
+test-ctrl46-sim: $(addprefix test-top46-sim-,$(CTRL_RUNS))

@@ -60,8 +60,8 @@ task automatic test_bad_opcode();
   expect_status(StatusIdle, "STATUS after the undefined opcodes");
 endtask
 
-// The SA opcodes are built in gw4, so they are refused by their own field checks.
-// An SA index has 14 bits and gw4 has 16,384 SAs, so BAD_ID cannot be reached there.
+// The SA opcodes are built, so they are refused by their own field checks. An SA
+// index has 14 bits and both gw4 and gw46 have 16,384 SAs, so BAD_ID cannot be reached.
 task automatic test_not_built();
   logic [7:0] sa_opcodes[4] = '{OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_SA_MODIFY};
   cmd_args_t  args;
@@ -86,7 +86,7 @@ task automatic test_not_built();
     args[0] = 32'(NumSas) << 8;
     run_command(OP_SA_READ, 16'h5a41, args, CODE_BAD_ID, "SA_READ index past the table", entry);
   end
-  args = sa_add_args(14'd5, 1'b1);
+  args = sa_add_args(14'd6, 1'b1);
   args[2][16] = 1'b1;
   run_command(OP_SA_ADD, 16'h5a42, args, DualStack ? CODE_ENGINE_NOT_SYNCED : CODE_BAD_FIELD,
               "SA_ADD inbound IPv6 before ENGINE_SYNC", entry);
@@ -95,10 +95,19 @@ task automatic test_not_built();
   // ENGINE_SYNC takes no arguments, then one SA through its life
   foreach (args[word]) args[word] = 32'hffff_ffff;
   run_command(OP_ENGINE_SYNC, 16'h5a50, args, CODE_OK, "ENGINE_SYNC, argument words all ones", entry);
-  args = sa_add_args(14'd5, 1'b1);
+  args = sa_add_args(14'd6, 1'b1);
   args[2][16] = 1'b1;
   run_command(OP_SA_ADD, 16'h5a51, args, DualStack ? CODE_OK : CODE_BAD_FIELD,
               "SA_ADD inbound IPv6 after ENGINE_SYNC", entry);
+
+  // the family is part of the key
+  if (DualStack) begin
+    run_command(OP_SA_ADD, 16'h5a5a, sa_add_args(14'd7, 1'b1), CODE_OK,
+                "SA_ADD inbound IPv4 with the words of the IPv6 key", entry);
+    args[0][13:0] = 14'd8;
+    run_command(OP_SA_ADD, 16'h5a5b, args, CODE_KEY_IN_USE, "SA_ADD of the IPv6 key again",
+                entry);
+  end
   run_command(OP_SA_ADD, 16'h5a52, sa_add_args(14'd5, 1'b0), CODE_OK, "SA_ADD outbound 5", entry);
   check(entry[2][21:0] == {14'd5, 8'd0}, $sformatf(
         "SA_ADD returned handle 0x%06x, expected index 5 generation 0", entry[2][21:0]));
@@ -137,9 +146,11 @@ task automatic test_check_policy_add();
   args[0][17:16] = 2'd3;
   run_command(OP_POLICY_ADD, 16'h0a01, args, CODE_BAD_FIELD, "POLICY_ADD action 3", entry);
 
-  args = base;
-  args[0][21] = 1'b1;
-  run_command(OP_POLICY_ADD, 16'h0a02, args, CODE_BAD_FIELD, "POLICY_ADD IPv6 in gw4", entry);
+  if (!DualStack) begin
+    args = base;
+    args[0][21] = 1'b1;
+    run_command(OP_POLICY_ADD, 16'h0a02, args, CODE_BAD_FIELD, "POLICY_ADD IPv6 in gw4", entry);
+  end
 
   args = base;
   args[6] = 32'h0a00_0002;
@@ -163,6 +174,22 @@ task automatic test_check_policy_add();
   run_command(OP_POLICY_ADD, 16'h0a06, args, CODE_BAD_FIELD,
               "POLICY_ADD destination port low above high", entry);
 
+  // With 128-bit addresses the last word of each field takes part in the comparison. The
+  // policies are IPv6, because the specification does not say what the low 96 bits of an
+  // IPv4 bound may hold.
+  if (AddrWidth == 128) begin
+    args = base;
+    args[9] = 32'h0000_0001;
+    args[0][21] = 1'b1;
+    run_command(OP_POLICY_ADD, 16'h0a0a, args, CODE_BAD_FIELD,
+                "POLICY_ADD IPv6 source low above high in the last word", entry);
+    args = base;
+    args[17] = 32'h0000_0001;
+    args[0][21] = 1'b1;
+    run_command(OP_POLICY_ADD, 16'h0a0b, args, CODE_BAD_FIELD,
+                "POLICY_ADD IPv6 destination low above high in the last word", entry);
+  end
+
   args = base;
   args[0][15:12] = 4'hf;
   args[0][17:16] = 2'd3;
@@ -179,8 +206,7 @@ task automatic test_check_policy_add();
   expect_policy_absent(Id, "after the refused adds");
   expect_status(StatusFailed, "STATUS after the refused adds");
 
-  // Equal bounds are in range, and gw4 ignores the second address words, which
-  // would put low above high if they were compared.
+  // Equal bounds are in range. In gw4 the second address words are ignored here.
   run_command(OP_POLICY_ADD, 16'h0a10, base, CODE_OK, "POLICY_ADD equal bounds", entry);
 
   // order of the checks, field before id in use
@@ -226,10 +252,23 @@ task automatic test_check_policy_add();
   run_command(OP_POLICY_ADD, 16'h0a27, args, CODE_OK, "POLICY_ADD inbound protect, SA not in use",
               entry);
 
+  // an IPv6 policy is taken in gw46
+  if (DualStack) begin
+    args = base;
+    args[0][11:0] = Id + 3;
+    args[0][21] = 1'b1;
+    args[8] = 32'h0000_0010;
+    args[12] = 32'h0000_0010;
+    run_command(OP_POLICY_ADD, 16'h0a28, args, CODE_OK, "POLICY_ADD IPv6", entry);
+    check(entry[3] == 1, $sformatf("POLICY_ADD of one IPv6 host pair reports %0d entries",
+                                   entry[3]));
+  end
+
   run_command(OP_ABORT, 16'h0a1f, '0, CODE_OK, "ABORT", entry);
   expect_policy_absent(Id, "after ABORT");
   expect_policy_absent(Id + 1, "after ABORT");
   expect_policy_absent(Id + 2, "after ABORT");
+  expect_policy_absent(Id + 3, "after ABORT");
   expect_status(StatusIdle, "STATUS after ABORT");
 endtask
 
@@ -310,25 +349,33 @@ task automatic test_check_tuple_set();
   evq_words_t entry;
 
   start_dut();
-  run_command(OP_TUPLE_SET, 16'h0c01, tuple_args(3'(random_below(8)), 33, 32, 16, 16, 1),
-              CODE_BAD_FIELD, "TUPLE_SET source length 33", entry);
+  run_command(OP_TUPLE_SET, 16'h0c01, tuple_args(3'(random_below(8)), AddrWidth + 1, AddrWidth,
+                                                  16, 16, 1), CODE_BAD_FIELD, $sformatf(
+              "TUPLE_SET source length %0d", AddrWidth + 1), entry);
   run_command(OP_TUPLE_SET, 16'h0c02, tuple_args(3'(random_below(8)), 255, 0, 0, 0, 0),
               CODE_BAD_FIELD, "TUPLE_SET source length 255", entry);
-  run_command(OP_TUPLE_SET, 16'h0c03, tuple_args(3'(random_below(8)), 32, 33, 16, 16, 1),
-              CODE_BAD_FIELD, "TUPLE_SET destination length 33", entry);
+  run_command(OP_TUPLE_SET, 16'h0c03, tuple_args(3'(random_below(8)), AddrWidth, AddrWidth + 1,
+                                                  16, 16, 1), CODE_BAD_FIELD, $sformatf(
+              "TUPLE_SET destination length %0d", AddrWidth + 1), entry);
   run_command(OP_TUPLE_SET, 16'h0c04, tuple_args(3'(random_below(8)), 0, 200, 0, 0, 0),
               CODE_BAD_FIELD, "TUPLE_SET destination length 200", entry);
-  run_command(OP_TUPLE_SET, 16'h0c05, tuple_args(3'(random_below(8)), 32, 32, 17, 16, 1),
+  run_command(OP_TUPLE_SET, 16'h0c05, tuple_args(3'(random_below(8)), AddrWidth, AddrWidth, 17,
+                                                  16, 1),
               CODE_BAD_FIELD, "TUPLE_SET source port length 17", entry);
-  run_command(OP_TUPLE_SET, 16'h0c06, tuple_args(3'(random_below(8)), 32, 32, 16, 17, 1),
+  run_command(OP_TUPLE_SET, 16'h0c06, tuple_args(3'(random_below(8)), AddrWidth, AddrWidth, 16,
+                                                  17, 1),
               CODE_BAD_FIELD, "TUPLE_SET destination port length 17", entry);
   run_command(OP_TUPLE_SET, 16'h0c07, tuple_args(3'(random_below(8)), 0, 0, 31, 31, 0),
               CODE_BAD_FIELD, "TUPLE_SET port lengths 31", entry);
   expect_status(StatusIdle, "STATUS after refused TUPLE_SETs");
 
   // widest lengths, and the reset lengths of tuples 0 and 7 with new seeds
-  run_command(OP_TUPLE_SET, 16'h0c10, tuple_args(3'd0, 32, 32, 16, 16, 1), CODE_OK,
+  run_command(OP_TUPLE_SET, 16'h0c10, tuple_args(3'd0, AddrWidth, AddrWidth, 16, 16, 1), CODE_OK,
               "TUPLE_SET tuple 0 at full length", entry);
+  if (AddrWidth > 32) begin
+    run_command(OP_TUPLE_SET, 16'h0c13, tuple_args(3'd4, 33, 64, 0, 16, 1), CODE_OK,
+                "TUPLE_SET address lengths past 32", entry);
+  end
   args = tuple_args(3'd7, 0, 0, 0, 0, 0);
   args[0] = 32'hffff_fff8 | 32'd7;
   run_command(OP_TUPLE_SET, 16'h0c11, args, CODE_OK, "TUPLE_SET tuple 7, bits above 2:0 set",
@@ -343,7 +390,7 @@ task automatic test_check_tuple_set();
               entry);
   run_command(OP_TUPLE_SET, 16'h0c21, tuple_args(3'd1, 32, 32, 0, 0, 1), CODE_TABLES_NOT_EMPTY,
               "TUPLE_SET with a staged policy", entry);
-  run_command(OP_TUPLE_SET, 16'h0c22, tuple_args(3'd1, 40, 32, 0, 0, 1), CODE_BAD_FIELD,
+  run_command(OP_TUPLE_SET, 16'h0c22, tuple_args(3'd1, AddrWidth + 8, 32, 0, 0, 1), CODE_BAD_FIELD,
               "TUPLE_SET bad length with a staged policy", entry);
   run_command(OP_ABORT, 16'h0c23, '0, CODE_OK, "ABORT", entry);
   run_command(OP_TUPLE_SET, 16'h0c24, tuple_args(3'd1, 32, 32, 0, 0, 1), CODE_OK,
@@ -357,8 +404,8 @@ task automatic test_check_slot_clear();
   cmd_args_t  args;
 
   start_dut();
-  run_command(OP_SLOT_CLEAR, 16'h0d01, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD,
-              "SLOT_CLEAR row 256", entry);
+  run_command(OP_SLOT_CLEAR, 16'h0d01, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD, $sformatf(
+              "SLOT_CLEAR row %0d", BankRows), entry);
   run_command(OP_SLOT_CLEAR, 16'h0d02, slot_args(0, 3, 32'hffff_ffff, 1), CODE_BAD_FIELD,
               "SLOT_CLEAR row 0xffffffff", entry);
   run_command(OP_SLOT_CLEAR, 16'h0d03, slot_args(0, 5, 10, BucketSlots), CODE_BAD_FIELD,
@@ -427,10 +474,10 @@ task automatic test_batch_failed();
               "SA_ADD before ENGINE_SYNC", entry);
   run_command(OP_SA_READ, 16'h0e26, id_args(12'd0), CODE_STALE_HANDLE, "SA_READ of an unused SA",
               entry);
-  run_command(OP_TUPLE_SET, 16'h0e22, tuple_args(3'd2, 33, 0, 0, 0, 0), CODE_BAD_FIELD,
-              "TUPLE_SET length 33", entry);
+  run_command(OP_TUPLE_SET, 16'h0e22, tuple_args(3'd2, AddrWidth + 1, 0, 0, 0, 0), CODE_BAD_FIELD,
+              "TUPLE_SET length past the address", entry);
   run_command(OP_SLOT_CLEAR, 16'h0e23, slot_args(0, 0, BankRows, 0), CODE_BAD_FIELD,
-              "SLOT_CLEAR row 256", entry);
+              "SLOT_CLEAR row past the bank", entry);
   run_command(OP_SLOT_CLEAR, 16'h0e24, slot_args(0, 0, 0, 0), CODE_NOT_POISONED,
               "SLOT_CLEAR of a good slot", entry);
   expect_status(StatusIdle, "STATUS after refused non-staging commands");

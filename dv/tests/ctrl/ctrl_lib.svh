@@ -408,8 +408,14 @@ task automatic add_policy_sa(input logic [15:0] tag);
         "SA_ADD returned handle 0x%06x, expected 0x%06x", entry[2][21:0], 22'(PolicySa)));
 endtask
 
-// A protect policy matching one IPv4 host pair and one port pair. The second words
-// of each address field are filled, which gw4 must ignore.
+// An IPv4 address sits in the top 32 bits of the address field.
+function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
+  return AddrWidth'(address) << (AddrWidth - 32);
+endfunction
+
+// A protect policy matching one IPv4 host pair and one port pair. In gw4 the second
+// word of each address field is filled with a value that would put low above high,
+// because gw4 must ignore it. In gw46 it is part of the address and stays 0.
 function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:0] action);
   cmd_args_t args = '0;
   args[0]  = 32'(id) | (32'(action) << 16);
@@ -422,10 +428,10 @@ function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:
   args[10] = 32'h0a00_0001;
   args[14] = 32'h0b00_0001;
   args[18] = 32'h0b00_0001;
-  args[7]  = 32'hffff_ffff;
-  args[11] = 32'h0000_0000;
-  args[15] = 32'hffff_ffff;
-  args[19] = 32'h0000_0000;
+  if (AddrWidth == 32) begin
+    args[7]  = 32'hffff_ffff;
+    args[15] = 32'hffff_ffff;
+  end
   return args;
 endfunction
 

@@ -51,10 +51,30 @@ task automatic test_reg_reset();
   check_reset_values("after the sweep");
 endtask
 
+// The values are also compared with the variant table of the specification, so that a
+// configuration package with the wrong sizes cannot pass on its own.
 task automatic test_id_config();
+  logic [31:0] table_id;
+  logic [31:0] table_config;
+
+  case (AddrWidth)
+    32: begin
+      table_id = 32'h5350_0100;
+      table_config = 32'h0000_0ec8;
+    end
+    128: begin
+      table_id = 32'h5350_0101;
+      table_config = 32'h0001_0ec7;
+    end
+    default: fail_now($sformatf("no variant has %0d-bit addresses", AddrWidth));
+  endcase
+  check(ExpectedId == table_id && ExpectedConfig == table_config, $sformatf(
+        "the configuration gives ID 0x%08x and CONFIG 0x%08x, the variant table 0x%08x and 0x%08x",
+        ExpectedId, ExpectedConfig, table_id, table_config));
+
   start_dut();
-  expect_reg(AddrId, ExpectedId, "ID");
-  expect_reg(AddrConfig, ExpectedConfig, "CONFIG");
+  expect_reg(AddrId, table_id, "ID");
+  expect_reg(AddrConfig, table_config, "CONFIG");
 endtask
 
 task automatic test_reg_access();

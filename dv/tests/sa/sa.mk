@@ -3,18 +3,23 @@
 SA_DIRECTED := \
   sa_commands sa_verdicts sa_outbound sa_modify_limits sa_esn_wrap sa_alloc_full_rate sa_reorder sa_rekey \
   sa_events sa_first_cycle sa_pipe_ob sa_pipe_ib sa_pipe_life sa_throughput \
-  model_forward_gap model_reset_stale_commit model_dropped_expiry
+  model_forward_gap model_reset_stale_commit model_dropped_expiry sa_dual_stack sa_keys
 
 # test.seed
 SA_RUNS := $(addsuffix .1,$(SA_DIRECTED)) sa_reset_traffic.1 sa_reset_traffic.2 \
-  sa_reset_traffic.3 sa_random.1 sa_random.2 sa_random.3
+  sa_reset_traffic.3 sa_random.1 sa_random.2 sa_random.3 sa_keys.2
 
 TOP_RUNS += $(SA_RUNS)
+TOP46_RUNS += $(SA_RUNS)
 
-.PHONY: test-sa-sim test-sa-vl test-sa-measure
+.PHONY: test-sa-sim test-sa-vl test-sa46-sim test-sa-measure test-sa46-measure
 test-sa-sim: $(addprefix test-top-sim-,$(SA_RUNS))
 test-sa-vl: $(addprefix test-top-vl-,$(SA_RUNS))
+test-sa46-sim: $(addprefix test-top46-sim-,$(SA_RUNS))
 
 # SA channel and classifier acceptance under commits, allocations and scrubbing
 test-sa-measure: test-top-sim-sa_throughput.1
 	@grep '^FIGURE' $(LOG_DIR)/sa_throughput.1_sim.log
+
+test-sa46-measure: test-top46-sim-sa_throughput.1
+	@grep '^FIGURE' $(LOG_DIR)/sa_throughput.1_gw46_sim.log

@@ -5,6 +5,7 @@ if (1) begin : sa_area
   `include "sa/sa_directed_tests.svh"
   `include "sa/sa_traffic_tests.svh"
   `include "sa/sa_case_tests.svh"
+  `include "sa/sa_family_tests.svh"
 
   // The SA scoreboard and the model's SA side follow every SA test from time 0.
   function automatic void start_sa_test();
@@ -37,6 +38,8 @@ if (1) begin : sa_area
   `SA_TEST("sa_pipe_life", test_pipe_life())
   `SA_TEST("sa_random", test_random())
   `SA_TEST("sa_throughput", test_throughput())
+  `SA_TEST("sa_dual_stack", test_dual_stack())
+  `SA_TEST("sa_keys", test_keys())
 
 `undef SA_TEST
 end

@@ -24,6 +24,11 @@ function automatic bit chance(input int unsigned percent);
   return random_below(100) < percent;
 endfunction
 
+// An IPv4 address sits in the top 32 bits of the address field.
+function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
+  return AddrWidth'(address) << (AddrWidth - 32);
+endfunction
+
 // -----------------------------------------------------------------------------
 // Selector lookups, with outbound allocation
 // -----------------------------------------------------------------------------
@@ -177,8 +182,8 @@ endtask
 function automatic sel_req_t vrf_request(input int unsigned vrf, input int unsigned length = 64);
   sel_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
-  req.src_addr = AddrWidth'(32'h0a01_0203);
-  req.dst_addr = AddrWidth'(32'h0b04_0506);
+  req.src_addr = ipv4_address(32'h0a01_0203);
+  req.dst_addr = ipv4_address(32'h0b04_0506);
   req.proto = 8'd17;
   req.src_port = 16'd4500;
   req.dst_port = 16'd4500;
@@ -511,7 +516,7 @@ function automatic sa_req_t check_request(input logic [31:0] spi, input logic [3
   sa_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.family = FAMILY_IPV4;
-  req.dst_addr = AddrWidth'(dst);
+  req.dst_addr = ipv4_address(dst);
   req.spi = spi;
   req.seq_low = seq_low;
   return req;
@@ -677,6 +682,26 @@ function automatic args_t sa_args(input int unsigned index, input bit inbound, i
   args[18] = limits.hard_seq[31:0];
   args[19] = limits.hard_seq[63:32];
   return args;
+endfunction
+
+// ARG1, ARG2 and ARG4 to ARG7 of an inbound SA_ADD or SA_DELETE. ARG4 holds the top
+// word of the address field, so gw4 takes its address from ARG4 alone.
+function automatic args_t with_key(input args_t args, input sa_key_t key);
+  logic [127:0] field = 128'(key.dst_addr) << (128 - AddrWidth);
+  args[1] = key.spi;
+  args[2] = {15'h0, key.family, 4'h0, key.vrf};
+  for (int unsigned word = 0; word < 4; word++) args[4+word] = field[127-32*word-:32];
+  return args;
+endfunction
+
+function automatic sa_req_t key_request(input sa_key_t key, input logic [31:0] seq_low);
+  sa_req_t req = '0;
+  req.vrf = key.vrf;
+  req.family = key.family;
+  req.dst_addr = key.dst_addr;
+  req.spi = key.spi;
+  req.seq_low = seq_low;
+  return req;
 endfunction
 
 // SA_DELETE, SA_MODIFY and SA_READ take the handle in ARG0 and the rest as SA_ADD
