@@ -11,7 +11,18 @@ ERR_TESTS := \
   err_move \
   err_load \
   err_sa_hash \
-  err_sa_state
+  err_sa_state \
+  err_table_action \
+  err_table_counter \
+  err_table_descriptor \
+  err_table_sad \
+  err_table_master \
+  err_table_replica \
+  err_table_limits \
+  err_hot_slot \
+  err_counter_hot \
+  err_scrub_race \
+  err_scrub_measure
 
 # test.seed
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
@@ -21,3 +32,9 @@ TOP_RUNS += $(ERR_RUNS)
 .PHONY: test-err-sim test-err-vl
 test-err-sim: $(addprefix test-top-sim-,$(ERR_RUNS))
 test-err-vl: $(addprefix test-top-vl-,$(ERR_RUNS))
+
+# The slowest table's scrub pass under full load, as a figure in cycles and ms
+.PHONY: test-scrub-measure
+test-scrub-measure: test-top-sim-err_scrub_measure.1
+	@grep '^FIGURE scrub_pass' $(LOG_DIR)/err_scrub_measure.1_sim.log
+	@grep -q '^PASS err_scrub_measure' $(LOG_DIR)/err_scrub_measure.1_sim.log

@@ -347,6 +347,17 @@ bit err_model_off = 1'b0;
 int unsigned ecc_events[int unsigned];
 int unsigned other_events = 0;
 
+typedef struct packed {
+  logic [31:0] table_id;
+  logic [31:0] address;
+} err_event_t;
+
+err_event_t ecc_event_words[$];
+
+// Commands whose completion the model cannot judge, such as an SA command on a row
+// that the test made uncorrectable. The test states their code itself.
+bit err_skip_model = 1'b0;
+
 task automatic err_bus_call(input err_bus_t request, output int unsigned ticket);
   ticket = ++err_bus_tickets;
   request.ticket = ticket;
@@ -440,6 +451,8 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
       bus_read(ErrAddrEvqHead0 + 12'h8, entry[2]);
       if (entry[0][7:0] == EVENT_ECC_UNCORRECTABLE) begin
         ecc_events[entry[2]] = ecc_events.exists(entry[2]) ? ecc_events[entry[2]] + 1 : 1;
+        bus_read(ErrAddrEvqHead0 + 12'hc, entry[3]);
+        ecc_event_words.push_back('{table_id: entry[2], address: entry[3]});
       end else begin
         other_events++;
       end
@@ -467,7 +480,9 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
   if (trace_commands) begin
     $display("cycle %0d: %s completed %s", cycle, op_text(cmd), code_text(cpl.code));
   end
-  if (!err_model_off && !ref_complete(cmd, cpl, bound, message)) note_error(message);
+  if (!err_model_off && !err_skip_model && !ref_complete(cmd, cpl, bound, message)) begin
+    note_error(message);
+  end
   if (cmd.opcode == OP_COMMIT) err_tighten_versions(seen_cycle);
   if (cpl.code == CODE_TABLE_FULL && !err_allow_table_full && !err_model_off) begin
     note_error($sformatf("%s: TABLE_FULL with %0d entries held", op_text(cmd), ref_entries_held()));

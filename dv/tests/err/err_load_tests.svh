@@ -24,21 +24,25 @@ task automatic load_feed(input int unsigned channel);
 endtask
 
 // Staging commands and commits back to back. A batch that failed on an
-// uncorrectable word is aborted instead of committed.
+// uncorrectable word is aborted instead of committed. An id added in the batch is not
+// deleted in it, because the specification leaves the generation of such an id open.
 task automatic load_churn();
   cpl_t cpl;
   int unsigned id;
+  bit added[int unsigned];
   while (!load_churn_stop) begin
     load_churn_idle = load_churn_pause;
     if (load_churn_pause) begin
       @(posedge clk);
       continue;
     end
+    added.delete();
     for (int unsigned step = 0; step < 3; step++) begin
       id = random_below(load_ids);
       if (ref_is_free(id)) begin
         err_command(OP_POLICY_ADD, policy_args(small_policy(id)), 1'b0, CODE_OK, "churn add", cpl);
-      end else if (ref_is_staged(id) && err_chance(40)) begin
+        added[id] = 1'b1;
+      end else if (ref_is_staged(id) && !added.exists(id) && err_chance(40)) begin
         err_command(OP_POLICY_DELETE, err_id_args(id), 1'b0, CODE_OK, "churn delete", cpl);
       end else if (ref_is_staged(id)) begin
         err_command(OP_POLICY_MODIFY, err_modify_args(id, random_below(64)), 1'b0, CODE_OK,
