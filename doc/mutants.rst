@@ -46,6 +46,15 @@ Draws
    * - 104729
      - m031 to m038
      - sad log scrub
+   * - 1299709
+     - m039 to m040
+     - log
+   * - 15485863
+     - m041 to m042
+     - scrub
+   * - 32452843
+     - m043 to m046
+     - seq life
 
 Mutants
 -------
@@ -366,3 +375,67 @@ Mutants
      - ``access_mask_d = {|owned_q[2], |owned_q[0]};``
      - ``test-sad``
      - killed
+   * - m039
+     - log
+     - ``rtl/ecc/sme_ecc_log.sv:116``
+     - control
+     - ``for (genvar entry = 0; entry < Entries; entry++) begin : g_used``
+     - ``for (genvar entry = 0; entry <= Entries; entry++) begin : g_used``
+     - ``test-ecc``
+     -
+   * - m040
+     - log
+     - ``rtl/ecc/sme_ecc_log.sv:103``
+     - data
+     - ``address: report_address_i[source]``
+     - ``address: report_address_i[source+1]``
+     - ``test-ecc``
+     -
+   * - m041
+     - scrub
+     - ``rtl/tss/sme_tss_scrub.sv:73``
+     - control
+     - ``busy_q <= 1'b0;``
+     - ``busy_q <= 1'b1;``
+     - ``test-tss``
+     -
+   * - m042
+     - scrub
+     - ``rtl/tss/sme_tss_scrub.sv:98``
+     - data
+     - ``finds_q <= finds_q & ~find_clear;``
+     - ``finds_q <= finds_q | ~find_clear;``
+     - ``test-tss``
+     -
+   * - m043
+     - seq
+     - ``rtl/seq/sme_seq_cmd.sv:241``
+     - control
+     - ``if (!row.uncorrectable && row_stale) begin``
+     - ``if (!row.uncorrectable || row_stale) begin``
+     - ``test-seq``
+     -
+   * - m044
+     - seq
+     - ``rtl/seq/sme_seq.sv:69``
+     - control
+     - ``init_busy_q <= 1'b1;``
+     - ``init_busy_q <= 1'b0;``
+     - ``test-seq``
+     -
+   * - m045
+     - seq
+     - ``rtl/seq/sme_seq_commit.sv:48``
+     - data
+     - ``synced_q <= 1'b0;``
+     - ``synced_q <= 1'b1;``
+     - ``test-seq``
+     -
+   * - m046
+     - seq
+     - ``rtl/seq/sme_seq.sv:311``
+     - data
+     - ``err_table_q <= report_table[source];``
+     - ``err_table_q <= report_table[source-1];``
+     - ``test-seq``
+     -
