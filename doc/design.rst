@@ -122,13 +122,15 @@ Commands write only the staging epoch, not-E:
   compatible tuple, trying the most specific tuple first. A tuple whose masked-key group
   already fills both buckets (8 entries) is skipped. Failing a free slot, sme_ins searches a
   cuckoo move path of up to 128 moves, reading only, and then executes it from its free end
-  backwards. The search is a random walk, and one that ends at a dead end or at the bound
-  starts again from the new entry on another walk, three walks at most, because the stash is
-  better kept for entries that have no place at all. Each move writes the entry's new copy
-  before clearing the old one, and a lookup reads every bank in one cycle, so no lookup in
-  flight misses a moving entry. The search never uses a slot already on its path, because a
-  path that returns to a slot overwrites an entry when executed backwards. Each move reads
-  its slot again and writes what it finds, which is the entry the search saw, and the
+  backwards. The search is a random walk that reads at most 128 victims. A walk that ends at
+  a dead end or at that bound starts again from the new entry, and an entry gets three walks
+  in all, retries included, because the stash is better kept for entries that have no place
+  at all. Each move writes the entry's new copy before clearing the old one, and a lookup
+  reads every bank in one cycle, so no lookup in flight misses a moving entry. The search
+  never uses a slot already on its path, because a path that returns to a slot overwrites an
+  entry when executed backwards. sme_ins_path keeps a registered mask of the current node's
+  slots that lie on the path, and the victim pick leaves them all out in one step. Each move
+  reads its slot again and writes what it finds, which is the entry the search saw, and the
   protocol model does the same. The re-read catches a word that turned uncorrectable after
   the search. Such a word stays where it is, the copy that the previous move left behind is
   cleared, and the entry is placed again from a new probe. Entries that fit nowhere go to
@@ -154,6 +156,45 @@ an exact copy of the key or in its masked-key group), read, write and retire. A 
 read-modify-write of the row across two phase-3 slots. The slots it does not target are
 written back corrected, or bit for bit when they are uncorrectable, so an uncorrectable
 word is never re-encoded into a valid wrong entry.
+
+Time of one add
+---------------
+
+Every step of the search and of a move execution is one maintenance operation, so we bound
+a POLICY_ADD by counting them. One entry gets at most three walks of 257 operations each
+(the probe of the new entry, then a read and a probe for each of at most 128 victims) and
+at most three move executions of 257 operations each (a read and a write per move, then
+the write of the new entry). A fresh attempt follows only a move execution that finds a
+word turned uncorrectable or a write that the table refuses. The fourth attempt may only
+take a free slot or the stash, which costs a probe and a write. Apart from waiting on the
+port, the entry spends at most three cycles per operation and 24 more.
+
+An operation of the inserter waits at most 25 cycles at the maintenance port. The scrubber
+can take at most one operation ahead of it, and an operation is answered 9 to 12 cycles
+after it is accepted. Rolling back a refused policy costs a probe and a clear per placed
+entry on top.
+
+.. list-table:: Bounds of one POLICY_ADD
+   :header-rows: 1
+
+   * - Case
+     - Operations per entry
+     - Cycles per entry
+     - Cycles for 256 entries
+   * - Any
+     - 1,544
+     - 43,256
+     - 11.1 million (28 ms)
+   * - No word turns uncorrectable during the add
+     - 1,028
+     - 28,808
+     - 7.4 million (18 ms)
+
+``make test-ins`` checks the operation and cycle counts of every entry of every add in the
+unit testbench against the first row, with the waiting cycles left out, and prints the
+largest entry it saw. Near a full table, an entry that ends in the stash has used all three
+walks, so a large policy added then takes millions of cycles, and software must allow for
+that in its command time-out.
 
 The SA side
 ===========
@@ -320,6 +361,25 @@ go to the event input of sme_csr. The row records an event as reported only in t
 completion and event queue takes it, so an event dropped for a full queue is raised again by
 the next operation on the row or by the scrubber's next visit.
 
+The write stage can post one event a cycle, and its row is written in that same cycle. When
+an op owes more than one event, we post the first (soft before hard before exhausted) and,
+if the queue takes it, sme_life hands the row to an 8-entry FIFO in the update pipeline. The
+pipeline then issues an event op (``UPD_EVENT``) on that row in the next cycle that no
+allocation, command, scrub or commit wants. It reads the row like any other op, forwarding
+included, and owes whatever is still crossed and not reported, so it posts the next event
+and records it in its own write. An op that still owes more after that queues its row again.
+With free cycles, this puts the events of one op about 6 to 14 cycles apart.
+
+For example, an outbound SA with soft and hard packet limits of 2 gets its second allocation
+answered in cycle t, with ``SA_SOFT_LIMIT`` posted and taken in t. The event op issues in
+t+1 or soon after and posts ``SA_HARD_LIMIT`` five cycles later.
+
+An event op changes nothing but the reported flags, so it never writes the check replica and
+skips the limits table. A row that is deleted or reused before its event op sees a fresh
+state, owes nothing and posts nothing. When the first event is not taken we do not queue the
+row, because a full queue would then be asked again every few cycles and ``EVENT_DROPS``
+would count every attempt. Those events wait for the row's next op or scrub visit.
+
 Initialization and errors
 -------------------------
 
@@ -330,6 +390,59 @@ lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable replica word 
 uncorrectable master word stops the SA, and the allocation or commit that read it is
 answered ``SA_ERROR`` or ``ERROR``.
 
+The SA hash has a scrubber of its own, sme_sad_scrub. It earns one visit every 64 cycles and
+runs it while the maintenance engine is idle, holding the engine off for the 9 to 11 cycles a
+visit takes. A visit therefore never falls between the read and the write of an insert, move
+or delete, and the SA channel is not touched at all. A visit reads one bucket row of both ways
+from copy 0 and then from copy 1 through the maintenance ports. It rebuilds each way's row
+from the corrected slots of copy 0 and writes it to both copies when either copy differs from
+it. A slot that is uncorrectable in either copy is written as the poison pattern in both, so
+it stays uncorrectable and still counts as occupied. A slot whose two copies decode to
+different data is poisoned the same way, because we cannot tell which copy is right. Up to
+15 visits missed while the engine is busy are kept as credits and made up later.
+
+The SA update pipeline scrubs one row in its scrub slot of every 16 cycles: the master row is
+read, corrected or poisoned and written back, the replica row is rewritten from it, and the
+limits word is read and checked. The limits table is built as two banks, even SA indices in
+one and odd in the other. A corrected or poisoned limits word goes back in the first cycle in
+which no op reads its bank, and the scrub op of the next row always reads the other bank, so
+the correction never needs a scrub slot of its own.
+
+.. list-table:: Scrub passes in gw4
+   :header-rows: 1
+
+   * - Tables
+     - Pass
+     - Measured
+   * - SA hash, each way and copy
+     - 2,048 visits x 64 cycles = 131,072 cycles (328 us)
+     - 131,071 to 132,095 cycles in ``make test-sad`` (``sad_scrub``, a correctable error in
+       every bucket of both copies, a lookup every cycle, polled every 1,024 cycles)
+   * - SA state master and check replica
+     - 16,384 rows x 16 cycles = 262,144 cycles (655 us)
+     - 262,144 cycles in ``make test-seq`` (``seq_rate``, allocations in every slot and
+       commits always waiting, polled every 64 cycles)
+   * - SA limits
+     - 262,144 cycles, whatever the errors
+     - 262,208 cycles in ``make test-seq`` (``seq_scrub_all``, a correctable error in every
+       row of all three tables, allocations in every slot, polled every 64 cycles)
+
+Every uncorrectable word found goes to the error log as a report on ``err_*``, one a cycle
+per unit. sme_sad reports the first bad slot of every lookup (way 0 before way 1, lower slots
+first) and of every maintenance read, and the scrubber reports every bad slot of both copies.
+The scrubber's reports go first and the engine's before the lookups'. A report that loses is
+dropped, which costs the log a repeat count but never an address, because the slot stays bad
+and the next visit reports it again. sme_seq reports master rows met by any update op,
+scrub included, replica rows read by a check whose key was found, and limits words read by
+allocations, commits and scrubs. Each of these three sources waits in a two-entry queue and
+the queues take turns, so a burst from one cannot shut out the others. A report that finds
+its queue full is dropped.
+
+A slot that goes bad in one copy only shows up on half of the lookups of its buckets, and the
+address says which copy. Until the scrubber visits it, an insert or delete that reads the good
+copy writes that copy's data back to both, which silently repairs the slot. The lookup
+reports made before then are still in the log.
+
 Errors
 ======
 
@@ -338,8 +451,67 @@ the shared codec in ``rtl/ecc``. A single-bit error is corrected inline. A looku
 reads an uncorrectable word anywhere in its 16 buckets or the stash returns discard with
 reason ``ECC``, because the bad word could have been the one that matched. The poison
 pattern is a code word that always decodes as uncorrectable. Maintenance never moves or
-re-encodes an uncorrectable entry, and only SLOT_CLEAR frees it. The scrubber and the
-error log are not built yet.
+re-encodes an uncorrectable entry, and only SLOT_CLEAR frees it.
+
+Policy table scrubber
+---------------------
+
+sme_act keeps three tables indexed by policy id: the action table (both epochs' copies of a
+policy in one code word), the policy counters (packet and byte counter in one word) and the
+policy descriptors. Their scrubber sits in sme_act_maint next to the maintenance port and
+walks the ids in order, one row of all three tables per step. A step reads the descriptor in
+the cycle it starts and the action and counter rows in the next cycle, which has to be a free
+slot, one with no lookup at the read stage. The scrubber therefore never takes a lookup's
+action read, and when a maintenance op wants the same slot the op goes first.
+
+The counter row is read by a scrub op that runs down the counter pipeline in sme_act_counter
+like an increment. When the word it read was flawed, the op writes its row back at its write
+stage, with the forwarded value if an increment or a clear of the row is still in flight.
+Being one more op in that pipeline, it is ordered with every increment and cannot lose one.
+
+The action row and the descriptor are decoded a few cycles after the read. A corrected word
+is written back re-encoded, and an uncorrectable one is overwritten with the poison word
+unless it holds the poison word already. The action write-back waits for a free slot of its
+own. If maintenance writes the same row after our read (WRITE_COPY or RETIRE for an action
+row, DESC_WRITE for a descriptor), we drop the write-back, because the new word is correct
+and ours would bring the old one back. The step ends once both write-backs are done or
+dropped. We run one step at a time, so only one row has to be compared against maintenance
+writes.
+
+Other readers poison too. In the counter pipeline an op that reads an uncorrectable row and
+does not rewrite it (only a clear does) writes the poison word at its write stage. That write
+is kept out of the forwarding, because an op that read the old word finds it uncorrectable
+anyway. A lookup or a maintenance op that reads an uncorrectable action row or descriptor that
+is not poison yet hands its row to the scrubber, which keeps one such row and drops any
+further ones until it has taken it. The scrubber reads that row ahead of its walk, without
+reporting it a second time, and poisons it through the same write-back as above. We go this
+way because a lookup has no write slot, and reading again makes sure that we never poison a
+row that maintenance has just rewritten. A row that was dropped is poisoned by the next pass.
+
+.. list-table:: Uncorrectable words reported by sme_act
+   :header-rows: 1
+
+   * - Table
+     - Found by
+   * - 2 (action)
+     - lookups, READ, WRITE_COPY and RETIRE, the scrubber
+   * - 3 (counter)
+     - lookup increments, COUNTER_READ and COUNTER_CLEAR, the scrubber
+   * - 4 (descriptor)
+     - DESC_READ, the scrubber
+
+Every table has one read port, so each finds at most one word a cycle, but two or three
+tables can find one in the same cycle. We hold one report per table and send the held
+reports to the error log in turn, one a cycle. A table that finds another word while its
+report still waits drops the new one. We chose this over a queue because a poisoned word is
+found again by the next read of it and by the next scrub pass, so its address still reaches
+the log and at most a repeat count is lost.
+
+A step takes 5 cycles when no lookups arrive, so a pass over all 4,096 rows takes 20,481
+cycles. With lookups in three of every four cycles and maintenance ops back to back, a pass
+took at most 40,560 cycles (101 us) over the four runs of ``make test-act``, against the
+requirement of well inside 1 ms (400,000 cycles). The test measures a pass as the time between
+two scrub reports of the same poisoned word.
 
 Control path
 ============
@@ -409,15 +581,83 @@ project's own models of these macros.
      - 16,384 x 377
    * - SA limits
      - sme_life
-     - 1RW
-     - 16,384 x 394
+     - 1RW, two banks
+     - 2 x 8,192 x 394
 
 The SA tables add about 21 Mbit. Tiled from the kit's small two-port register files, the
-master and the replica need over 1,900 macros at full size, which is a floor-planning
-problem that the full-size synthesis has not been run against yet.
+master and the replica need over 1,900 macros at full size, and the gw4 synthesis counts
+2,256 macros in all (``make synth``). Placing that many is a floor-planning problem that
+layout has not been tried against.
 
 Build configurations
 ====================
 
 Each build has its own ``sme_cfg_pkg`` under ``rtl/cfg`` and its own file list: ``gw4`` at
-full size and ``gw4q``, with a quarter of the bank rows, policies and SAs, for layout.
+full size, ``gw46`` (dual stack) at full size, and ``gw4q`` and ``gw46q``, each with a
+quarter of the bank rows, policies and SAs, for layout. Every unit is written against the
+package widths, so the builds share one RTL.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Build
+     - ``DualStack``
+     - ``AddrWidth``
+     - ``BankRows``
+     - ``NumPolicies``
+     - ``NumSas``
+     - ``SadRows``
+   * - gw4
+     - 0
+     - 32
+     - 256
+     - 4,096
+     - 16,384
+     - 2,048
+   * - gw4q
+     - 0
+     - 32
+     - 64
+     - 1,024
+     - 4,096
+     - 512
+   * - gw46
+     - 1
+     - 128
+     - 128
+     - 4,096
+     - 16,384
+     - 2,048
+   * - gw46q
+     - 1
+     - 128
+     - 32
+     - 1,024
+     - 4,096
+     - 512
+
+The dual-stack build
+--------------------
+
+In gw46 every address is 128 bits and an IPv4 address sits in the top 32. Prefix lengths
+count from the top of the field, so an IPv4 entry keeps the lengths it has in gw4, and the
+reset tuples mean the same for IPv4 in both builds. Software writes an IPv4 policy's low
+bounds with zeros below the address and its high bounds with ones, so its ranges cover the
+same prefixes as in gw4.
+
+The key grows to 310 bits and an entry to 399 data bits plus 10 check bits. We halve the
+bank rows to 128, so a bank row of four entries is 1,636 bits and a bank holds about the
+same bits as in gw4 (128 x 1,636 against 256 x 848). The stash keeps its 64 entries, now
+409 bits each in flops. The bucket hash runs on a 312-bit state in the same two stages, and
+the fold gives 7 row bits.
+
+The policy descriptor is 623 data bits, more than one SECDED segment of the shared codec
+takes (512). The codec splits such a word into two segments of 312 and 311 bits, each with
+its own 10 check bits, and reports the word uncorrectable when either segment is. Callers
+see one word with one address, and the poison pattern poisons both segments.
+
+A 128-bit range has up to 254 prefixes against 62 for a 32-bit one, so sme_r2p's two address
+buffers grow to 254 entries of 136 bits each. That is about 69,000 flops in gw46 against
+about 4,700 in gw4. The expander still writes one prefix a cycle into each buffer and then
+emits one entry a cycle, so the expansion of any policy takes at most 254 + 256 cycles plus
+a few, far below the time its entries take to place.

@@ -32,13 +32,22 @@ Variants
      - 4,096 plus the stash
      - 1,024
      - 4,096
-   * - gw46 (*not built*)
+   * - gw46
      - 128
-     - 8,192 plus the stash
+     - 8,192 (16 banks x 128 buckets x 4) plus a 64-entry stash
      - 4,096
      - 16,384
+   * - gw46 quarter size (layout only)
+     - 128
+     - 2,048 plus the stash
+     - 1,024
+     - 4,096
 
-In gw46 an IPv4 address is carried in the top 32 bits of the 128-bit field.
+In gw46 an IPv4 address is carried in the top 32 bits of the 128-bit field. Prefix lengths
+count from the top of the field, so an IPv4 /24 has length 24 in both variants. An IPv4
+lookup matches an IPv4 policy on the top 32 bits of each address only, because every IPv4
+policy is written with ranges that span the low 96 bits (see POLICY_ADD). An SA key is matched on all
+128 bits, so an IPv4 SA key carries 0 in the low 96 bits, in SA_ADD and in every SA request.
 
 Ports
 =====
@@ -412,6 +421,14 @@ bucket of each way, and an SA lookup reads both of its buckets in the same cycle
      - 512
      - 2 x 512 x 5 = 5,120
      - 80%
+   * - gw46
+     - 2,048
+     - 2 x 2,048 x 5 = 20,480
+     - 80%
+   * - gw46 quarter size
+     - 512
+     - 2 x 512 x 5 = 5,120
+     - 80%
 
 The bucket of key k in way w is computed as under Bucket hash, with m the packed
 ``sa_key_t`` (VRF at the top, SPI in bits 31:0) zero-extended to W = 80 bits (176 in
@@ -419,7 +436,9 @@ gw46), B = log2 of the buckets per way, and the seed of the way. The seeds are f
 cannot be changed by software: ``6a09e667f3bcc908`` for way 0 and ``bb67ae8584caa73b`` for
 way 1. For example, the key with VRF 5, IPv4, destination 10.0.0.1 and SPI 0x1000 (packed
 ``000a0a00000100001000``) lands in bucket 711 of way 0 and bucket 0d7 of way 1 in gw4, and
-in buckets 1a3 and 123 in the quarter-size build (hexadecimal).
+in buckets 1a3 and 123 in the quarter-size build (hexadecimal). In gw46 the same key, with
+the address in the top 32 bits, lands in buckets 52b and 320, and in 1fd and 09d in its
+quarter-size build.
 
 SA_ADD of an inbound SA places the key in a free slot of either bucket. When both are full,
 it searches for a path of moves that ends in a free slot, where each move shifts a key to
@@ -572,10 +591,14 @@ entry that events cannot take.
 Error log
 ---------
 
-The error log records where uncorrectable words were found, once per address. Lookups
-report the words they read, and the scrubber reports the words it finds on its walk over the
-tables. A lookup that reads several uncorrectable words reports only the first of them, bank
+The error log records where uncorrectable words were found, once per address. Every
+reader of a table word reports an uncorrectable one: lookups and checks, table maintenance,
+allocations, commits, counter increments, SA commands and the scrubbers on their walk over
+the tables. A lookup that reads several uncorrectable words reports only the first of them, bank
 words before stash words and lower banks and slots first. The scrubber reports every one.
+A unit holds few reports at a time, so when several words of one table are found within a
+few cycles, a report can be lost. The word is poisoned, so its next read or scrub visit
+reports it again and its address still reaches the log, but its repeat count can be low.
 
 The log has 16 entries, which fill in the order in which addresses first occur. A report of
 an address that is already logged adds one to that entry's repeat count, which stops at
@@ -639,7 +662,23 @@ are 0. For example, 0x000B_2C03 is slot 3 of row 0x2C in bank 11.
      - Bits 19:16 bank, bits 15:8 row, bits 1:0 slot in the bucket.
    * - 1 (stash)
      - Bits 5:0 slot.
-   * - 2 to 10
+   * - 2 (action)
+     - Bits 11:0 policy id, other bits 0. One word holds both epochs' copies of the policy.
+   * - 3 (policy counter)
+     - Bits 11:0 policy id, other bits 0. One word holds the packet and byte counters.
+   * - 4 (policy descriptor)
+     - Bits 11:0 policy id, other bits 0.
+   * - 5 (SA hash)
+     - Bit 20 way, bit 16 copy, bits 14:4 bucket (12:4 in the quarter-size build), bits 2:0
+       slot, other bits 0. For example, 0x0011_7113 is slot 3 of bucket 0x711 in copy 1 of
+       way 1. Each slot of each copy is logged on its own.
+   * - 6 (SA state)
+     - Bits 13:0 SA index, other bits 0.
+   * - 7 (SA check replica)
+     - Bits 13:0 SA index, other bits 0.
+   * - 8 (SA limits)
+     - Bits 13:0 SA index, other bits 0.
+   * - 9 and 10
      - The other tables do not report yet (*not built*).
 
 Commands
@@ -819,6 +858,15 @@ POLICY_ADD
      - destination address high
 
 An IPv4 address uses only the first word of its field (ARG6, ARG10, ARG14, ARG18) in gw4.
+In gw46 software writes an IPv4 bound in the first word and fills the other three with
+0x0000_0000 in a low bound and 0xFFFF_FFFF in a high bound, so an IPv4 range has the same
+prefix cover and lengths as in gw4. The block takes the four words as given.
+
+The prefix cover of a range is the fewest aligned prefixes whose union is the range, listed
+from its low end. A 32-bit range needs at most 62 prefixes, a 128-bit range at most 254 and
+a port range at most 30. For example, 0.0.0.1 to 255.255.255.254 needs the 62, and so does
+an IPv6 range from ``::1`` to ``ffff:...:fffe`` its 254. Under the cap of 256 entries, a
+policy with a 254-prefix range has a single prefix in each of its other three ranges.
 
 Checks, in order: id below the number of policies (``BAD_ID``); action at most 2, family
 IPv4 in gw4, every low bound not above its high bound (``BAD_FIELD``); the id present in
@@ -849,6 +897,8 @@ found anywhere is skipped, because it can only be one that SLOT_CLEAR removed af
 became uncorrectable. No command ever loses or duplicates another policy's entry. A delete removes the
 policy from the staging epoch. When its commit has retired, the id is free and its
 generation has been incremented, so a later add of the same id gets a new generation. A
+delete of a policy that was added in the same batch, and so was never committed, frees the
+id without a new generation, because no lookup can have returned it. A
 modify changes only the staging epoch's copy, and a priority change takes effect in every
 entry of the policy, in place, without needing free table space.
 
@@ -873,7 +923,8 @@ destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. A
 ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
 ``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
 in either epoch, because stored entries were placed by the old hash. After reset the
-tuples have the prefix lengths below and the seeds given under Bucket hash.
+tuples have the prefix lengths below and the seeds given under Bucket hash. The lengths are
+the same in gw46, where they count from the top of the 128-bit field.
 
 .. list-table:: Tuples after reset
    :header-rows: 1
@@ -965,7 +1016,8 @@ least significant bit throughout.
      - The round key for round r is W bits long. Its bit i is seed bit (i + 23r) mod 64.
    * - F(x)
      - Row bit j is the XOR of every state bit i with i mod B = j, where B is log2 of
-       the bank rows (8 in gw4, 6 in the quarter-size layout build).
+       the bank rows (8 in gw4, 6 in its quarter-size layout build, 7 in gw46 and 5 in its
+       quarter-size build).
 
 The row of masked key m under seed s is
 
@@ -1009,6 +1061,13 @@ As an example, in gw4 with the reset tuples, the outbound key with VRF 5, IPv4, 
 192.168.1.1, destination 10.0.0.1, protocol 17 and ports 500 and 4500 (packed key
 ``000ac0a801010a0000011101f41194``) lands in these rows of banks 0 to 15, in hexadecimal:
 33, 51, 82, 5a, d1, 8b, 4b, 96, 1f, 64, 33, f8, 52, 45, ea, cb.
+
+In gw46 the same key, with both addresses in the top 32 bits (packed key
+``000ac0a80101`` followed by 24 zero digits, ``0a000001``, 24 zero digits and
+``1101f41194``), lands in rows 75, 2c, 5e, 0e, 7d, 1a, 19, 6e, 5b, 12, 7d, 30, 28, 04, 54,
+24. The IPv6 key with VRF 5, source 2001:db8::1, destination 2001:db8:0:1::2, protocol 17
+and the same ports lands in rows 08, 0b, 7c, 77, 22, 73, 57, 09, 40, 5c, 54, 54, 72, 51,
+58, 6c.
 
 POLICY_READ and COUNTER_READ
 ----------------------------
@@ -1154,8 +1213,20 @@ with ``ENGINE_NOT_SYNCED``. Policy commands are not affected.
 Lifetime events
 ---------------
 
-An SA records a limit event as reported only once the event is queued. Every visit of the
-SA scrubber to a row that shows a crossed limit not yet reported raises the event again,
+An operation that crosses several limits at once raises the event of each, and so does one
+that finds several events owed. The events are queued one after the other in the order
+``SA_SOFT_LIMIT``, ``SA_HARD_LIMIT``, ``SA_SEQ_EXHAUSTED``. The first is queued in the cycle
+the operation is answered, and each further one within 16 cycles of the one before when no
+commit and no other SA's events are waiting. Waiting commits go first, because the further
+events use only update cycles that nothing else needs. Up to eight operations can wait for
+their further events at a time. The events of any operation beyond that are raised by the
+SA's next operation or scrub visit.
+
+An SA records a limit event as reported only once the event is queued. An event that is not
+queued stays owed, and so do the events that would have followed it. This happens when the
+queue is full, and also when an ``ECC_UNCORRECTABLE`` event of the error log is queued in
+its cycle instead. The SA's event is then not counted in ``EVENT_DROPS``. Every visit of
+the SA scrubber to a row that shows a crossed limit not yet reported raises the event again,
 so an event dropped for a full queue is raised within one scrub pass even when no further
 packet reaches the SA.
 
@@ -1176,7 +1247,12 @@ allocation or commit that reads an uncorrectable SA state word is answered ``SA_
 and commit on it gets the same answer, and every check ``ERROR`` or ``STOPPED``, until
 SA_DELETE rewrites the row. A check that
 reads an uncorrectable check replica word is answered ``ERROR`` without stopping the SA,
-and the SA scrubber rewrites that word from the SA state within one scrub pass.
+and the SA scrubber rewrites that word from the SA state within one scrub pass. An
+uncorrectable limits word is treated like an uncorrectable state word: the allocation or
+commit that reads it is answered ``SA_ERROR`` or ``ERROR`` and the SA is stopped, while
+SA_READ still completes with ``OK`` and the state it can read. A replica row rewritten from
+an uncorrectable state row stays uncorrectable, so checks of that SA answer ``ERROR`` or
+``STOPPED`` and the replica word is logged as well.
 
 Rekey
 -----
@@ -1240,7 +1316,7 @@ Events
      - Data
    * - 0x01
      - ``ECC_UNCORRECTABLE``
-     - Data 0 is the table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue) and data 1 the address, as under Error log. The bucket banks and the stash (tables 0 and 1) report. The other tables do not report yet (*not built*).
+     - Data 0 is the table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue) and data 1 the address, as under Error log. Tables 0 to 8 report. The command and completion queues (tables 9 and 10) do not.
    * - 0x10
      - ``SA_SOFT_LIMIT``
      - data 0: SA handle
@@ -1299,7 +1375,7 @@ first. A tuple whose group of the entry already holds 8 entries is skipped. The 
 a free slot of its buckets in the first remaining tuple that has one. Failing that,
 POLICY_ADD searches each remaining tuple in turn for a path of at most 128 moves of other
 entries that frees a slot, and an entry that finds none goes to the stash. The search is a
-random walk, started again at most three times per entry, so it can miss a path that
+random walk of at most three walks per entry, retries included, so it can miss a path that
 exists, and software cannot predict which entries reach the stash once the table is
 nearly full. The 64 stash
 entries are shared by all policies.

@@ -34,17 +34,25 @@ reset.
 Running
 -------
 
-Each area's ``AREA.mk`` appends its runs, written ``TEST.SEED``, to ``TOP_RUNS``, and
-``dv/tests/top/top.mk`` runs all of them from one file list, ``dv/tests/top/top.f``, in the
-simulator and from one Verilator build (``--binary --timing --assert``, variables randomly
-initialized). ``make test-top-sim-TEST.SEED`` and ``make test-top-vl-TEST.SEED`` run one
-test, ``make test-top`` runs every entry in both, and ``make test-ctrl-sim`` or
-``make test-cls-vl`` run one area. Logs are written to ``build/logs`` as
-``TEST.SEED_sim.log`` and ``TEST.SEED_vl.log``.
+Each area's ``AREA.mk`` appends its runs, written ``TEST.SEED``, to ``TOP_RUNS`` for gw4
+and to ``TOP46_RUNS`` for gw46, and ``dv/tests/top/top.mk`` runs them in the simulator from
+one file list per build, ``dv/tests/top/top.f`` and ``dv/tests/top/top46.f``.
+``make test-top-sim-TEST.SEED`` and ``make test-top46-sim-TEST.SEED`` run one test,
+``make test-top`` and ``make test-top46`` run every entry of a build, and
+``make test-ctrl-sim`` or ``make test-cls46-sim`` run one area. Logs are written to
+``build/logs`` as ``TEST.SEED_sim.log`` and ``TEST.SEED_gw46_sim.log``. A gw46 run names the
+build in its verdict (``PASS cls_fill_gw46``), so a known failure can be listed for one
+build only.
+
+The same gw4 runs can be made from one Verilator build (``--binary --timing --assert``,
+variables randomly initialized) with ``make test-top-vl`` or ``make test-top-vl-TEST.SEED``,
+logged as ``TEST.SEED_vl.log``. ``make test`` leaves them out, because Verilator inlines
+every task and function a test calls into the test's process, and the build of the whole
+testbench took about 45 minutes.
 
 ``make test`` then gives each log one verdict. A run passes when its log holds a ``PASS``
 line and no ``FAIL`` line. A run without a verdict, with an exit status other than 0 or
-over 900 s is a failure, and so is a build error, which leaves no verdict. A run is a known
+over an hour of wall clock is a failure, and so is a build error, which leaves no verdict. A run is a known
 failure, which does not fail ``make test``, only when the testbench fails a test listed in
 ``dv/known_failures.txt`` and exits with status 1. A listed test that crashes or times out
 is therefore still a failure.
@@ -59,15 +67,19 @@ selector, SA and commit channels idle (valid low, result ready high), except in
 The host model puts the AW and W channels in a random order and adds random delays on
 AW, W, AR and the B and R ready, drawn from its own seed. Tests are written from the
 *Smelter-SPD interface specification* alone. Expected values come from the specification
-and from ``sme_pkg`` and ``sme_cfg_pkg``, so for gw4 the ID reads 0x5350_0100 and CONFIG
-reads 0x0000_0EC8 (256 bank rows, 4,096 policies, 16,384 SAs, single stack).
+and from ``sme_pkg`` and ``sme_cfg_pkg``, so sizes, address lengths and the presence of
+IPv6 follow the build. In gw4 the ID reads 0x5350_0100 and CONFIG 0x0000_0EC8 (256 bank
+rows, 4,096 policies, 16,384 SAs, single stack). In gw46 they read 0x5350_0101 and
+0x0001_0EC7 (128 bank rows, dual stack). An IPv4 address is placed in the top 32 bits of
+the address field in both builds, which in gw4 is the whole field.
 
 Running
 -------
 
 ``CTRL_RUNS`` in ``dv/tests/ctrl/ctrl.mk`` lists the runs. Directed tests run on seed 1,
 ``reset_traffic`` also on seeds 2 and 3, and ``random`` on seeds 1 to 5, each with a
-watchdog of 2,000,000 cycles.
+watchdog of 2,000,000 cycles. The same runs are appended to ``TOP46_RUNS``, and
+``make test-ctrl46-sim`` runs them on gw46.
 
 Checks that run in every test
 -----------------------------
@@ -97,7 +109,9 @@ Tests
 
 Status is the result of ``make test-ctrl-sim`` and ``make test-ctrl-vl`` on the gw4 file
 list as it stands, where "passes" means every seed passed in both simulators. Every run
-passed again in both after the move to ``tb_top``, with the SA channels held idle.
+passed again in both after the move to ``tb_top``, with the SA channels held idle. After the
+tests were made independent of the build, every run of ``make test-ctrl-sim`` and of
+``make test-ctrl46-sim`` passed in the simulator. They have not been run in Verilator since.
 
 .. list-table::
    :header-rows: 1
@@ -108,8 +122,8 @@ passed again in both after the move to ``tb_top``, with the SA channels held idl
      - Status
    * - ``reg_reset``
      - Every register at its reset value right after reset and again after the sweep.
-       STATUS reads 0 during the sweep and 0x1 after it. The sweep takes at least the
-       256 bank rows.
+       STATUS reads 0 during the sweep and 0x1 after it. The sweep takes at least as
+       many cycles as the bank rows.
      - Registers, Reset and initialization
      - passes
    * - ``reg_access``
@@ -132,7 +146,9 @@ passed again in both after the move to ``tb_top``, with the SA channels held idl
      - Registers
      - passes
    * - ``id_config``
-     - ID and CONFIG hold the gw4 values.
+     - ID and CONFIG hold the values of the build's variant. The values are also taken
+       from the variant table by address width, so a configuration package with the wrong
+       sizes fails.
      - Registers
      - passes
    * - ``nop_order``
@@ -185,13 +201,16 @@ passed again in both after the move to ``tb_top``, with the SA channels held idl
      - passes
    * - ``not_built``
      - The SA opcodes' own checks before and after ENGINE_SYNC for zero, all-one and random
-       arguments, and one SA through add, read and delete.
+       arguments, and one SA through add, read and delete. An inbound IPv6 SA_ADD is
+       ``BAD_FIELD`` in gw4. In gw46 it is taken, an IPv4 SA with the same key words is
+       taken too, and the IPv6 key again is ``KEY_IN_USE``.
      - Commands
      - passes
    * - ``check_policy_add``
-     - BAD_FIELD for action 3, IPv6, and low above high in each of the four ranges, and
-       with bits 15:12 of ARG0 set. Equal bounds are accepted and the second address words
-       are ignored in gw4. BAD_FIELD is found before ID_IN_USE, and ID_IN_USE ignores bits
+     - BAD_FIELD for action 3, IPv6 in gw4, and low above high in each of the four ranges,
+       and with bits 15:12 of ARG0 set. Equal bounds are accepted and the second address
+       words are ignored in gw4. In gw46 low above high in the last address word is
+       BAD_FIELD, and an IPv6 host pair is taken as one entry. BAD_FIELD is found before ID_IN_USE, and ID_IN_USE ignores bits
        15:12. Refused adds leave the policy absent (POLICY_READ) and mark the batch.
      - Commands, POLICY_ADD
      - passes
@@ -202,14 +221,14 @@ passed again in both after the move to ``tb_top``, with the SA channels held idl
      - Commands, POLICY_DELETE and POLICY_MODIFY
      - passes
    * - ``check_tuple_set``
-     - BAD_FIELD for address lengths above 32 and port lengths above 16. Lengths of 32 and
-       16 are accepted, and bits of ARG0 above 2:0 and the unused bits of ARG1 are ignored. With a policy staged the
+     - BAD_FIELD for address lengths above the address width and port lengths above 16.
+       The full lengths are accepted, in gw46 also lengths of 33 and 64, and bits of ARG0 above 2:0 and the unused bits of ARG1 are ignored. With a policy staged the
        command is refused with TABLES_NOT_EMPTY, bad lengths still give BAD_FIELD, and
        after ABORT it is accepted.
      - Commands, TUPLE_SET
      - passes
    * - ``check_slot_clear``
-     - BAD_FIELD for row 256 and above, bucket slot 4 and above, stash slot 64 and above.
+     - BAD_FIELD for rows from the number of bank rows up, bucket slot 4 and above, stash slot 64 and above.
        In-range slots of the swept tables give NOT_POISONED, with ignored bits set in
        ARG0 and ARG1.
      - Commands, SLOT_CLEAR
@@ -276,16 +295,17 @@ Limits
 
 These checks are weaker than the specification, or absent, for the reasons given.
 
-* BAD_ID cannot be reached for any command in gw4. The id field is 12 bits wide and there
-  are 4,096 policies. The tests only show that bits 15:12 are not taken as part of the id.
+* BAD_ID cannot be reached for any command in gw4 or gw46. The id field is 12 bits wide
+  and there are 4,096 policies. The tests only show that bits 15:12 are not taken as part of the id.
 * EVENT_DROPS, EVENT_DROPPED and the event entries need datapath events, which the control
   path cannot raise. Their clear values and the write-clear of a zero count are the only
   checks here.
 * The read value of CMD_PUSH and EVQ_POP, the result data of NOP, BAD_OPCODE and NOT_BUILT,
   and the data of an empty COMMIT are not given by the specification and are not checked.
-* The sweep length is only bounded. It must be at least the 256 bank rows and is allowed
-  up to the SA table size plus 1,024 cycles. INIT_DONE is read 4,100 cycles after the
-  release on the present RTL.
+* The sweep length is only bounded. It must be at least the bank rows (256 in gw4, 128
+  in gw46) and is allowed up to the SA table size plus 1,024 cycles. INIT_DONE is read
+  16,388 cycles after the release in both builds on the present RTL
+  (``make test-top-sim-reg_reset.1``, ``make test-top46-sim-reg_reset.1``).
 * "Answers from the first cycle after reset" is read as every request raised in that cycle
   being taken and answered, within 16 cycles. The RTL takes the first AW in the third
   cycle after the release and answers the write and the read within 5 cycles. A stricter
@@ -345,6 +365,25 @@ Running
 
 ``CLS_TESTS`` in ``dv/tests/cls/cls.mk`` lists the classifier tests, each run on seed 1,
 and ``make test-ref`` runs the model self-test in both simulators.
+
+gw46 runs the same testbench from ``dv/tests/top/top46.f``, in the simulator only. Every
+classifier test runs there too, together with the IPv6 tests of ``CLS_V6_TESTS``, which
+need a dual-stack build and fail on gw4. ``make test-cls46-sim`` runs them, ``make
+test-top46-sim-TEST.SEED`` runs one, and the logs are named ``TEST.SEED_gw46_sim.log``.
+On gw46 the verdict line names the test with ``_gw46`` added (``PASS cls_fill_gw46``), so
+a known failure can be listed for one build only. Sizes come from the configuration
+package: the fill targets are shares of ``NumBanks x BankRows x 4`` entries (16,384 in
+gw4, 8,192 in gw46), and ``cls_renumber`` renumbers 512 policies in gw4 and the same share
+of the table elsewhere.
+
+IPv4 addresses are placed in the top 32 bits of the field, with zeros below them in a low
+bound and ones in a high bound, so an IPv4 range expands to the same prefixes in both
+builds and the gw4 tests keep their entry counts on gw46. With ``DualStack`` set, half of
+the random policies are IPv6, drawn from pools of /16 blocks as the IPv4 ones are, 3 % of
+the lookups aimed at a policy carry the other family with the policy's address bits, and
+30 % of the random IPv4 lookups carry random bits below the 32. ``model_path_revisit``
+checks the testbench hash against the examples of *Bucket hash* for gw4 and, in gw46, for
+its IPv4 and IPv6 keys, and against the model's hash for every bank.
 
 Plusargs set the length of the longer tests: ``+lookups=N`` and ``+policies=N`` for the
 random tests, ``+commands=N`` for ``cls_churn``, ``+window=N`` for ``cls_throughput`` and
@@ -489,7 +528,7 @@ Tests
      - Latency and throughput
    * - ``cls_fill``
      - Random policies of 1 to 15 entries with spread keys are added in batches of 32
-       until the first TABLE_FULL, and on to 85 % of the 16,384 bank entries if that came
+       until the first TABLE_FULL, and on to 85 % of the bank entries if that came
        earlier. A batch with a refusal is aborted and added again without it. The table
        that results is then classified with 300 lookups per channel.
      - Variants, POLICY_ADD
@@ -526,14 +565,39 @@ Tests
        modify committed.
      - Bucket hash, POLICY_ADD, POLICY_DELETE and POLICY_MODIFY, Where requests meet
    * - ``cls_renumber``
-     - 512 policies hold consecutive priorities, each with a twin that covers its /24
-       and whose priority lies between the policy's old and new one. Random policies
-       fill the table to 80 % of the 16,384 bank entries. One batch of POLICY_MODIFYs
-       then gives the 512 policies new priorities 16 apart and is committed, while both
+     - 512 policies (256 in gw46) hold consecutive priorities, each with a twin that
+       covers its /24 and whose priority lies between the policy's old and new one. Random
+       policies fill the table to 80 % of the bank entries. One batch of POLICY_MODIFYs
+       then gives these policies new priorities 16 apart and is committed, while both
        channels are always valid and results see 70 % ready. Every result must match the
        old or the new list, lookups must be in flight across the commit, and lookups on a
        renumbered policy move from it to its twin.
      - POLICY_DELETE and POLICY_MODIFY, Epochs
+   * - ``cls_v6_ranges`` (gw46)
+     - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination
+       or 2 source port prefixes or with itself it is refused with TOO_MANY_ENTRIES and 257.
+       On its own it is added under the reset tuples, where the model takes TABLE_FULL
+       only with more than 64 crowded entries, and when taken it must match every power
+       of two and 2^128-2 but not 0 or 2^128-1. Ranges of 4 prefixes around 2^32, 2^64,
+       2^96, 2^127 and 2^127+2^64, as source outbound and as destination inbound, are
+       looked up from 4 below to 5 above each edge, and with the IPv4 family.
+     - POLICY_ADD, Classification
+   * - ``cls_v6_apart`` (gw46)
+     - An IPv4 /8 and an IPv6 policy with the same address bits, and a catch-all of each
+       family at priorities that would win if the family were ignored. Each family's
+       lookups match only its own policies, also after deletes. With one wildcard tuple
+       and seeds for which the two groups share no bucket, 8 IPv4 and 8 IPv6 entries of
+       the same key bits go to the banks, and the ninth of each family to the stash.
+     - Classification, Bucket hash
+   * - ``cls_v6_long_prefix`` (gw46)
+     - Tuples of source and destination lengths 32, 64 and 96 hold IPv6 prefixes of 33,
+       40, 63, 64, 65, 95, 97, 100, 127 and 128 bits, each on a VRF of its own. The prefix
+       matches itself, misses with its last bit flipped and matches with the next bit
+       flipped, as source and as destination.
+     - Classification, TUPLE_SET
+   * - ``cls_fill_v6`` (gw46)
+     - As ``cls_fill`` with IPv6 host addresses and /120 destination blocks.
+     - Variants, POLICY_ADD
 
 Rule-set families
 -----------------
@@ -593,6 +657,17 @@ in both simulators, apart from the same two, with the SA channels held idle.
 the stash full and every entry of the case still classifying. ``cls_renumber`` reached
 81 % fill with 1,696 policies and renumbered 512 of them.
 
+On gw46 every classifier test and the four IPv6 tests were run in the simulator, one
+``make test-top46-sim-TEST.1`` each. All passed except three that fail as on gw4 and for
+the same reasons. ``cls_cross_product`` and ``cls_random_wildcard`` meet the group limit
+(the first TABLE_FULL of ``cls_random_wildcard`` came with 503 entries held), and in
+``cls_fill_range`` the add of policy 495 (outbound discard, VRF 46, any protocol and
+address, source ports 1024 to 5000, destination ports 54751 to 55161) got no completion
+within 500,000 cycles. ``cls_renumber`` reached 82 % of the 8,192 entries with 864
+policies and renumbered 256 of them, ``cls_fill_host`` reached 1.0070 at its first
+refusal with none refused below 85 %, and ``cls_fill_subnet`` held all 4,096 policies
+(0.50 of the entries) with no refusal.
+
 * ``cls_cross_product``: the 16 x 16 policy (port ranges 1-510, wildcard addresses) is
   refused with TABLE_FULL on empty tables, and so is the 2 x 2 x 8 x 8 one. With the reset
   tuples only tuples 4 to 7 can hold these entries, and their masked keys ignore the
@@ -650,7 +725,7 @@ Figures
      - ``make test-top-sim-cls_fill.1``
    * - Longest POLICY_ADD near capacity (``cls_fill_longest_add_cycles``)
      - none given
-     - 221,328 cycles
+     - 267,756 cycles
      - ``make test-top-sim-cls_fill.1``
    * - Host and service family: fill at the first TABLE_FULL, adds refused below 85 %,
        stash entries by cause at the end (no tuple, group full, buckets or move bound)
@@ -675,8 +750,32 @@ Figures
      - 32
      - 32
      - ``make test-top-sim-cls_stall.1``
+   * - gw46, IPv4 policies of ``cls_fill``: fill of the 8,192 bank entries at the first
+       TABLE_FULL and adds refused below 85 %
+     - at least 0.85, under 0.001
+     - 0.8757, 0 (25 of 967 adds refused in all, every one after the first refusal)
+     - ``make test-top46-sim-cls_fill.1``
+   * - gw46, IPv6 policies: fill of the 8,192 bank entries at the first TABLE_FULL and
+       adds refused below 85 % (``cls_fill_v6_first_full``,
+       ``cls_fill_v6_rejected_below_target``)
+     - at least 0.85, under 0.001
+     - 0.8790, 0 (15 of 913 adds refused in all, every one after the first refusal)
+     - ``make test-top46-sim-cls_fill_v6.1``
+   * - gw46, IPv6 policies: longest POLICY_ADD near capacity
+       (``cls_fill_v6_longest_add_cycles``)
+     - none given
+     - 222,480 cycles
+     - ``make test-top46-sim-cls_fill_v6.1``
+   * - gw46, the widest IPv6 range (254 entries) added on empty tables under the reset
+       tuples (``cls_v6_widest_range_add``)
+     - none given
+     - TABLE_FULL
+     - ``make test-top46-sim-cls_v6_ranges.1``
 
-The Verilator runs give the same throughput, latency and stall figures.
+The Verilator runs give the same throughput, latency and stall figures. On gw46
+``make test-top46-sim-cls_throughput.1``, ``cls_latency.1`` and ``cls_stall.1`` gave the
+same acceptance (0.7500, at least 3 in 4 cycles), latency (24 and 24) and stall (32)
+figures as gw4.
 
 Limits
 ------
@@ -725,6 +824,15 @@ Limits
 * ``cls_renumber`` renumbers policies whose keys rarely overlap other policies, apart
   from their twins, so the two lists differ only on the renumbered policies' own
   lookups.
+* IPv4 policies are always written as the specification asks in gw46, with zeros below
+  the 32 bits of a low bound and ones below those of a high bound. A policy written
+  otherwise is legal but not tested.
+* The widest IPv6 range is within the 256-entry limit but cannot be placed in full. A
+  tuple of source length s holds at most 9 of its entries at each end (one group of 8
+  whose top s bits are all zeros or all ones, and the entry of length s), so the eight
+  tuples and the stash hold at most 208 of its 254 entries, whatever the tuples. Its
+  TABLE_FULL is accepted by the placement limit, and ``cls_v6_ranges`` classifies
+  through it only when it is taken.
 
 SA side
 =======
@@ -776,7 +884,12 @@ applies it at the completion, or earlier when an allocation or commit can only b
 with the command applied. Because two orders can give the same outcome for a while, the
 model also keeps a journal from the push of the oldest open command: a later outcome may
 place the command before any earlier step, but never after a step that was accepted after
-its completion was read.
+its completion was read. When the next command is pushed soon after a completion, the
+completed command's journal is kept beside the new one until the new command takes
+effect, because a commit accepted while the first command ran can be answered after the
+next push. ``sa_random`` on seed 3 in gw46 needs this: a commit answered ``STOPPED``
+shows that an SA_MODIFY lowering the hard number limit took effect before the previous
+commit on that SA, and the next SA_ADD had been pushed before that answer arrived.
 
 Every crossed limit of a live SA must be read from the queue as exactly one event entry, at
 any time. An entry read twice, or for a live SA whose limit the model has not crossed, is an
@@ -792,7 +905,11 @@ Running
 ``make test-sa-sim`` runs every entry of ``SA_RUNS`` in ``dv/tests/sa/sa.mk`` in the
 simulator and ``make test-sa-vl`` in Verilator. A single run is
 ``make test-top-sim-TEST.SEED``. ``sa_reset_traffic`` and ``sa_random`` run on seeds 1 to 3,
-the rest on seed 1. ``make test-sa-measure`` runs ``sa_throughput`` and prints its figures.
+``sa_keys`` on seeds 1 and 2, the rest on seed 1. The same runs are appended to
+``TOP46_RUNS``, and ``make test-sa46-sim`` runs them on gw46 (a single run is
+``make test-top46-sim-TEST.SEED``). The tests build SA keys from a 128-bit address, of
+which gw4 keeps the top 32 bits, and put an IPv4 outer destination in the top word, so the
+same stimulus serves both builds. ``make test-sa-measure`` runs ``sa_throughput`` and prints its figures.
 ``+trace`` prints every command with its limit words, every completion and every event, and
 ``+window=N`` sets the measured cycles of ``sa_throughput``.
 
@@ -926,6 +1043,28 @@ Tests
        scrubbing running. Over 20,000 cycles the SA channel takes a check every cycle, the
        classifier at least 3 in every 4 cycles, and commits at least one in two cycles.
      - SA lookups and commits, Latency and throughput
+   * - ``sa_dual_stack``
+     - One IPv4 key and five IPv6 keys with its SPI and VRF: the same address field, the
+       IPv4 address in the low 32 bits, as an IPv4-mapped address, a prefix with zero low
+       words, and the address in both the top and the low word. Each key at a second index
+       is ``KEY_IN_USE``, each check carries its own SA's handle and owner, a number
+       committed on one SA is new to the others, and eight keys that differ from a held
+       one in a single field (the family, one address word, VRF or SPI) are ``NO_SA``.
+       SA_DELETE with the other family's key or with any of ARG4 to ARG7 changed is
+       ``BAD_FIELD``, and after the IPv4 SA is deleted and added again the IPv6 SAs answer
+       as before. On the outbound side an IPv4 and an IPv6 protect policy of one VRF
+       number from their own SAs. In gw4 every IPv6 add is ``BAD_FIELD``, every IPv6
+       check ``NO_SA`` and every IPv6 lookup ``NO_MATCH``.
+     - SA_ADD, SA_DELETE, SA lookups and commits
+   * - ``sa_keys``
+     - 500 random keys (IPv6 for 60 % of them in gw46) whose address words, VRF and SPI
+       come from small pools half of the time, added, deleted with their own key or with
+       one field changed (``BAD_FIELD``), and added again on new indices, 300 steps in all.
+       Checks on the keys and on altered keys run throughout, judged by the model, and the
+       crypto engine commits what passed. ``KEY_IN_USE`` is expected from the test's own
+       table of live keys. At the end every distinct key is checked once against that
+       table.
+     - SA_ADD, SA_DELETE, SA hash, SA lookups and commits
 
 Figures
 -------
@@ -971,15 +1110,16 @@ Figures
 Status
 ------
 
-Status is the result of ``make test-sa-sim`` on the gw4 file list with the SA units wired
-in. Every test prints its PASS line except ``sa_events``, which is listed in
-``dv/known_failures.txt``: when one operation reaches a soft and a hard limit, the block
-posts ``SA_HARD_LIMIT`` only, and ``SA_SOFT_LIMIT`` follows with a later operation on the SA
-or its next scrub visit. Every run still ends with exit status 1 and counts as failed,
-because the RTL assertion ``PhaseCounts`` of the SA update pipeline fails once, one cycle
-after the block leaves reset, in every ``tb_top`` test. In Verilator that assertion does not
-fire, and every seed-1 run passes except ``sa_events``. The Verilator runs of seeds 2 and 3
-of ``sa_reset_traffic`` and ``sa_random`` were not made.
+Status is the result of ``make test-sa-sim`` on gw4 and ``make test-sa46-sim`` on gw46, in
+the simulator. In both builds every run passes. ``sa_events`` failed until an operation
+that crosses several limits was made to post each event. An earlier Verilator run of the
+seed-1 tests on gw4 passed except ``sa_events``. The Verilator runs of seeds 2 and 3 of ``sa_reset_traffic`` and
+``sa_random``, and of ``sa_dual_stack`` and ``sa_keys``, were not made.
+
+On gw46, ``make test-sa46-measure`` gave the same five figures as gw4 (1.0000, 0.7500, 3,
+0.5625 and 0.3750), ``make test-top46-sim-sa_alloc_full_rate.1`` gave 0.7448 allocations
+per cycle, and ``make test-top46-sim-model_dropped_expiry.1`` read the dropped event again
+236,925 cycles after the wait began.
 
 Limits
 ------
@@ -994,8 +1134,11 @@ Limits
 * SA_READ is checked exactly, and only on SAs without traffic.
 * Events are checked for exactly one entry per crossed limit, not for their place among
   completions.
-* Inbound SAs that are deleted never have bit 10 of their index set, because SA_DELETE
-  takes the family in ARG0 bit 18, which is also bit 10 of the index in the handle.
+* In gw46 an IPv4 key always has the low 96 bits of its address at 0. The specification
+  does not say whether an IPv4 key or check with other low bits is refused, ignored or
+  compared, so no test sends one.
+* The SA hash's bucket choice cannot be seen at the ports, so the W = 176 hash input of
+  gw46 is exercised only through adds and lookups that must find their keys.
 * The specification does not say when the SA and commit channels accept after a reset. The
   tests accept any cycle after the reset and record it: both wait for the sweep, 16,386
   cycles after ``rst_ni`` rises.
@@ -1133,8 +1276,17 @@ Tests
    * - ``seq_ecc_bits``
      - A single flipped bit at every position of a master and a replica row.
    * - ``seq_ecc_events``
-     - An uncorrectable master word read by an allocation and an uncorrectable replica
-       word read by a check each post ECC_UNCORRECTABLE for table 6 or 7.
+     - An uncorrectable word is reported on the error report port with table 6, 7 or 8 and
+       the SA index: a master word met by an allocation and by a commit, a replica word
+       met by a check, and a limits word met by an allocation. The unit posts no
+       ECC_UNCORRECTABLE event itself, because the error log posts it from the report.
+   * - ``seq_events``
+     - One operation that crosses several limits posts each event, soft, hard and
+       exhausted in that order, within 64 cycles and never twice: an allocation and a
+       commit reaching soft and hard at once, an owed soft event with the exhaustion, all
+       three from one allocation (set up through a backdoor, since the hard limit stops
+       the SA before it can exhaust), and a hard event refused by a full queue that the
+       next allocation raises.
    * - ``seq_random``
      - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
        with stalls of the result and response channels long enough to fill their queues,
@@ -1170,18 +1322,7 @@ Figures
 Status
 ------
 
-Every test passes in both simulators except two, which are listed in
-``dv/known_failures.txt``.
-
-* ``seq_ecc_events``: no ECC_UNCORRECTABLE event is posted, neither when an allocation
-  meets an uncorrectable master word nor when a check meets an uncorrectable replica
-  word, although the event lists tables 6 and 7 for them. The specification does not
-  say when these events are posted, so the test takes the first such read.
-* ``seq_scrub_all``: with a single-bit error in the master, replica and limits words of
-  every row, one pass of 262,144 cycles rewrites only the 8,192 rows it reaches first,
-  and the limits errors alone take 524,160 cycles to clear. The scrubber moves at half
-  its rate over rows whose limits word needs correcting. Errors in the master and
-  replica alone are cleared in one pass (``seq_rate``).
+Every test passes in the simulator and in Verilator (``make test-seq``).
 
 Limits
 ------
@@ -1317,16 +1458,128 @@ in flight, so that every outcome is decided. Single errors also land under traff
 ``err_double_bank`` and ``err_load`` also on seed 2. ``make test-err-sim`` and
 ``make test-err-vl`` run them. ``+trace`` prints every command.
 
-The tests do not check ``ECC_UNCORRECTABLE`` events, because the specification does not
-say when they are posted. They count them by table and print the counts. Errors in the
-counter, descriptor and limits tables and in the command and completion queues are not
-injected.
+The tests above count ``ECC_UNCORRECTABLE`` events by table and print the counts. The
+tests below also check the error log and the events against the model.
+
+Every table under load
+----------------------
+
+The tests ``err_table_NAME`` put errors into one table each while both selector channels
+run at full rate, the SA channel takes one check a cycle on eight inbound SAs whose
+commits the crypto engine model sends back, and policy commands and COMMITs run back to
+back. The block takes commits a little slower than one a cycle while its scrubber runs,
+so checks pause while 64 commits wait in the crypto engine model. This keeps the drain at
+the end of a long run short. The other tables are reached through these arrays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Array
+   * - Counter rows
+     - ``dut.u_act.u_counter.u_ram.g_array.mem_q``
+   * - Descriptor rows
+     - ``dut.u_act.u_maint.u_desc_ram.g_array.mem_q``
+   * - SA limits, even and odd SA indices
+     - ``dut.u_seq.u_life.g_bank[0].u_table.g_array.mem_q`` and ``g_bank[1]``, both at
+       half the index
+
+A single error flips one of bits 15:0 of a row (of a slot in the SA hash) and a double
+error two of them. Every table keeps its lowest code word at bit 0 with more than 16 data
+bits, so this holds whatever the layout of the rest of the row. Forty single errors land in
+distinct rows at random times, and then one double error lands in a target row between
+operations. The target is policy 60, which the command stream never touches, or inbound SA
+100, which the SA traffic never uses and whose key shares no bucket with the traffic's.
+
+The model keeps the error log as the set of words reported, each with its table and its
+address as the *Error addresses* table of the specification gives it. A word may be marked
+optional, which means the log may or may not hold it yet. The log read back must hold
+every other word, may hold the optional ones, and holds nothing else, each word once and
+with exactly one event of the same table and address.
+
+After the single errors the log must be empty and no event posted. The specification has
+lookups and checks report the words they read, but says nothing of commands, commits or
+allocations. So right after the double error, the action row (read by a lookup) and the
+replica row (read by a check) must be logged, while the counter, descriptor, state and
+limits rows are optional. The SA hash slot is bad in both copies, and each copy has its
+own address, so both copies are optional and at least one SA hash entry must be logged.
+The test then waits up to one scrub pass and a quarter for every event of the table (two
+for the SA hash, one otherwise), after which every word of the table is required. Every SA
+check of the traffic must pass and every commit of the traffic must be ``OK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - After the double error
+   * - ``err_table_action``
+     - Lookups of the policy answer ``ECC`` and POLICY_READ ``ECC_ERROR``.
+   * - ``err_table_counter``
+     - Lookups are unchanged, COUNTER_READ answers ``ECC_ERROR``, an event within one
+       scrub pass.
+   * - ``err_table_descriptor``
+     - Lookups are unchanged, POLICY_DELETE answers ``ECC_ERROR`` and ABORT clears the
+       batch, an event within one scrub pass.
+   * - ``err_table_sad``
+     - Checks of the key answer ``ERROR``, a commit on its SA is ``OK``.
+   * - ``err_table_master``
+     - Two commits answer ``ERROR``, a check ``ERROR`` or ``STOPPED``, SA_READ
+       ``ECC_ERROR``. The replica row of the SA may be logged as well, because a check
+       that answers ``ERROR`` found it uncorrectable.
+   * - ``err_table_replica``
+     - Checks answer ``ERROR``, a commit is ``OK``, SA_READ shows the SA in use and not
+       stopped, and a check passes again within one scrub pass of 262,144 cycles.
+   * - ``err_table_limits``
+     - An event within one scrub pass. The commit, check and SA_READ outcomes are printed
+       only.
+
+Named cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``err_hot_slot``
+     - A double error in stash slot 63, read by every lookup, while both channels run at
+       full rate for 100,000 cycles (``+flood=N``) with no register access. The log holds
+       one entry with a repeat count of at least the number of ``ECC`` results, stopped at
+       65,535. EVQ_LEVEL reads 1, EVENT_DROPS and ECC_LOG_FULL 0, and a NOP completes.
+       After SLOT_CLEAR and ECC_LOG_CLEAR the lookups are normal and the log stays empty.
+   * - ``err_counter_hot``
+     - Policy 60 is matched by an outbound lookup in every cycle the wheel allows while
+       its counter row gets a double error. Back to back increments pass the count on
+       without reading the row, so their writes erase a flip. Each new attempt first
+       holds the lookups 4 cycles longer than the last, up to 76, until the log shows
+       the flip. The log then holds one counter entry with one event, COUNTER_READ
+       answers ``ECC_ERROR``, and every result is unchanged.
+   * - ``err_scrub_race``
+     - Four rounds of one single flip in every bank and stash word and in the action rows
+       while adds, deletes, modifies and commits run under full load. After each round no
+       word is uncorrectable, every live policy has all its entries, and no readable entry
+       is foreign. The words still holding a single error are printed.
+   * - ``err_move``
+     - The double error in an entry being moved by a cuckoo path, above.
+   * - ``err_scrub_measure``
+     - The scrub pass time of every table under the full load of the ``err_table`` tests
+       without policy commands. A single error in a quiet row is written back, a second
+       one is put there at once, and the time until that is written back is one pass. It
+       prints ``FIGURE scrub_pass_cycles`` and ``scrub_pass_ms`` for the slowest table and
+       fails above 400,000 cycles (1 ms). ``make test-scrub-measure`` runs it.
+
+Errors in the command and completion queues are not injected.
 
 Status
 ------
 
 Every run passes in ``make test-err-sim``. The Verilator runs (``make test-err-vl``) have
 not been made yet.
+
+The slowest scrub pass under full load is that of the SA state, 262,143 cycles (0.655 ms),
+against the limit of 400,000 cycles (``make test-scrub-measure``). The SA check replica and
+the SA limits take the same time, the SA hash 131,071 cycles and the action, counter and
+descriptor tables 32,771 cycles each.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
@@ -1336,3 +1589,13 @@ Where the specification leaves the outcome open, the tests accept what is listed
   ``SA_STOPPED``.
 * An uncorrectable word met by a move may stay where it was or be poisoned where the entry
   went.
+* A command, commit or allocation that reads an uncorrectable word may or may not report
+  it to the error log at once. The scrubber must report it within one pass. In the
+  ``err_table`` runs the bad counter, descriptor, state and limits rows were all logged
+  before the first log read after the double error.
+* An SA with an uncorrectable limits word may answer its commits and checks in any way,
+  and the test prints them. The block answers the commit ``ERROR``, then checks
+  ``STOPPED``, and SA_READ completes with OK.
+* The random commands of the error tests never delete an id in the batch that added it,
+  as in the classifier tests, because the generation that a later add of such an id gets
+  is open. The block gives it the generation it had before.
