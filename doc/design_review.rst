@@ -31,7 +31,7 @@ First review
    * - A full completion and event queue loses rekey events, or a hot poisoned slot floods it so that a command's completion never finds room.
      - high
      - Datapath events may use at most 63 of the 64 entries. An SA records an event as reported only once it is queued. ECC events are posted once per address, through the error log.
-     - Unit: ``event_limit`` (sme_csr), the error log tests of ``make test-ecc``, the hot poisoned slot tests of ``make test-tss``, ``seq_limits`` (sme_seq). Top level: ``evq_full`` (control tests), ``model_dropped_expiry``. Only the banks and the stash report to the error log (known issue).
+     - Unit: ``event_limit`` (sme_csr), the error log tests of ``make test-ecc``, the hot poisoned slot tests of ``make test-tss``, ``seq_limits`` (sme_seq). Top level: ``evq_full`` (control tests), ``model_dropped_expiry``, ``err_hot_slot`` (a poisoned slot read by every lookup: one entry, one event, the repeat count saturates and a NOP still completes), ``err_counter_hot``, and ``err_table_action`` to ``err_table_limits`` (one entry and one event per bad word of every table).
    * - Policy 7 owns inbound SA A. Policy 7 is deleted and its id reused for another peer's policy, which A's packets then pass.
      - high
      - Policy ids carry a generation, bumped when the id is freed. The ib check compares id and generation.
@@ -39,7 +39,7 @@ First review
    * - The SA check replica is read every cycle, so it is never scrubbed, and one error in it would stop an intact SA.
      - high
      - The master's scrub rewrites the replica row. A replica error fails that check only.
-     - Unit: ``seq_ecc_replica``, ``seq_rate`` (sme_seq). Top level: ``err_sa_state``.
+     - Unit: ``seq_ecc_replica``, ``seq_rate`` (sme_seq). Top level: ``err_sa_state``, ``err_table_replica`` (repaired without stopping the SA), ``err_scrub_measure`` (every table's scrub pass under full load, slowest 262,143 cycles).
    * - Allocations on one SA in slots t, t+1, t+2 and t+4: the last reads the row before t's write lands, with nothing left in the pipeline to forward from, and reissues t's number.
      - high
      - Forward from every older operation whose write lands after this operation's read. The policy counters follow the same rule.
@@ -58,8 +58,8 @@ First review
      - Unit: ``modify_and_abort``, ``random_ops_400`` (sme_ins). Top level: ``cls_equal_priority``, ``cls_churn``.
    * - gw46 buckets of 2 entries fill to about 90% and leave no margin at 85%.
      - high
-     - A gw46 bank holds 128 buckets of 4 wide entries. gw46 is not built.
-     - Planned with gw46.
+     - A gw46 bank holds 128 buckets of 4 wide entries.
+     - Top level on gw46: ``cls_fill``, ``cls_fill_v6`` and ``cls_fill_host`` (``make test-top46-sim-NAME.1``), each with no refusal below 85%.
    * - Any-to-any policies with ports 1 to 65534 expand to 30 entries with one masked key in a tuple with port length 0, so the third such policy is rolled back.
      - high
      - The inserter skips a tuple whose masked-key group is full. The tuples after reset split wide port ranges over several port lengths.
