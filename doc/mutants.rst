@@ -16,7 +16,10 @@ A unit is normally the set of files in its folder under ``rtl``, and its rows ru
 test. The SECDED coder (unit ecc) runs ``test-common-secded`` and the top level runs
 ``test-cls-sim``. The error log with its event merge (unit log) and the bank scrubber (unit
 scrub) sit in the folders of ecc and tss but are drawn as units of their own, which run
-``test-ecc`` and ``test-tss``.
+``test-ecc`` and ``test-tss``. The SA lifetimes (unit life) have no testbench of their own.
+The sme_seq testbench contains them, so their rows run ``test-seq``. The SA command engine
+(``rtl/seq/sme_seq_cmd.sv``) is instantiated only by the top level, and its rows run the top
+level's directed SA command test ``test-top-sim-sa_commands.1``.
 
 A row is killed when its test prints a ``FAIL`` line, an assertion fails or the testbench's
 cycle watchdog expires. A compile error (no build) or a wall-clock time-out is not a kill.
@@ -382,7 +385,7 @@ Mutants
      - ``for (genvar entry = 0; entry < Entries; entry++) begin : g_used``
      - ``for (genvar entry = 0; entry <= Entries; entry++) begin : g_used``
      - ``test-ecc``
-     -
+     - equivalent: dv/mutants/proofs/m039.eqy
    * - m040
      - log
      - ``rtl/ecc/sme_ecc_log.sv:103``
@@ -390,7 +393,7 @@ Mutants
      - ``address: report_address_i[source]``
      - ``address: report_address_i[source+1]``
      - ``test-ecc``
-     -
+     - killed
    * - m041
      - scrub
      - ``rtl/tss/sme_tss_scrub.sv:73``
@@ -398,7 +401,7 @@ Mutants
      - ``busy_q <= 1'b0;``
      - ``busy_q <= 1'b1;``
      - ``test-tss``
-     -
+     - killed
    * - m042
      - scrub
      - ``rtl/tss/sme_tss_scrub.sv:98``
@@ -406,15 +409,15 @@ Mutants
      - ``finds_q <= finds_q & ~find_clear;``
      - ``finds_q <= finds_q | ~find_clear;``
      - ``test-tss``
-     -
+     - killed
    * - m043
      - seq
      - ``rtl/seq/sme_seq_cmd.sv:241``
      - control
      - ``if (!row.uncorrectable && row_stale) begin``
      - ``if (!row.uncorrectable || row_stale) begin``
-     - ``test-seq``
-     -
+     - ``test-top-sim-sa_commands.1``
+     - killed
    * - m044
      - seq
      - ``rtl/seq/sme_seq.sv:69``
@@ -422,7 +425,7 @@ Mutants
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``
      - ``test-seq``
-     -
+     - killed
    * - m045
      - seq
      - ``rtl/seq/sme_seq_commit.sv:48``
@@ -430,7 +433,7 @@ Mutants
      - ``synced_q <= 1'b0;``
      - ``synced_q <= 1'b1;``
      - ``test-seq``
-     -
+     - killed
    * - m046
      - seq
      - ``rtl/seq/sme_seq.sv:311``
@@ -438,4 +441,4 @@ Mutants
      - ``err_table_q <= report_table[source];``
      - ``err_table_q <= report_table[source-1];``
      - ``test-seq``
-     -
+     - killed

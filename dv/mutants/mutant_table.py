@@ -28,7 +28,10 @@ A unit is normally the set of files in its folder under ``rtl``, and its rows ru
 test. The SECDED coder (unit ecc) runs ``test-common-secded`` and the top level runs
 ``test-cls-sim``. The error log with its event merge (unit log) and the bank scrubber (unit
 scrub) sit in the folders of ecc and tss but are drawn as units of their own, which run
-``test-ecc`` and ``test-tss``.
+``test-ecc`` and ``test-tss``. The SA lifetimes (unit life) have no testbench of their own.
+The sme_seq testbench contains them, so their rows run ``test-seq``. The SA command engine
+(``rtl/seq/sme_seq_cmd.sv``) is instantiated only by the top level, and its rows run the top
+level's directed SA command test ``test-top-sim-sa_commands.1``.
 
 A row is killed when its test prints a ``FAIL`` line, an assertion fails or the testbench's
 cycle watchdog expires. A compile error (no build) or a wall-clock time-out is not a kill.
@@ -111,6 +114,10 @@ def row_text(row):
 
 
 def set_result(path, row, result):
+    # Find the row again, because the table may have been edited while its run was going.
+    found = [cells for cells in read_rows(path) if cells["id"] == row["id"]]
+    if not found:
+        raise SystemExit(f"{path}: row {row['id']} is gone")
     lines = Path(path).read_text().splitlines(keepends=True)
-    lines[row["result_line"]] = f"     - {result}\n" if result else "     -\n"
+    lines[found[0]["result_line"]] = f"     - {result}\n" if result else "     -\n"
     Path(path).write_text("".join(lines))

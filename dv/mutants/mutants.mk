@@ -1,6 +1,6 @@
 # Mutant runs of the units whose own tests pass, rows and results in doc/mutants.rst
 
-MUTANT_UNITS := csr r2p hash tss pri act ins common ecc sad
+MUTANT_UNITS := csr r2p hash tss pri act ins common ecc sad log scrub seq life
 MUTANT_TABLE ?= doc/mutants.rst
 MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 1500
