@@ -28,13 +28,20 @@ ERR_TESTS := \
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
 
 TOP_RUNS += $(ERR_RUNS)
+TOP46_RUNS += $(ERR_RUNS)
 
-.PHONY: test-err-sim test-err-vl
+.PHONY: test-err-sim test-err-vl test-err46-sim
 test-err-sim: $(addprefix test-top-sim-,$(ERR_RUNS))
 test-err-vl: $(addprefix test-top-vl-,$(ERR_RUNS))
+test-err46-sim: $(addprefix test-top46-sim-,$(ERR_RUNS))
 
 # The slowest table's scrub pass under full load, as a figure in cycles and ms
 .PHONY: test-scrub-measure
 test-scrub-measure: test-top-sim-err_scrub_measure.1
 	@grep '^FIGURE scrub_pass' $(LOG_DIR)/err_scrub_measure.1_sim.log
 	@grep -q '^PASS err_scrub_measure' $(LOG_DIR)/err_scrub_measure.1_sim.log
+
+.PHONY: test-scrub-measure46
+test-scrub-measure46: test-top46-sim-err_scrub_measure.1
+	@grep '^FIGURE scrub_pass' $(LOG_DIR)/err_scrub_measure.1_gw46_sim.log
+	@grep -q '^PASS err_scrub_measure' $(LOG_DIR)/err_scrub_measure.1_gw46_sim.log

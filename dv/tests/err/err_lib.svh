@@ -643,6 +643,33 @@ task automatic err_drain(input string what);
 endtask
 
 // -----------------------------------------------------------------------------
+// IPv4 addresses
+// -----------------------------------------------------------------------------
+
+// IPv4 addresses sit in the top 32 bits of the field. Policy bounds are zero-filled
+// below them when low and one-filled when high, so the cover is the same in every build.
+localparam int unsigned Ipv4Pad = AddrWidth - 32;
+
+function automatic logic [AddrWidth-1:0] v4_low(input logic [31:0] address);
+  return AddrWidth'(address) << Ipv4Pad;
+endfunction
+
+function automatic logic [AddrWidth-1:0] v4_high(input logic [31:0] address);
+  return v4_low(address) | ~(AddrWidth'('1) << Ipv4Pad);
+endfunction
+
+function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
+  return 32'(address >> Ipv4Pad);
+endfunction
+
+// Random bits below an IPv4 address of a request, none in gw4. Lookups must ignore them.
+function automatic logic [AddrWidth-1:0] v4_noise();
+  logic [AddrWidth-1:0] noise = '0;
+  for (int unsigned word = 0; word < Ipv4Pad / 32; word++) noise[32*word+:32] = random_word();
+  return noise;
+endfunction
+
+// -----------------------------------------------------------------------------
 // Stimulus
 // -----------------------------------------------------------------------------
 
@@ -663,10 +690,10 @@ function automatic ref_policy_t host_policy(input int unsigned id, input dir_e d
   policy.selector.dir = dir;
   policy.selector.vrf = VrfWidth'(3);
   policy.selector.family = FAMILY_IPV4;
-  policy.selector.src_lo = AddrWidth'(src);
-  policy.selector.src_hi = AddrWidth'(src);
-  policy.selector.dst_lo = AddrWidth'(dst);
-  policy.selector.dst_hi = AddrWidth'(dst);
+  policy.selector.src_lo = v4_low(src);
+  policy.selector.src_hi = v4_high(src);
+  policy.selector.dst_lo = v4_low(dst);
+  policy.selector.dst_hi = v4_high(dst);
   policy.selector.proto = 8'd17;
   policy.selector.src_port_lo = src_port;
   policy.selector.src_port_hi = src_port;
@@ -679,6 +706,8 @@ endfunction
 function automatic ref_policy_t small_policy(input int unsigned id);
   ref_policy_t policy = '0;
   logic [31:0] base;
+  logic [31:0] low;
+  logic [31:0] high;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
   policy.action = err_chance(50) ? ACTION_BYPASS : ACTION_DISCARD;
@@ -689,11 +718,15 @@ function automatic ref_policy_t small_policy(input int unsigned id);
   policy.selector.proto_any = err_chance(30);
   policy.selector.proto = err_chance(50) ? 8'd6 : 8'd17;
   base = {8'd10, 8'(random_below(4)), 16'(random_word())};
-  policy.selector.src_lo = err_chance(50) ? base : base & 32'hffff_ff00;
-  policy.selector.src_hi = err_chance(50) ? policy.selector.src_lo : policy.selector.src_lo | 32'hff;
+  low = err_chance(50) ? base : base & 32'hffff_ff00;
+  high = err_chance(50) ? low : low | 32'hff;
+  policy.selector.src_lo = v4_low(low);
+  policy.selector.src_hi = v4_high(high);
   base = {8'd11, 8'(random_below(4)), 16'(random_word())};
-  policy.selector.dst_lo = base & 32'hffff_fff0;
-  policy.selector.dst_hi = policy.selector.dst_lo + 32'(random_below(16));
+  low = base & 32'hffff_fff0;
+  high = low + 32'(random_below(16));
+  policy.selector.dst_lo = v4_low(low);
+  policy.selector.dst_hi = v4_high(high);
   policy.selector.src_port_lo = 0;
   policy.selector.src_port_hi = err_chance(50) ? 16'hffff : 16'd1023;
   policy.selector.dst_port_lo = 16'(random_below(2048));
@@ -734,10 +767,12 @@ function automatic sel_req_t request_in(input ref_policy_t policy);
   selector_t sel = policy.selector;
   req.vrf = sel.vrf;
   req.family = sel.family;
-  req.src_addr = err_chance(30) ? sel.src_lo : sel.src_lo + AddrWidth'(random_below(
-      32'(sel.src_hi - sel.src_lo) + 1));
-  req.dst_addr = err_chance(30) ? sel.dst_hi : sel.dst_lo + AddrWidth'(random_below(
-      32'(sel.dst_hi - sel.dst_lo) + 1));
+  req.src_addr = v4_low(err_chance(30) ? v4_of(sel.src_lo) : v4_of(sel.src_lo) + random_below(
+      v4_of(sel.src_hi) - v4_of(sel.src_lo) + 1));
+  req.dst_addr = v4_low(err_chance(30) ? v4_of(sel.dst_hi) : v4_of(sel.dst_lo) + random_below(
+      v4_of(sel.dst_hi) - v4_of(sel.dst_lo) + 1));
+  req.src_addr |= v4_noise();
+  req.dst_addr |= v4_noise();
   req.proto = sel.proto_any ? 8'(random_word()) : sel.proto;
   req.src_port = sel.src_port_lo + 16'(random_below(32'(sel.src_port_hi - sel.src_port_lo) + 1));
   req.dst_port = sel.dst_port_lo + 16'(random_below(32'(sel.dst_port_hi - sel.dst_port_lo) + 1));
@@ -765,8 +800,8 @@ function automatic sel_req_t request_in_row(input int unsigned bank, input int u
   for (int unsigned attempt = 0; attempt < 8 * BankRows; attempt++) begin
     req.vrf = VrfWidth'(3);
     req.family = FAMILY_IPV4;
-    req.src_addr = {8'd172, 8'(random_word()), 16'(random_word())};
-    req.dst_addr = {8'd192, 8'(random_word()), 16'(random_word())};
+    req.src_addr = v4_low({8'd172, 8'(random_word()), 16'(random_word())});
+    req.dst_addr = v4_low({8'd192, 8'(random_word()), 16'(random_word())});
     req.proto = 8'd17;
     req.src_port = 16'(random_word());
     req.dst_port = 16'(random_word());
@@ -784,8 +819,8 @@ function automatic sel_req_t random_lookup(input int unsigned channel);
   if (ref_live_ids.size() == 0 || err_chance(15)) begin
     req = '0;
     req.vrf = VrfWidth'(random_below(4));
-    req.src_addr = {8'd10, 8'(random_below(4)), 16'(random_word())};
-    req.dst_addr = {8'd11, 8'(random_below(4)), 16'(random_word())};
+    req.src_addr = v4_low({8'd10, 8'(random_below(4)), 16'(random_word())}) | v4_noise();
+    req.dst_addr = v4_low({8'd11, 8'(random_below(4)), 16'(random_word())}) | v4_noise();
     req.proto = err_chance(50) ? 8'd6 : 8'd17;
     req.src_port = 16'(random_word());
     req.dst_port = 16'(random_below(2048));
@@ -813,22 +848,49 @@ task automatic add_policies(input int unsigned first, input int unsigned count);
   expect_command(OP_COMMIT, '0, CODE_OK, "setup commit");
 endtask
 
-// The model's bucket hash against the example of the specification, with the tuples
-// and seeds after reset.
+// The model's bucket hash against the examples of the specification, with the tuples
+// and seeds after reset. Only gw4 and gw46 have examples, so the quarter-size builds
+// check nothing here.
+function automatic void check_hash_rows(input sel_req_t req, input logic [NumBanks-1:0][7:0] rows,
+                                        input string what);
+  int unsigned row;
+  for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+    row = ref_bucket_row(bank, ref_request_key(DIR_OUT, req));
+    check(row == rows[bank], $sformatf(
+          "model bucket hash gives row %02x in bank %0d for the %s, expected %02x", row, bank,
+          what, rows[bank]));
+  end
+endfunction
+
 function automatic void check_model_hash();
-  logic [7:0] rows[NumBanks] = '{8'h33, 8'h51, 8'h82, 8'h5a, 8'hd1, 8'h8b, 8'h4b, 8'h96, 8'h1f,
-                                 8'h64, 8'h33, 8'hf8, 8'h52, 8'h45, 8'hea, 8'hcb};
+  localparam logic [NumBanks-1:0][7:0] RowsGw4 = {
+    8'hcb, 8'hea, 8'h45, 8'h52, 8'hf8, 8'h33, 8'h64, 8'h1f,
+    8'h96, 8'h4b, 8'h8b, 8'hd1, 8'h5a, 8'h82, 8'h51, 8'h33
+  };
+  localparam logic [NumBanks-1:0][7:0] RowsGw46 = {
+    8'h24, 8'h54, 8'h04, 8'h28, 8'h30, 8'h7d, 8'h12, 8'h5b,
+    8'h6e, 8'h19, 8'h1a, 8'h7d, 8'h0e, 8'h5e, 8'h2c, 8'h75
+  };
+  localparam logic [NumBanks-1:0][7:0] RowsGw46Ipv6 = {
+    8'h6c, 8'h58, 8'h51, 8'h72, 8'h54, 8'h54, 8'h5c, 8'h40,
+    8'h09, 8'h57, 8'h73, 8'h22, 8'h77, 8'h7c, 8'h0b, 8'h08
+  };
   sel_req_t req = '0;
   req.vrf = 5;
-  req.src_addr = 32'hc0a8_0101;
-  req.dst_addr = 32'h0a00_0001;
+  req.family = FAMILY_IPV4;
+  req.src_addr = v4_low(32'hc0a8_0101);
+  req.dst_addr = v4_low(32'h0a00_0001);
   req.proto = 8'd17;
   req.src_port = 16'd500;
   req.dst_port = 16'd4500;
-  for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-    check(ref_bucket_row(bank, ref_request_key(DIR_OUT, req)) == rows[bank], $sformatf(
-          "model bucket hash gives row %02x in bank %0d for the example, expected %02x",
-          ref_bucket_row(bank, ref_request_key(DIR_OUT, req)), bank, rows[bank]));
+  if (AddrWidth == 32 && BankRowWidth == 8) begin
+    check_hash_rows(req, RowsGw4, "IPv4 example");
+  end else if (AddrWidth == 128 && BankRowWidth == 7) begin
+    check_hash_rows(req, RowsGw46, "IPv4 example");
+    req.family = FAMILY_IPV6;
+    req.src_addr = AddrWidth'(128'h2001_0db8_0000_0000_0000_0000_0000_0001);
+    req.dst_addr = AddrWidth'(128'h2001_0db8_0000_0001_0000_0000_0000_0002);
+    check_hash_rows(req, RowsGw46Ipv6, "IPv6 example");
   end
 endfunction
 

@@ -49,8 +49,8 @@ function automatic ref_policy_t prefix_policy(input int unsigned id, input int u
   policy.selector.dir = DIR_OUT;
   policy.selector.vrf = VrfWidth'(vrf);
   policy.selector.family = FAMILY_IPV4;
-  policy.selector.src_lo = {prefix, 16'h0000};
-  policy.selector.src_hi = {prefix, 16'hffff};
+  policy.selector.src_lo = v4_low({prefix, 16'h0000});
+  policy.selector.src_hi = v4_high({prefix, 16'hffff});
   policy.selector.dst_hi = '1;
   policy.selector.proto_any = 1'b1;
   policy.selector.src_port_hi = '1;

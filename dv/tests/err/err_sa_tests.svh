@@ -38,6 +38,12 @@ function automatic int unsigned sad_row(input int unsigned way, input sa_key_t k
   return int'(row);
 endfunction
 
+// The buckets of the example key (VRF 5, 10.0.0.1, SPI 0x1000) in each build
+function automatic int unsigned sad_example_row(input int unsigned way);
+  if (AddrWidth == 32) return SadRows == 2048 ? (way == 0 ? 'h711 : 'h0d7) : (way == 0 ? 'h1a3 : 'h123);
+  return SadRows == 2048 ? (way == 0 ? 'h52b : 'h320) : (way == 0 ? 'h1fd : 'h09d);
+endfunction
+
 // Backdoor of the SA hash: both copies of a way hold every row.
 function automatic logic [SadWordWidth-1:0] sad_word(input int unsigned way, input int unsigned row);
   return way == 0 ? dut.u_sad.g_way[0].u_ram.u_copy0.g_array.mem_q[row] :
@@ -110,7 +116,7 @@ function automatic sa_key_t key_of(input int unsigned vrf, input logic [31:0] ds
   sa_key_t key = '0;
   key.vrf = VrfWidth'(vrf);
   key.family = FAMILY_IPV4;
-  key.dst_addr = AddrWidth'(dst);
+  key.dst_addr = v4_low(dst);
   key.spi = spi;
   return key;
 endfunction
@@ -121,7 +127,9 @@ function automatic err_args_t inbound_args(input int unsigned index, input sa_ke
   args[1] = key.spi;
   args[2] = 32'(key.vrf);
   args[3] = {8'h0, 8'h01, 4'h0, 12'(index)};
-  args[4] = 32'(key.dst_addr);
+  for (int unsigned word = 0; word < AddrWidth / 32; word++) begin
+    args[4+word] = key.dst_addr[AddrWidth-1-32*word-:32];
+  end
   return args;
 endfunction
 
@@ -197,8 +205,8 @@ task automatic outbound_lookup(input int unsigned vrf, output sel_res_t res);
   logic [TagWidth-1:0] tag = err_next_lookup_tag[ChannelOut];
   longint unsigned deadline = cycle + ErrLookupTimeout;
   req.vrf = VrfWidth'(vrf);
-  req.src_addr = 32'h0a00_0001;
-  req.dst_addr = 32'h0b00_0001;
+  req.src_addr = v4_low(32'h0a00_0001);
+  req.dst_addr = v4_low(32'h0b00_0001);
   req.proto = 8'd17;
   req.length = 16'd100;
   send_request(ChannelOut, req);
@@ -235,8 +243,9 @@ task automatic test_sa_hash();
   // the example of the specification checks the hash here
   rows[0] = sad_row(0, key);
   rows[1] = sad_row(1, key);
-  if (rows[0] != 'h711 || rows[1] != 'h0d7) begin
-    fail_now($sformatf("testbench SA hash gives rows %03x %03x for the example", rows[0], rows[1]));
+  if (rows[0] != sad_example_row(0) || rows[1] != sad_example_row(1)) begin
+    fail_now($sformatf("testbench SA hash gives rows %03x %03x for the example, expected %03x %03x",
+                       rows[0], rows[1], sad_example_row(0), sad_example_row(1)));
   end
 
   sa_test_start();
