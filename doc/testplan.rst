@@ -40,7 +40,8 @@ one file list per build, ``dv/tests/top/top.f`` and ``dv/tests/top/top46.f``.
 ``make test-top-sim-TEST.SEED`` and ``make test-top46-sim-TEST.SEED`` run one test,
 ``make test-top`` and ``make test-top46`` run every entry of a build, and
 ``make test-ctrl-sim`` or ``make test-cls46-sim`` run one area. Logs are written to
-``build/logs`` as ``TEST.SEED_sim.log`` and ``TEST.SEED_gw46_sim.log``. A gw46 run names the
+``build/logs`` as ``TEST.SEED_sim.log`` and ``TEST.SEED_gw46_sim.log``. Every area runs on
+both builds (``make test-err46-sim`` for the error tests on gw46). A gw46 run names the
 build in its verdict (``PASS cls_fill_gw46``), so a known failure can be listed for one
 build only.
 
