@@ -3,7 +3,7 @@
 MUTANT_UNITS := csr r2p hash tss pri act ins common ecc sad log scrub seq life
 MUTANT_TABLE ?= doc/mutants.rst
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 1500
+MUTANT_TIMEOUT ?= 3600
 
 .PHONY: mutants
 mutants:

@@ -6,6 +6,7 @@ module tb_act;
   import sme_pkg::*;
 
   localparam int unsigned WatchdogCycles = 4000000;
+  localparam int unsigned TestWatchdogCycles = 1500000;
   localparam int unsigned ResultLatency = LookupLatency - BestStage;
   localparam int unsigned OpTimeout = 500;
   localparam int unsigned DrainTimeout = 5000;
@@ -99,11 +100,16 @@ module tb_act;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Each test also has a limit of its own, so a hang in an early test ends the run long
+  // before the whole run's limit.
+  longint unsigned test_start_cycle;
+
   initial begin
     cycle  = 0;
     errors = 0;
-    wait (cycle == WatchdogCycles);
-    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
+    test_start_cycle = 0;
+    wait (cycle == WatchdogCycles || cycle - test_start_cycle == TestWatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", cycle);
     $fatal(1, "watchdog");
   end
 
@@ -113,10 +119,15 @@ module tb_act;
     errors++;
   endtask
 
+  // The run stops at the first failing test, because a broken unit can fire assertions in
+  // every cycle of the tests that follow, which makes them very slow to run.
   task automatic verdict(string name);
-    if (test_errors == 0) $display("PASS %s", name);
-    else $display("FAIL %s: %0d mismatches", name, test_errors);
-    test_errors = 0;
+    if (test_errors != 0) begin
+      $display("FAIL %s: %0d mismatches", name, test_errors);
+      $fatal(1, "%s failed", name);
+    end
+    $display("PASS %s", name);
+    test_start_cycle = cycle;
   endtask
 
   // ---------------------------------------------------------------------------
