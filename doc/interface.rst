@@ -679,7 +679,7 @@ are 0. For example, 0x000B_2C03 is slot 3 of row 0x2C in bank 11.
    * - 8 (SA limits)
      - Bits 13:0 SA index, other bits 0.
    * - 9 and 10
-     - The other tables do not report yet (*not built*).
+     - The command and completion queues do not report to the log.
 
 Commands
 ========
