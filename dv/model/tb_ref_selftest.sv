@@ -108,7 +108,7 @@ module tb_ref_selftest;
     cmd.args = args;
     seen.code = code;
     seen.data = data;
-    check(ref_complete(cmd, seen, '0, message), {what, ": ", message});
+    check(ref_model::ref_complete(cmd, seen, '0, message), {what, ": ", message});
   endfunction
 
   // a wrong answer must be caught
@@ -123,7 +123,7 @@ module tb_ref_selftest;
     cmd.args = args;
     seen.code = code;
     seen.data = data;
-    check(!ref_complete(cmd, seen, '0, message), {what, ": wrong completion accepted"});
+    check(!ref_model::ref_complete(cmd, seen, '0, message), {what, ": wrong completion accepted"});
   endfunction
 
   function automatic data_t add_data(input int unsigned gen, input int unsigned entries);
@@ -158,7 +158,7 @@ module tb_ref_selftest;
   endfunction
 
   function automatic sel_res_t now(input dir_e dir, input sel_req_t req);
-    return ref_classify(ref_version, dir, req);
+    return ref_model::ref_classify(ref_version, dir, req);
   endfunction
 
   function automatic void expect_match(input string what, input dir_e dir, input sel_req_t req,
@@ -186,8 +186,8 @@ module tb_ref_selftest;
   endfunction
 
   function automatic void commit(input string what, input bit flip = 1'b1);
-    ref_note_commit_push();
-    if (flip) expect_cpl(what, OP_COMMIT, '0, CODE_OK, words(32'(!ref_epoch())));
+    ref_model::ref_note_commit_push();
+    if (flip) expect_cpl(what, OP_COMMIT, '0, CODE_OK, words(32'(!ref_model::ref_epoch())));
     else expect_cpl(what, OP_COMMIT, '0, CODE_OK);
   endfunction
 
@@ -197,28 +197,28 @@ module tb_ref_selftest;
 
   function automatic void test_covers();
     int unsigned lengths[$];
-    check(ref_prefix_count(0, 65535, 16) == 1, "0-65535 is one prefix");
-    check(ref_prefix_count(1, 65534, 16) == 30, "1-65534 is 30 prefixes");
-    check(ref_prefix_count(80, 80, 16) == 1, "a single port is one prefix");
-    check(ref_prefix_count(0, 6, 16) == 3, "0-6 is 3 prefixes");
-    check(ref_prefix_count(1, 510, 16) == 16, "1-510 is 16 prefixes");
-    check(ref_prefix_count(1, 32'hffff_fffe, 32) == 62, "1 to 2^32-2 is 62 prefixes");
-    check(ref_prefix_count(1, 32'h8000_0ffe, 32) == 43, "1 to 2^31+0xffe is 43 prefixes");
-    check(ref_prefix_count(0, 32'hffff_ffff, 32) == 1, "whole address space is one prefix");
-    check(ref_prefix_count(5, 4, 16) == 0, "an empty range has no cover");
-    ref_prefix_cover(1, 65534, 16, lengths);
+    check(ref_model::ref_prefix_count(0, 65535, 16) == 1, "0-65535 is one prefix");
+    check(ref_model::ref_prefix_count(1, 65534, 16) == 30, "1-65534 is 30 prefixes");
+    check(ref_model::ref_prefix_count(80, 80, 16) == 1, "a single port is one prefix");
+    check(ref_model::ref_prefix_count(0, 6, 16) == 3, "0-6 is 3 prefixes");
+    check(ref_model::ref_prefix_count(1, 510, 16) == 16, "1-510 is 16 prefixes");
+    check(ref_model::ref_prefix_count(1, 32'hffff_fffe, 32) == 62, "1 to 2^32-2 is 62 prefixes");
+    check(ref_model::ref_prefix_count(1, 32'h8000_0ffe, 32) == 43, "1 to 2^31+0xffe is 43 prefixes");
+    check(ref_model::ref_prefix_count(0, 32'hffff_ffff, 32) == 1, "whole address space is one prefix");
+    check(ref_model::ref_prefix_count(5, 4, 16) == 0, "an empty range has no cover");
+    ref_model::ref_prefix_cover(1, 65534, 16, lengths);
     check(
         lengths[0] == 16 && lengths[1] == 15 && lengths[14] == 2 && lengths[15] == 2 &&
               lengths[29] == 16,
         "prefix lengths of 1-65534");
-    ref_prefix_cover(32'h0a00_0000, 32'h0a00_00ff, 32, lengths);
+    ref_model::ref_prefix_cover(32'h0a00_0000, 32'h0a00_00ff, 32, lengths);
     check(lengths.size() == 1 && lengths[0] == 24, "a /24 range is one /24 prefix");
   endfunction
 
   function automatic void test_add_checks();
     spec_t spec;
 
-    ref_reset();
+    ref_model::ref_reset();
     spec = any_policy(1, ACTION_BYPASS, 10);
     spec.src_port_lo = 1;
     spec.src_port_hi = 510;
@@ -270,14 +270,14 @@ module tb_ref_selftest;
     end
 
     // the batch is failed now
-    check(ref_batch_failed(), "failed adds mark the batch");
-    ref_note_commit_push();
+    check(ref_model::ref_batch_failed(), "failed adds mark the batch");
+    ref_model::ref_note_commit_push();
     expect_cpl("commit of a failed batch", OP_COMMIT, '0, CODE_BATCH_FAILED);
-    check(ref_epoch() == 0, "a refused commit keeps the epoch");
+    check(ref_model::ref_epoch() == 0, "a refused commit keeps the epoch");
     expect_cpl("abort", OP_ABORT, '0, CODE_OK);
     expect_cpl("policy 1 gone after abort", OP_POLICY_READ, id_args(1), CODE_OK, '0);
     commit("empty commit", 1'b0);
-    check(ref_epoch() == 0, "an empty commit keeps the epoch");
+    check(ref_model::ref_epoch() == 0, "an empty commit keeps the epoch");
 
     // On empty tables only a policy with more crowded entries than stash slots may be
     // refused. With another policy present a TABLE_FULL is taken from the block.
@@ -289,7 +289,7 @@ module tb_ref_selftest;
     spec.src_port_hi = 510;
     spec.dst_port_lo = 1;
     spec.dst_port_hi = 510;
-    check(ref_crowded_entries(ref_decode_add(add_args(spec)).selector) == 256,
+    check(ref_model::ref_crowded_entries(ref_model::ref_decode_add(add_args(spec)).selector) == 256,
           "16 x 16 port prefixes all crowded in the reset tuples");
     expect_cpl("TABLE_FULL of 256 crowded entries on empty tables", OP_POLICY_ADD, add_args(spec),
                CODE_TABLE_FULL);
@@ -298,7 +298,7 @@ module tb_ref_selftest;
                CODE_OK, add_data(0, 1));
     spec = any_policy(7, ACTION_BYPASS, 10);
     expect_cpl("possible TABLE_FULL taken", OP_POLICY_ADD, add_args(spec), CODE_TABLE_FULL);
-    check(ref_batch_failed(), "TABLE_FULL marks the batch");
+    check(ref_model::ref_batch_failed(), "TABLE_FULL marks the batch");
     expect_cpl("abort after TABLE_FULL", OP_ABORT, '0, CODE_OK);
   endfunction
 
@@ -306,7 +306,7 @@ module tb_ref_selftest;
     spec_t spec;
     sel_req_t req = request(0, 32'h0a00_0001, 32'h0b00_0001, 6, 1000, 80);
 
-    ref_reset();
+    ref_model::ref_reset();
     spec = any_policy(20, ACTION_DISCARD, 5);
     expect_cpl("add 20", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
     spec = any_policy(10, ACTION_BYPASS, 5);
@@ -315,7 +315,7 @@ module tb_ref_selftest;
     expect_cpl("add 10", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
     expect_match("staged only", DIR_OUT, req, REASON_NO_MATCH);
     commit("commit two");
-    check(ref_epoch() == 1, "first commit flips to epoch 1");
+    check(ref_model::ref_epoch() == 1, "first commit flips to epoch 1");
     expect_match("equal priority, smaller id", DIR_OUT, req, REASON_MATCH, 10);
     req.proto = 17;
     expect_match("protocol mismatch skips 10", DIR_OUT, req, REASON_MATCH, 20);
@@ -335,7 +335,7 @@ module tb_ref_selftest;
                32'h8000_0000, 22'h12_3401 + 10, 32'h8000_0000, 22'h12_3401 + 10));
     commit("commit modify");
     expect_match("modify seen after commit", DIR_OUT, req, REASON_MATCH, 20);
-    check(ref_classify(ref_version - 1, DIR_OUT, req).policy.id == 10,
+    check(ref_model::ref_classify(ref_version - 1, DIR_OUT, req).policy.id == 10,
           "the previous version still answers with 10");
 
     expect_cpl("modify without change bits", OP_POLICY_MODIFY, modify_args(
@@ -371,7 +371,7 @@ module tb_ref_selftest;
     sel_req_t req = request(3, 32'h0a00_0001, 32'h0b00_0001, 50, 0, 0);
     sel_res_t res;
 
-    ref_reset();
+    ref_model::ref_reset();
     spec = any_policy(30, ACTION_PROTECT, 1);
     spec.dir = DIR_IN;
     spec.vrf = 3;
@@ -419,7 +419,7 @@ module tb_ref_selftest;
     sel_res_t res;
     sel_req_t req = request(0, 1, 2, 6, 3, 4);
 
-    ref_reset();
+    ref_model::ref_reset();
     spec = any_policy(40, ACTION_BYPASS, 1);
     expect_cpl("add 40", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
     args = '0;
@@ -432,13 +432,13 @@ module tb_ref_selftest;
 
     // counters: results count, a clearing read takes the value out
     res = now(DIR_OUT, req);
-    ref_count_result(res, 100);
-    ref_count_result(res, 200);
+    ref_model::ref_count_result(res, 100);
+    ref_model::ref_count_result(res, 200);
     expect_cpl("counter read", OP_COUNTER_READ, id_args(40), CODE_OK, words(2, 0, 300, 0));
     expect_refused("counter checked", OP_COUNTER_READ, id_args(40), CODE_OK, words(3, 0, 300, 0));
     expect_cpl("counter read and clear", OP_COUNTER_READ, id_args(40, 32'h8000_0000), CODE_OK,
                words(2, 0, 300, 0));
-    ref_count_result(res, 50);
+    ref_model::ref_count_result(res, 50);
     expect_cpl("counter after clear", OP_COUNTER_READ, id_args(40), CODE_OK, words(1, 0, 50, 0));
 
     expect_cpl("delete 40", OP_POLICY_DELETE, id_args(40), CODE_OK);
@@ -446,14 +446,14 @@ module tb_ref_selftest;
     expect_cpl("tuple set while committed", OP_TUPLE_SET, args, CODE_TABLES_NOT_EMPTY);
     commit("commit delete");
     expect_cpl("tuple set on empty tables", OP_TUPLE_SET, args, CODE_OK);
-    check(ref_tuple(7).src_len == 8, "tuple 7 reprogrammed");
+    check(ref_model::ref_tuple(7).src_len == 8, "tuple 7 reprogrammed");
     expect_cpl("a wildcard entry may go to the stash", OP_POLICY_ADD, add_args(spec), CODE_OK,
                add_data(1, 1));
     expect_cpl("abort", OP_ABORT, '0, CODE_OK);
     spec.src_port_lo = 1;
     spec.src_port_hi = 65534;
     spec.dst_hi = 32'hdfff_ffff;
-    check(ref_homeless_entries(ref_decode_add(add_args(spec)).selector) == 90,
+    check(ref_model::ref_homeless_entries(ref_model::ref_decode_add(add_args(spec)).selector) == 90,
           "30 x 3 entries without a tuple");
     expect_refused("90 entries without a tuple cannot be placed", OP_POLICY_ADD, add_args(spec),
                    CODE_OK, add_data(1, 90));
@@ -465,7 +465,7 @@ module tb_ref_selftest;
     spec.src_hi = 32'h0aff_ffff;
     spec.dst_port_lo = 80;
     spec.dst_port_hi = 80;
-    check(ref_homeless_entries(ref_decode_add(add_args(spec)).selector) == 0,
+    check(ref_model::ref_homeless_entries(ref_model::ref_decode_add(add_args(spec)).selector) == 0,
           "a /8 source fits tuple 7");
     expect_cpl("a /8 source", OP_POLICY_ADD, add_args(spec), CODE_OK, add_data(0, 1));
     expect_cpl("counters cleared by add", OP_COUNTER_READ, id_args(41), CODE_OK, words(0));
@@ -489,7 +489,7 @@ module tb_ref_selftest;
   // every model call happens one cycle after the last
   function automatic void tick();
     sa_clock++;
-    ref_sa_clock(sa_clock);
+    ref_model::ref_sa_clock(sa_clock);
   endfunction
 
   function automatic args_t sa_add_args(input int unsigned index, input bit inbound, input bit esn,
@@ -567,8 +567,8 @@ module tb_ref_selftest;
     sa_res_t expected;
     string message;
     tick();
-    check(ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), ref_sa_responses(),
-                              ref_sa_responses(), sa_clock, sa_clock + 24, expected, message), {
+    check(ref_model::ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), ref_model::ref_sa_responses(),
+                              ref_model::ref_sa_responses(), sa_clock, sa_clock + 24, expected, message), {
           what, ": ", message});
   endfunction
 
@@ -581,7 +581,7 @@ module tb_ref_selftest;
     sa_req_t req = sa_request(spi, seq_low);
     sa_res_t expected;
     string message;
-    check(!ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), must_see, may_see,
+    check(!ref_model::ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), must_see, may_see,
                                accept_cycle, accept_cycle + 24, expected, message), {
           what, ": wrong verdict accepted"});
   endfunction
@@ -595,7 +595,7 @@ module tb_ref_selftest;
     sa_req_t req = sa_request(spi, seq_low);
     sa_res_t expected;
     string message;
-    check(ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), must_see, may_see,
+    check(ref_model::ref_sa_check_verify(req, sa_answer(req, verdict, handle, seq, owner), must_see, may_see,
                               accept_cycle, accept_cycle + 24, expected, message), {
           what, ": ", message});
   endfunction
@@ -618,7 +618,7 @@ module tb_ref_selftest;
     commit_status_e expected;
     string message;
     tick();
-    check(ref_sa_commit_response(commit_request(handle, seq, icv_ok), status, sa_clock, expected, message), {
+    check(ref_model::ref_sa_commit_response(commit_request(handle, seq, icv_ok), status, sa_clock, expected, message), {
           what, ": ", message});
   endfunction
 
@@ -627,10 +627,10 @@ module tb_ref_selftest;
     commit_status_e expected;
     string message;
     tick();
-    sa_save();
-    check(!ref_sa_commit_response(commit_request(handle, seq), status, sa_clock, expected, message), {
+    ref_model::sa_save();
+    check(!ref_model::ref_sa_commit_response(commit_request(handle, seq), status, sa_clock, expected, message), {
           what, ": wrong status accepted"});
-    sa_restore();
+    ref_model::sa_restore();
   endfunction
 
   function automatic void sa_cpl(input string what, input logic [7:0] opcode, input args_t args,
@@ -660,7 +660,7 @@ module tb_ref_selftest;
     seen.reason = reason;
     seen.seq = seq;
     if (reason != REASON_MATCH) seen.action = ACTION_DISCARD;
-    check(ref_sa_outbound_match(DIR_OUT, classified, seen, length, sa_clock, expected), $sformatf(
+    check(ref_model::ref_sa_outbound_match(DIR_OUT, classified, seen, length, sa_clock, expected), $sformatf(
           "%s: %s seq %0d, expected %s seq %0d", what, reason.name(), seq, expected.reason.name(),
           expected.seq));
   endfunction
@@ -674,12 +674,12 @@ module tb_ref_selftest;
     seen.reason = reason;
     seen.seq = seq;
     if (reason != REASON_MATCH) seen.action = ACTION_DISCARD;
-    check(!ref_sa_outbound_match(DIR_OUT, classified, seen, 16'd60, sa_clock, expected), {
+    check(!ref_model::ref_sa_outbound_match(DIR_OUT, classified, seen, 16'd60, sa_clock, expected), {
           what, ": wrong result accepted"});
   endfunction
 
   function automatic void start_sa_model();
-    ref_reset();
+    ref_model::ref_reset();
     ref_sa_built = 1'b1;
     sa_cpl("sync", OP_ENGINE_SYNC, '0, CODE_OK);
   endfunction
@@ -692,7 +692,7 @@ module tb_ref_selftest;
     spec_t spec;
     ref_sa_limits_t limits = '0;
 
-    ref_reset();
+    ref_model::ref_reset();
     ref_sa_built = 1'b0;
     sa_cpl("SA_ADD without the SA side", OP_SA_ADD, '0, CODE_NOT_BUILT);
     ref_sa_built = 1'b1;
@@ -706,9 +706,9 @@ module tb_ref_selftest;
     sa_cpl("outbound ignores the family bit", OP_SA_ADD, args, CODE_OK, handle_data(5, 0));
     sa_cpl("index in use", OP_SA_ADD, sa_add_args(5, 1, 0, 32'h100), CODE_ID_IN_USE);
     args = sa_add_args(6, 1, 0, 32'h100, 0, owner);
-    sa_save();
+    ref_model::sa_save();
     expect_refused("new handle checked", OP_SA_ADD, args, CODE_OK, handle_data(6, 1));
-    sa_restore();
+    ref_model::sa_restore();
     sa_cpl("inbound add", OP_SA_ADD, args, CODE_OK, handle_data(6, 0));
     sa_cpl("key in use", OP_SA_ADD, sa_add_args(7, 1, 0, 32'h100, 0, owner), CODE_KEY_IN_USE);
     sa_cpl("other VRF is another key", OP_SA_ADD, sa_add_args(7, 1, 0, 32'h100, 1, owner), CODE_OK,
@@ -746,9 +746,9 @@ module tb_ref_selftest;
     limits.hard_packets = 2;
     sa_cpl("modify", OP_SA_MODIFY, sa_handle_args(outbound, sa_add_args(0, 0, 0, 0, 0, '0, 0, limits
            )), CODE_OK);
-    check(ref_sa_state(outbound).limits.hard_packets == 2, "modify replaces the limits");
+    check(ref_model::ref_sa_state(outbound).limits.hard_packets == 2, "modify replaces the limits");
 
-    check(!ref_batch_failed(), "SA commands leave the batch");
+    check(!ref_model::ref_batch_failed(), "SA commands leave the batch");
 
     // handle checks of outbound protect policies, after ID_IN_USE
     spec = any_policy(50, ACTION_PROTECT, 1);
@@ -786,7 +786,7 @@ module tb_ref_selftest;
     sa_handle_t handle = '{index: 14'd7, gen: 8'd0};
     sa_handle_t plain = '{index: 14'd8, gen: 8'd0};
 
-    ref_reset();
+    ref_model::ref_reset();
     ref_sa_built = 1'b1;
     expect_commit("commit before sync", handle, 1, COMMIT_STALE);
     start_sa_model();
@@ -858,10 +858,10 @@ module tb_ref_selftest;
     expect_check("plain far ahead", 32'h800, 32'hffff_ffff, VERDICT_PASS, 32'hffff_ffff, plain,
                  owner);
     expect_check("unknown SPI", 32'h900, 1, VERDICT_NO_SA, 0, '0);
-    refuse_check("owner checked", 32'h800, 800, VERDICT_PASS, 800, plain, ref_sa_responses(),
-                 ref_sa_responses(), sa_clock + 1, '{id: 12'd3, gen: 8'd2});
-    refuse_check("a found SA must be found", 32'h800, 800, VERDICT_NO_SA, 0, '0, ref_sa_responses(),
-                 ref_sa_responses(), sa_clock + 1);
+    refuse_check("owner checked", 32'h800, 800, VERDICT_PASS, 800, plain, ref_model::ref_sa_responses(),
+                 ref_model::ref_sa_responses(), sa_clock + 1, '{id: 12'd3, gen: 8'd2});
+    refuse_check("a found SA must be found", 32'h800, 800, VERDICT_NO_SA, 0, '0, ref_model::ref_sa_responses(),
+                 ref_model::ref_sa_responses(), sa_clock + 1);
   endfunction
 
   // checks against commits and commands that overlap them
@@ -881,7 +881,7 @@ module tb_ref_selftest;
     cmd.args = args;
     tick();
     accepted = sa_clock;
-    ref_sa_note_push(cmd);
+    ref_model::ref_sa_note_push(cmd);
 
     // a commit on the new SA before its completion is read shows the add
     expect_commit("commit before the completion", handle, 1, COMMIT_OK);
@@ -892,7 +892,7 @@ module tb_ref_selftest;
     expect_check("after the add", 32'h2000, 1, VERDICT_REPLAY, 1, handle, owner);
 
     // a commit before after a check was accepted may or may not be seen
-    responded = ref_sa_responses();
+    responded = ref_model::ref_sa_responses();
     tick();
     accepted = sa_clock;
     expect_commit("commit 5", handle, 5, COMMIT_OK);
@@ -911,17 +911,17 @@ module tb_ref_selftest;
     cmd.args = sa_handle_args(handle, args);
     tick();
     accepted = sa_clock;
-    ref_sa_note_push(cmd);
+    ref_model::ref_sa_note_push(cmd);
     expect_commit("commit during the delete, still live", handle, 6, COMMIT_OK);
     expect_commit("commit during the delete, after the rewrite", handle, 7, COMMIT_STALE);
     refuse_commit("no return to the old row", handle, 8, COMMIT_OK);
     allow_check("check during the delete may find the SA", 32'h2000, 6, VERDICT_REPLAY, 6, handle,
-                ref_sa_responses(), ref_sa_responses(), accepted, owner);
-    allow_check("or miss it", 32'h2000, 6, VERDICT_NO_SA, 0, '0, ref_sa_responses(),
-                ref_sa_responses(), accepted);
+                ref_model::ref_sa_responses(), ref_model::ref_sa_responses(), accepted, owner);
+    allow_check("or miss it", 32'h2000, 6, VERDICT_NO_SA, 0, '0, ref_model::ref_sa_responses(),
+                ref_model::ref_sa_responses(), accepted);
     sa_cpl("delete completes", OP_SA_DELETE, sa_handle_args(handle, args), CODE_OK);
     refuse_check("the deleted SA is not found later", 32'h2000, 6, VERDICT_REPLAY, 6, handle,
-                 ref_sa_responses(), ref_sa_responses(), sa_clock + 1, owner);
+                 ref_model::ref_sa_responses(), ref_model::ref_sa_responses(), sa_clock + 1, owner);
     expect_check("missed later", 32'h2000, 6, VERDICT_NO_SA, 0, '0);
     expect_commit("the next generation is not in use", next, 1, COMMIT_STALE);
     sa_cpl("add 21", OP_SA_ADD, sa_add_args(21, 1, 0, 32'h2100), CODE_OK, handle_data(21, 0));
@@ -942,7 +942,7 @@ module tb_ref_selftest;
     cmd.args = sa_handle_args('{index: 14'd30, gen: 8'd0}, sa_add_args(0, 0, 0, 0, 0, '0, 0,
                                                                        lowered));
     tick();
-    ref_sa_note_push(cmd);
+    ref_model::ref_sa_note_push(cmd);
     expect_allocation("either side of the modify", '{index: 14'd30, gen: 8'd0}, REASON_MATCH, 6);
     expect_allocation("shows that the modify came first", '{index: 14'd30, gen: 8'd0},
                       REASON_SA_STOPPED, 0);
@@ -954,13 +954,13 @@ module tb_ref_selftest;
                       '{index: 14'd31, gen: 8'd0}, REASON_MATCH, 7);
 
     // after a reset, until ENGINE_SYNC
-    ref_reset();
+    ref_model::ref_reset();
     ref_sa_built = 1'b1;
     cmd.opcode = OP_ENGINE_SYNC;
     cmd.tag = next_tag;
     cmd.args = '0;
     tick();
-    ref_sa_note_push(cmd);
+    ref_model::ref_sa_note_push(cmd);
     expect_commit("stale until the sync", handle, 1, COMMIT_STALE);
     sa_cpl("sync completes", OP_ENGINE_SYNC, '0, CODE_OK);
     sa_cpl("add after the sync", OP_SA_ADD, args, CODE_OK, handle_data(20, 0));
@@ -998,17 +998,17 @@ module tb_ref_selftest;
            words(4, 0, 240, 0));
 
     // owed events are matched however they arrive, and only once
-    check(ref_sa_events_owed() == 2, "two events owed");
+    check(ref_model::ref_sa_events_owed() == 2, "two events owed");
     entry = ref_events[1];
-    ref_sa_event_seen(entry);
-    ref_sa_event_seen(entry);
-    check(ref_sa_events_owed() == 1 && ref_sa_events_unexpected() != "", "hard limit posted twice");
-    ref_sa_event_seen(ref_events[0]);
-    check(ref_sa_events_owed() == 0, "soft limit seen");
+    ref_model::ref_sa_event_seen(entry);
+    ref_model::ref_sa_event_seen(entry);
+    check(ref_model::ref_sa_events_owed() == 1 && ref_model::ref_sa_events_unexpected() != "", "hard limit posted twice");
+    ref_model::ref_sa_event_seen(ref_events[0]);
+    check(ref_model::ref_sa_events_owed() == 0, "soft limit seen");
 
     // the last number without ESN is 2^32-1
     sa_cpl("plain outbound", OP_SA_ADD, sa_add_args(101, 0, 0), CODE_OK, handle_data(101, 0));
-    state = ref_sa_state(exhausted);
+    state = ref_model::ref_sa_state(exhausted);
     state.top = 64'h0000_0000_ffff_fffe;
     sa_table[exhausted.index] = state;
     expect_allocation("last number issued", exhausted, REASON_MATCH, 64'hffff_ffff);
@@ -1017,7 +1017,7 @@ module tb_ref_selftest;
     expect_allocation("exhausted stays stopped", exhausted, REASON_SA_STOPPED, 0);
     check(ref_events.size() == 3, "exhaustion posted once");
     sa_cpl("ESN outbound", OP_SA_ADD, sa_add_args(103, 0, 1), CODE_OK, handle_data(103, 0));
-    state = ref_sa_state(extended);
+    state = ref_model::ref_sa_state(extended);
     state.top = 64'h0000_0000_ffff_ffff;
     sa_table[extended.index] = state;
     expect_allocation("ESN goes past 2^32-1", extended, REASON_MATCH, 64'h1_0000_0000);
@@ -1051,7 +1051,7 @@ module tb_ref_selftest;
     // the deleted SA owes nothing
     sa_cpl("delete 104", OP_SA_DELETE, sa_handle_args('{index: 14'd104, gen: 8'd0}, sa_add_args(
            104, 1, 0, 32'h104)), CODE_OK);
-    check(ref_sa_events_owed() == 2, "events of live SAs still owed");
+    check(ref_model::ref_sa_events_owed() == 2, "events of live SAs still owed");
   endfunction
 
   initial begin

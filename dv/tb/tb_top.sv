@@ -394,7 +394,7 @@ module tb_top;
         lookup.res = res;
         lookup.result_cycle = cycle;
         unverified[channel].push_back(lookup);
-        ref_count_result(res, lookup.req.length);
+        ref_model::ref_count_result(res, lookup.req.length);
       end
     end else if (in_flight[channel].size() != 0 && res_ready &&
                  in_flight[channel][0].accept_cycle + LookupLatency == cycle) begin
@@ -440,8 +440,8 @@ module tb_top;
         lookup = unverified[channel].pop_front();
         found  = 1'b0;
         for (int unsigned version = lookup.oldest; version <= lookup.newest && !found; version++) begin
-          if (ref_have_version(version)) begin
-            found = ref_sa_outbound_match(dir_e'(channel), ref_classify(version, dir_e'(channel),
+          if (ref_model::ref_have_version(version)) begin
+            found = ref_model::ref_sa_outbound_match(dir_e'(channel), ref_model::ref_classify(version, dir_e'(channel),
                                                                         lookup.req), lookup.res,
                                           lookup.req.length, lookup.accept_cycle, expected);
           end
@@ -507,7 +507,7 @@ module tb_top;
   function automatic sel_res_t expected_result(input int unsigned version, input int unsigned channel,
                                                input sel_req_t req);
     sel_res_t expected;
-    void'(ref_sa_outbound_match(dir_e'(channel), ref_classify(version, dir_e'(channel), req), '0,
+    void'(ref_model::ref_sa_outbound_match(dir_e'(channel), ref_model::ref_classify(version, dir_e'(channel), req), '0,
                                 req.length, cycle, expected));
     return expected;
   endfunction
@@ -518,7 +518,7 @@ module tb_top;
     string closest = "";
     sel_res_t expected;
     for (int unsigned version = lookup.oldest; version <= lookup.newest; version++) begin
-      if (!ref_have_version(version)) continue;
+      if (!ref_model::ref_have_version(version)) continue;
       expected = expected_result(version, channel, lookup.req);
       fields   = result_diff(lookup.res, expected);
       if (closest == "" || fields.len() < closest.len()) closest = fields;
@@ -562,7 +562,7 @@ module tb_top;
         oldest = unverified[channel][0].oldest;
       end
     end
-    ref_prune(oldest);
+    ref_model::ref_prune(oldest);
   endfunction
 
   // one lookup per cycle, at most three in four cycles, and at least three while
@@ -672,7 +672,7 @@ module tb_top;
     ib_driver.set_seed(seed * 5 + 2);
     ob_sink.set_seed(seed * 7 + 3);
     ib_sink.set_seed(seed * 11 + 4);
-    ref_reset();
+    ref_model::ref_reset();
     // sme_top holds the SA units
     ref_sa_built = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin

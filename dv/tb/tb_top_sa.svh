@@ -135,7 +135,7 @@ function automatic void sample_sa_channels();
         committed_numbers[req.sa][req.seq] = 1'b1;
       end
       if (sa_model_on) begin
-        if (!ref_sa_commit_response(req, commit_rsp.status, accept_cycle, expected, message)) begin
+        if (!ref_model::ref_sa_commit_response(req, commit_rsp.status, accept_cycle, expected, message)) begin
           note_error(message);
         end
       end
@@ -199,11 +199,11 @@ function automatic void verify_sa_checks(input bit at_reset = 1'b0);
   sa_res_t expected;
   string message;
   while (sa_unverified.size() != 0 && sa_unverified[0].may_see <= commit_responses &&
-         !ref_sa_commands_open(sa_unverified[0].result_cycle)) begin
+         !ref_model::ref_sa_commands_open(sa_unverified[0].result_cycle)) begin
     check_entry = sa_unverified.pop_front();
     sa_checked++;
     if (check_entry.may_see != check_entry.must_see) sa_overlapping++;
-    if (!ref_sa_check_verify(check_entry.req, check_entry.res, check_entry.must_see,
+    if (!ref_model::ref_sa_check_verify(check_entry.req, check_entry.res, check_entry.must_see,
                              check_entry.may_see, check_entry.accept_cycle,
                              check_entry.result_cycle, expected, message)) begin
       note_error({message, $sformatf(" (accepted in cycle %0d)", check_entry.accept_cycle)});
@@ -216,7 +216,7 @@ function automatic void verify_sa_checks(input bit at_reset = 1'b0);
 endfunction
 
 always @(negedge clk) begin
-  ref_sa_clock(cycle);
+  ref_model::ref_sa_clock(cycle);
   if (!rst_n) begin
     if (sa_res_valid === 1'b1 || commit_rsp_valid === 1'b1) note_error("SA or commit response valid in reset");
     if (sa_req_ready === 1'b1 || commit_req_ready === 1'b1) note_error("SA or commit request ready in reset");

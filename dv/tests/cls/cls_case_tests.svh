@@ -108,13 +108,13 @@ task automatic check_hash_rows(input key_t key, input logic [NumBanks-1:0][7:0] 
                                input string what);
   logic [BankRowWidth-1:0] row;
   for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-    row = bucket_row(tuple_mask(key, ref_reset_tuple(bank / 2)), round_keys(reset_seed(bank)));
+    row = bucket_row(tuple_mask(key, ref_model::ref_reset_tuple(bank / 2)), round_keys(reset_seed(bank)));
     check(8'(row) == expected[bank], $sformatf(
           "stimulus: the testbench hash gives row %02x in bank %0d for the %s, the example %02x",
           row, bank, what, expected[bank]));
-    check(int'(row) == ref_bucket_row(bank, key), $sformatf(
+    check(int'(row) == ref_model::ref_bucket_row(bank, key), $sformatf(
           "stimulus: the testbench hash gives row %02x in bank %0d for the %s, the model %02x",
-          row, bank, what, ref_bucket_row(bank, key)));
+          row, bank, what, ref_model::ref_bucket_row(bank, key)));
   end
 endtask
 
@@ -304,8 +304,8 @@ task automatic revisit_add(input ref_policy_t policy, input string what,
     stashed = cpl.data[2];
     commit({"commit ", what});
   end else begin
-    $display("%s: %s, entries %0d without a tuple", what, code_text(cpl.code),
-             ref_homeless_entries(policy.selector));
+    $display("%s: %s, entries %0d without a tuple", what, ref_model::code_text(cpl.code),
+             ref_model::ref_homeless_entries(policy.selector));
     abort({"abort ", what});
   end
 endtask
@@ -363,7 +363,7 @@ task automatic revisit_round(input int unsigned fillers);
   // policy 0: A on k0 and B on k2, both in tuple 0 only
   policy = revisit_policy(0, revisit_k0, prefix_base(revisit_k0), prefix_top(revisit_k2, 32'hffff),
                           3);
-  check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 0,
+  check(ref_model::ref_entry_count(policy.selector) == 2 && ref_model::ref_homeless_entries(policy.selector) == 0,
         "stimulus: policy 0 is A and B");
   revisit_add(policy, "policy 0", stashed);
   stash_held += stashed;
@@ -388,7 +388,7 @@ task automatic revisit_round(input int unsigned fillers);
   // in tuple 0 or 1
   policy = revisit_policy(1, revisit_k1, prefix_base(revisit_k1),
                           prefix_top(revisit_k1, 32'h0002_ffff), 3);
-  check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 1,
+  check(ref_model::ref_entry_count(policy.selector) == 2 && ref_model::ref_homeless_entries(policy.selector) == 1,
         "stimulus: policy 1 is C and E");
   revisit_add(policy, "policy 1", stashed);
   stash_held += stashed;
@@ -399,7 +399,7 @@ task automatic revisit_round(input int unsigned fillers);
   revisit_add(policy, "policy 3 (D)", stashed);
   stash_held += stashed;
   $display("round with %0d fillers: %0d entries held, %0d of them in the stash", fillers,
-           ref_entries_held(), stash_held);
+           ref_model::ref_entries_held(), stash_held);
   check(stash_held == StashSlots, $sformatf(
         "setup: %0d stash entries before policy 2, the case needs a full stash", stash_held));
   revisit_lookups(3, "before policy 2");
@@ -408,12 +408,12 @@ task automatic revisit_round(input int unsigned fillers);
   // no tuple and finds the stash full, so the policy is rolled back.
   policy = revisit_policy(2, revisit_k0, prefix_base(revisit_k0),
                           prefix_top(revisit_k2, 32'h0001_ffff), 3);
-  check(ref_entry_count(policy.selector) == 2 && ref_homeless_entries(policy.selector) == 1,
+  check(ref_model::ref_entry_count(policy.selector) == 2 && ref_model::ref_homeless_entries(policy.selector) == 1,
         "stimulus: policy 2 is F and G");
   add_run(policy, cpl);
   if (stash_held == StashSlots) begin
     check(cpl.code == CODE_TABLE_FULL, $sformatf(
-          "policy 2 with G for a full stash: %s, expected TABLE_FULL", code_text(cpl.code)));
+          "policy 2 with G for a full stash: %s, expected TABLE_FULL", ref_model::code_text(cpl.code)));
   end
   cmd_expect(OP_POLICY_MODIFY, modify_args(0, 1'b0, ACTION_BYPASS, 1'b0, '0, 1'b1, 1), CODE_OK,
              "modify of policy 0 after the rollback");
@@ -428,7 +428,7 @@ task automatic revisit_round(input int unsigned fillers);
   revisit_lookups(0, "after the modify");
   stop_feeders("revisit round");
   for (int unsigned id = 0; id < RevisitStashId + 2 * StashSlots; id++) begin
-    if (!ref_is_free(id)) cmd_run(OP_POLICY_READ, id_args(id), cpl);
+    if (!ref_model::ref_is_free(id)) cmd_run(OP_POLICY_READ, id_args(id), cpl);
   end
   $display("round with %0d fillers done in cycle %0d", fillers, cycle);
 endtask

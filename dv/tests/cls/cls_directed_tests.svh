@@ -223,7 +223,7 @@ task automatic test_cross_product();
   range_of(PortWidth, 2, low, high);
   policy.selector.dst_port_lo = 16'(low);
   policy.selector.dst_port_hi = 16'(high);
-  check(ref_entry_count(policy.selector) == 258, "stimulus: 43 x 3 x 2 prefixes");
+  check(ref_model::ref_entry_count(policy.selector) == 258, "stimulus: 43 x 3 x 2 prefixes");
   expect_too_many(policy, "43 x 3 x 2 prefixes");
 
   policy = wide_policy(23, DIR_OUT, 0, ACTION_BYPASS, 1);
@@ -574,7 +574,7 @@ task automatic test_empty_commit();
     end
     if (ref_live_ids.size() != 0) begin
       id = ref_live_ids[random_below(ref_live_ids.size())];
-      if (ref_is_staged(id)) begin
+      if (ref_model::ref_is_staged(id)) begin
         cmd_run(OP_POLICY_MODIFY, modify_args(
                 id, 1, action_e'(random_below(3)), 0, '0, 1, random_below(16)), cpl);
       end
@@ -585,13 +585,13 @@ task automatic test_empty_commit();
     cmd_push(OP_COMMIT, '0);
     cmd_push(OP_NOP, '0);
     cmd_collect(cpl);
-    check(cpl.code == CODE_OK, $sformatf("round %0d: first commit %s", round, code_text(cpl.code)));
+    check(cpl.code == CODE_OK, $sformatf("round %0d: first commit %s", round, ref_model::code_text(cpl.code)));
     cmd_collect(cpl);
-    check(cpl.code == CODE_OK, $sformatf("round %0d: empty commit %s", round, code_text(cpl.code)));
+    check(cpl.code == CODE_OK, $sformatf("round %0d: empty commit %s", round, ref_model::code_text(cpl.code)));
     cmd_collect(cpl);
     read_status(status);
-    check(status[StatusEpoch] == ref_epoch() && !status[StatusBusy], $sformatf(
-          "round %0d: STATUS 0x%08x, expected EPOCH %0d and idle", round, status, ref_epoch()));
+    check(status[StatusEpoch] == ref_model::ref_epoch() && !status[StatusBusy], $sformatf(
+          "round %0d: STATUS 0x%08x, expected EPOCH %0d and idle", round, status, ref_model::ref_epoch()));
 
     // an abort with a COMMIT right behind it
     id = random_free_id(64);
@@ -669,16 +669,16 @@ task automatic test_tuple_set();
   cmd_expect(OP_TUPLE_SET, tuple_args(7, 8, 0, 0, 0, 0), CODE_OK, "tuple 7 with a /8 source");
   allow_table_full = 1'b1;
   add_run(wide_policy(2, DIR_OUT, 0, ACTION_BYPASS, 5), cpl);
-  $display("full wildcard without a tuple: %s", code_text(cpl.code));
+  $display("full wildcard without a tuple: %s", ref_model::code_text(cpl.code));
   policy = wide_policy(3, DIR_OUT, 0, ACTION_DISCARD, 1);
   policy.selector.src_port_lo = 1;
   policy.selector.src_port_hi = 65534;
   policy.selector.dst_hi = v4_top(32'hdfff_ffff);
-  check(ref_homeless_entries(policy.selector) == 90, "stimulus: 90 entries without a tuple");
+  check(ref_model::ref_homeless_entries(policy.selector) == 90, "stimulus: 90 entries without a tuple");
   add_expect(policy, CODE_TABLE_FULL, "90 entries without a tuple", cpl);
   allow_table_full = 1'b0;
   abort("abort after TABLE_FULL");
-  if (ref_batch_failed()) abort("abort again");
+  if (ref_model::ref_batch_failed()) abort("abort again");
   policy = wide_policy(4, DIR_OUT, 0, ACTION_BYPASS, 1);
   policy.selector.src_lo = v4(32'h0a00_0000);
   policy.selector.src_hi = v4_top(32'h0aff_ffff);

@@ -174,7 +174,7 @@ function automatic ref_policy_t range_policy(input int unsigned id);
         policy.selector.dst_port_hi = port;
       end
     end
-  end while (ref_entry_count(policy.selector) > MaxExpansion);
+  end while (ref_model::ref_entry_count(policy.selector) > MaxExpansion);
   return policy;
 endfunction
 
@@ -196,7 +196,7 @@ function automatic void family_rule_set(input rule_family_e family, output ref_p
   entries = 0;
   while (entries < RuleSetEntries && policies.size() < NumPolicies) begin
     policies.push_back(family_policy(family, policies.size()));
-    entries += int'(ref_entry_count(policies[$].selector));
+    entries += int'(ref_model::ref_entry_count(policies[$].selector));
   end
 endfunction
 
@@ -241,7 +241,7 @@ task automatic apply_tuple_set(input ref_policy_t policies[$],
   cls_tuple_pkg::choose_tuples(policies, {random_word(), random_word()}, set);
   foreach (set.lens[t]) begin
     $display("tuple %0d %s specificity %0d seeds %016x %016x", t, lens_text(set.lens[t]),
-             ref_specificity(set.lens[t]), set.seed[t][0], set.seed[t][1]);
+             ref_model::ref_specificity(set.lens[t]), set.seed[t][0], set.seed[t][1]);
     cmd_expect(OP_TUPLE_SET, tuple_set_args(t, set.lens[t], set.seed[t][0], set.seed[t][1]),
                CODE_OK, $sformatf("tuple %0d of the chosen set", t));
   end
@@ -277,9 +277,9 @@ function automatic void shadow_add(input ref_policy_t policy, input int unsigned
   bit fits;
   bit placed;
 
-  for (int unsigned t = 0; t < NumTuples; t++) tuples.push_back(ref_tuple(t));
+  for (int unsigned t = 0; t < NumTuples; t++) tuples.push_back(ref_model::ref_tuple(t));
   cls_tuple_pkg::try_order(tuples, order);
-  ref_expand(policy.selector, entries);
+  ref_model::ref_expand(policy.selector, entries);
   foreach (entries[k]) begin
     fits   = 1'b0;
     placed = 1'b0;
@@ -367,7 +367,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
       batch_entries = 0;
       foreach (pending[k]) begin
         held = committed_entries + batch_entries;
-        entries = int'(ref_entry_count(pending[k].selector));
+        entries = int'(ref_model::ref_entry_count(pending[k].selector));
         add_run(pending[k], cpl);
         attempts++;
         if (held < target) attempts_to_target++;
@@ -379,7 +379,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
             stash_at_first_full = stash_total() + stash_batch[StashNoTuple] +
                 stash_batch[StashGroupFull] + stash_batch[StashBuckets];
             $display("%s: first TABLE_FULL at %0d entries, policy %0d of %0d entries, %0d crowded: %s",
-                     name, held, pending[k].id, entries, ref_crowded_entries(pending[k].selector),
+                     name, held, pending[k].id, entries, ref_model::ref_crowded_entries(pending[k].selector),
                      selector_text(pending[k].selector));
           end
           full_seen = 1'b1;
@@ -389,7 +389,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
           batch_entries += entries;
           shadow_add(pending[k], cpl.data[2]);
         end else begin
-          note_error($sformatf("%s add of policy %0d: %s", name, pending[k].id, code_text(cpl.code)));
+          note_error($sformatf("%s add of policy %0d: %s", name, pending[k].id, ref_model::code_text(cpl.code)));
         end
       end
       if (!failed) break;
@@ -409,8 +409,8 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
   allow_table_full = 1'b0;
 
   held = committed_entries;
-  check(held == ref_entries_held(), $sformatf(
-        "testbench counted %0d entries, the model %0d", held, ref_entries_held()));
+  check(held == ref_model::ref_entries_held(), $sformatf(
+        "testbench counted %0d entries, the model %0d", held, ref_model::ref_entries_held()));
   $display("%s: %0d policies committed, %0d entries, %0d of %0d adds refused in %0d cycles", name,
            ref_live_ids.size(), held, rejected, attempts, cycle - started);
   $display("%s: stash %0d entries, %0d without a tuple, %0d with every group full, %0d for full buckets or the move bound",
@@ -505,7 +505,7 @@ task automatic test_cross_product_tuples();
   apply_tuple_set(policies, set);
   foreach (policies[k]) begin
     $display("policy %0d: %0d crowded entries", policies[k].id,
-             ref_crowded_entries(policies[k].selector));
+             ref_model::ref_crowded_entries(policies[k].selector));
     add_expect(policies[k], CODE_OK, $sformatf("policy %0d under the chosen tuples", policies[k].id),
                cpl);
     check(cpl.data[1] == MaxExpansion, $sformatf(

@@ -259,11 +259,11 @@ task automatic serve_push(input logic [7:0] opcode, input args_t args);
   issued.cmd.opcode = opcode_e'(opcode);
   issued.cmd.tag = next_command_tag++;
   issued.cmd.args = args;
-  issued.bound = ref_counter_floor(args[0][PolicyIdWidth-1:0]);
-  if (opcode == OP_COMMIT) ref_note_commit_push();
-  ref_sa_note_push(issued.cmd);
+  issued.bound = ref_model::ref_counter_floor(args[0][PolicyIdWidth-1:0]);
+  if (opcode == OP_COMMIT) ref_model::ref_note_commit_push();
+  ref_model::ref_sa_note_push(issued.cmd);
   commands.push_back(issued);
-  if (trace_commands) $display("cycle %0d: push %s, arguments %h", cycle, op_text(issued.cmd), args);
+  if (trace_commands) $display("cycle %0d: push %s, arguments %h", cycle, ref_model::op_text(issued.cmd), args);
   serve_write(AddrCmdPush, {issued.cmd.tag, 8'h00, opcode});
 endtask
 
@@ -301,7 +301,7 @@ task automatic serve_collect(output cpl_t cpl);
     if (entry[0][31]) break;
     if (cycle > deadline) begin
       fail_now($sformatf("no completion in %0d cycles for %s, arguments %h", command_timeout,
-                         op_text(commands[0].cmd), commands[0].cmd.args));
+                         ref_model::op_text(commands[0].cmd), commands[0].cmd.args));
     end
   end
   for (int unsigned word = 1; word < 6; word++)
@@ -314,7 +314,7 @@ task automatic serve_collect(output cpl_t cpl);
   if (entry[0][7:0] !== issued.cmd.opcode || entry[1] !== {16'h0, issued.cmd.tag} ||
       entry[0][30:24] !== 0 || entry[0][15:8] !== 0) begin
     note_error($sformatf(
-               "completion head 0x%08x 0x%08x for %s", entry[0], entry[1], op_text(issued.cmd)));
+               "completion head 0x%08x 0x%08x for %s", entry[0], entry[1], ref_model::op_text(issued.cmd)));
   end
 
   // lookups still in flight may add to any counter
@@ -325,17 +325,17 @@ task automatic serve_collect(output cpl_t cpl);
     end
   end
   if (trace_commands) begin
-    $display("cycle %0d: %s completed %s (head read in cycle %0d)", cycle, op_text(issued.cmd),
-             code_text(cpl.code), seen_cycle);
+    $display("cycle %0d: %s completed %s (head read in cycle %0d)", cycle, ref_model::op_text(issued.cmd),
+             ref_model::code_text(cpl.code), seen_cycle);
   end
-  if (!ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
+  if (!ref_model::ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
   if (issued.cmd.opcode == OP_COMMIT) tighten_versions(seen_cycle);
   if (cpl.code == CODE_TABLE_FULL) begin
     if (!allow_table_full) begin
       note_error($sformatf(
                  "TABLE_FULL far below capacity, %0d entries held: %s",
-                 ref_entries_held(),
-                 op_text(
+                 ref_model::ref_entries_held(),
+                 ref_model::op_text(
                      issued.cmd
                  )
                  ));
@@ -352,7 +352,7 @@ initial begin : bus_server
     request = bus_requests.pop_front();
     if (request.random)
       request.policy = random_policy(request.policy.id, request.budget, request.spread);
-    if (request.encode) request.args = ref_encode_add(request.policy);
+    if (request.encode) request.args = ref_model::ref_encode_add(request.policy);
     case (request.op)
       BusRead: begin
         serve_read(request.addr, data);
@@ -371,10 +371,10 @@ initial begin : bus_server
           note_error($sformatf(
                      "%s: completion %s, expected %s",
                      request.what,
-                     code_text(
+                     ref_model::code_text(
                          cpl.code
                      ),
-                     code_text(
+                     ref_model::code_text(
                          request.code
                      )
                      ));
@@ -424,7 +424,7 @@ initial begin : reset_server
     #0.4 rst_n = 1'b0;
     scoreboard_reset();
     commands.delete();
-    ref_reset();
+    ref_model::ref_reset();
     staged_words = '0;
     repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -566,7 +566,7 @@ localparam int unsigned FirstOutboundSa = 1;
 function automatic sa_handle_t outbound_sa(input int unsigned pick);
   sa_handle_t handle = '0;
   handle.index = SaIndexWidth'(FirstOutboundSa + pick % OutboundSas);
-  handle.gen = ref_sa_state(handle).gen;
+  handle.gen = ref_model::ref_sa_state(handle).gen;
   return handle;
 endfunction
 
@@ -800,10 +800,10 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
         end
       endcase
     end
-    if (ref_entry_count(policy.selector) <= budget) break;
+    if (ref_model::ref_entry_count(policy.selector) <= budget) break;
   end
   // Too many entries after every attempt: keep the top address of each range.
-  if (ref_entry_count(policy.selector) > budget) begin
+  if (ref_model::ref_entry_count(policy.selector) > budget) begin
     policy.selector.src_lo = family == FAMILY_IPV4 ? v4(v4_of(policy.selector.src_hi)) :
         policy.selector.src_hi;
     policy.selector.dst_lo = family == FAMILY_IPV4 ? v4(v4_of(policy.selector.dst_hi)) :
@@ -819,7 +819,7 @@ function automatic int unsigned random_free_id(input int unsigned limit = NumPol
   int unsigned id;
   for (int attempt = 0; attempt < 64; attempt++) begin
     id = random_below(limit);
-    if (ref_is_free(id)) return id;
+    if (ref_model::ref_is_free(id)) return id;
   end
   return NumPolicies;
 endfunction
@@ -868,7 +868,7 @@ function automatic sel_req_t random_request(input int unsigned channel);
     return req;
   end
   id = ref_live_ids[random_below(ref_live_ids.size())];
-  policy = ref_current(id);
+  policy = ref_model::ref_current(id);
   sel = policy.selector;
   // A lookup of the other family carries the policy's address bits, which must
   // not match it.

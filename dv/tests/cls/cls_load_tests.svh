@@ -24,7 +24,7 @@ function automatic void random_command(input int unsigned limit, output logic [7
   logic [63:0] high;
 
   args = '0;
-  if (ref_batch_failed() && chance(60)) begin
+  if (ref_model::ref_batch_failed() && chance(60)) begin
     opcode = chance(70) ? OP_ABORT : OP_COMMIT;
     return;
   end
@@ -40,13 +40,13 @@ function automatic void random_command(input int unsigned limit, output logic [7
       policy.selector.dst_port_lo = 16'(low);
       policy.selector.dst_port_hi = 16'(high);
     end
-    args = ref_encode_add(policy);
+    args = ref_model::ref_encode_add(policy);
   end else if (pick < 55) begin
     opcode = OP_POLICY_DELETE;
     id = random_below(limit);
     for (int attempt = 0; attempt < 16 && ref_live_ids.size() != 0; attempt++) begin
       id = ref_live_ids[random_below(ref_live_ids.size())];
-      if (ref_is_staged(id) && !added_in_batch.exists(id)) break;
+      if (ref_model::ref_is_staged(id) && !added_in_batch.exists(id)) break;
     end
     if (added_in_batch.exists(id)) opcode = OP_NOP;
     args = id_args(id);
@@ -132,13 +132,13 @@ task automatic random_policies_and_lookups(input bit spread);
     if (id == NumPolicies) continue;
     add_random(id, 16, spread, cpl, 1'b0);
     if (added % 25 == 24) begin
-      if (ref_batch_failed() || chance(20)) abort("abort a random batch");
+      if (ref_model::ref_batch_failed() || chance(20)) abort("abort a random batch");
       else commit("commit a random batch");
     end
   end
-  if (ref_batch_failed()) abort("abort the last batch");
+  if (ref_model::ref_batch_failed()) abort("abort the last batch");
   commit("commit the last batch");
-  $display("%0d policies committed, %0d entries held", ref_live_ids.size(), ref_entries_held());
+  $display("%0d policies committed, %0d entries held", ref_live_ids.size(), ref_model::ref_entries_held());
 
   random_lookups(lookups, "random lookups");
   check(matched_results > lookups / 4 && no_match_results > lookups / 20, $sformatf(
@@ -169,12 +169,12 @@ task automatic test_churn();
   start_feeders(6);
   commands_stop = 1'b0;
   random_commands(count, limit);
-  if (ref_batch_failed()) abort("abort the last failed batch");
+  if (ref_model::ref_batch_failed()) abort("abort the last failed batch");
   commit("commit the last batch");
   stop_feeders("churn traffic");
 
   $display("%0d policies live, %0d entries held, epoch %0d", ref_live_ids.size(),
-           ref_entries_held(), ref_epoch());
+           ref_model::ref_entries_held(), ref_model::ref_epoch());
   read_back_policies(limit);
   read_back_counters(limit);
 endtask
@@ -196,7 +196,7 @@ task automatic test_reset_traffic();
     add_random_policies(30, 16);
     commit("commit before reset");
     old_policies.delete();
-    foreach (ref_live_ids[k]) old_policies.push_back(ref_committed(ref_live_ids[k]));
+    foreach (ref_live_ids[k]) old_policies.push_back(ref_model::ref_committed(ref_live_ids[k]));
 
     // commands still queued and lookups in flight when the reset hits
     set_traffic(100, 60);
@@ -425,7 +425,7 @@ function automatic ref_policy_t fill_policy(input int unsigned id,
   range_of(PortWidth, entries, low, high);
   policy.selector.dst_port_lo = 16'(low) ^ 16'(random_below(16) << 12);
   policy.selector.dst_port_hi = 16'(high) ^ 16'(random_below(16) << 12);
-  if (policy.selector.dst_port_lo > policy.selector.dst_port_hi || ref_entry_count(
+  if (policy.selector.dst_port_lo > policy.selector.dst_port_hi || ref_model::ref_entry_count(
           policy.selector
       ) != entries) begin
     policy.selector.dst_port_lo = 16'(low);
@@ -487,7 +487,7 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
       batch_entries = 0;
       foreach (pending[k]) begin
         held = committed_entries + batch_entries;
-        entries = int'(ref_entry_count(pending[k].selector));
+        entries = int'(ref_model::ref_entry_count(pending[k].selector));
         add_started = cycle;
         add_run(pending[k], cpl);
         if (cycle - add_started > longest_add) longest_add = cycle - add_started;
@@ -503,7 +503,7 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
           placed.push_back(pending[k]);
           batch_entries += entries;
         end else begin
-          note_error($sformatf("fill add of policy %0d: %s", pending[k].id, code_text(cpl.code)));
+          note_error($sformatf("fill add of policy %0d: %s", pending[k].id, ref_model::code_text(cpl.code)));
         end
       end
       if (!failed) break;
@@ -520,8 +520,8 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
   allow_table_full = 1'b0;
 
   held = committed_entries;
-  check(held == ref_entries_held(), $sformatf(
-        "testbench counted %0d entries, the model %0d", held, ref_entries_held()));
+  check(held == ref_model::ref_entries_held(), $sformatf(
+        "testbench counted %0d entries, the model %0d", held, ref_model::ref_entries_held()));
   $display("fill: %0d policies committed, %0d entries, %0d of %0d adds refused in %0d cycles",
            ref_live_ids.size(), held, rejected, attempts, cycle - started);
   if (stop_percent != 0) begin

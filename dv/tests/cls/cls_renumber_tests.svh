@@ -56,9 +56,9 @@ task automatic renumber_fill(ref ref_policy_t policies[$], inout int unsigned he
           failed = 1'b1;
         end else if (cpl.code == CODE_OK) begin
           placed.push_back(pending[k]);
-          batch_entries += int'(ref_entry_count(pending[k].selector));
+          batch_entries += int'(ref_model::ref_entry_count(pending[k].selector));
         end else begin
-          note_error($sformatf("add of policy %0d: %s", pending[k].id, code_text(cpl.code)));
+          note_error($sformatf("add of policy %0d: %s", pending[k].id, ref_model::code_text(cpl.code)));
         end
       end
       if (!failed) break;
@@ -115,8 +115,8 @@ task automatic test_renumber();
     renumber_fill(policies, held);
   end
   allow_table_full = 1'b0;
-  check(held == ref_entries_held(), $sformatf(
-        "testbench counted %0d entries, the model %0d", held, ref_entries_held()));
+  check(held == ref_model::ref_entries_held(), $sformatf(
+        "testbench counted %0d entries, the model %0d", held, ref_model::ref_entries_held()));
   check(held >= target, $sformatf("filled %0d of %0d entries, target %0d", held,
                                   ExpandedEntries, target));
   figure("cls_renumber_fill", $sformatf("%.4f", real'(held) / real'(ExpandedEntries)));
@@ -125,13 +125,13 @@ task automatic test_renumber();
 
   // a few outbound policies whose lookups must move to their twins
   for (int unsigned id = 0; id < renumber_count && probes.size() < 8; id++) begin
-    if (!ref_is_free(id) && !ref_is_free(RenumberTwinId + id) &&
-        ref_committed(id).selector.dir == DIR_OUT)
+    if (!ref_model::ref_is_free(id) && !ref_model::ref_is_free(RenumberTwinId + id) &&
+        ref_model::ref_committed(id).selector.dir == DIR_OUT)
       probes.push_back(id);
   end
   check(probes.size() != 0, "no policy placed together with its twin");
   foreach (probes[k]) begin
-    expect_lookup(ChannelOut, renumber_request(ref_committed(probes[k])), REASON_MATCH, probes[k],
+    expect_lookup(ChannelOut, renumber_request(ref_model::ref_committed(probes[k])), REASON_MATCH, probes[k],
                   "before the renumbering");
   end
 
@@ -141,7 +141,7 @@ task automatic test_renumber();
   start_feeders();
   repeat (2000) @(posedge clk);
   for (int unsigned id = 0; id < renumber_count; id++) begin
-    if (ref_is_free(id)) continue;
+    if (ref_model::ref_is_free(id)) continue;
     cmd_expect(OP_POLICY_MODIFY, modify_args(id, 1'b0, ACTION_BYPASS, 1'b0, '0, 1'b1,
                                              renumbered_prio(id)), CODE_OK,
                $sformatf("renumber policy %0d", id));
@@ -158,7 +158,7 @@ task automatic test_renumber();
   check(during_commit > overlapped_before, "no lookup was in flight across the commit");
 
   foreach (probes[k]) begin
-    expect_lookup(ChannelOut, renumber_request(ref_committed(probes[k])), REASON_MATCH,
+    expect_lookup(ChannelOut, renumber_request(ref_model::ref_committed(probes[k])), REASON_MATCH,
                   RenumberTwinId + probes[k], "after the renumbering");
   end
   set_traffic(100, 90);

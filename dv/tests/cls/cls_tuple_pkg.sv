@@ -31,8 +31,8 @@ package cls_tuple_pkg;
     order.delete();
     foreach (tuples[t]) begin
       position = order.size();
-      while (position > 0 && ref_specificity(tuples[order[position-1]]) <
-             ref_specificity(tuples[t]))
+      while (position > 0 && ref_model::ref_specificity(tuples[order[position-1]]) <
+             ref_model::ref_specificity(tuples[t]))
       position--;
       order.insert(position, t);
     end
@@ -156,12 +156,12 @@ package cls_tuple_pkg;
     logic [63:0] state = seed;
     logic [63:0] used[$];
 
-    foreach (policies[k]) total += int'(ref_entry_count(policies[k].selector));
+    foreach (policies[k]) total += int'(ref_model::ref_entry_count(policies[k].selector));
     stride = total == 0 ? 1 : 1 + (total - 1) / TrialSample;
     meet = '{src_len: AddrWidth, dst_len: AddrWidth, proto_exact: 1'b1,
              src_port_len: PortWidth, dst_port_len: PortWidth};
     foreach (policies[k]) begin
-      ref_expand(policies[k].selector, expanded);
+      ref_model::ref_expand(policies[k].selector, expanded);
       foreach (expanded[e]) begin
         entries.push_back(expanded[e]);
         meet = lens_meet(meet, expanded[e].lens);
@@ -188,7 +188,7 @@ package cls_tuple_pkg;
         unplaced = trial(sample, trial_set, TrialCapacity / stride, meets);
         if (crowded < best_crowded || (crowded == best_crowded && (unplaced < best_unplaced ||
             (unplaced == best_unplaced &&
-             ref_specificity(candidates[c]) < ref_specificity(candidates[best]))))) begin
+             ref_model::ref_specificity(candidates[c]) < ref_model::ref_specificity(candidates[best]))))) begin
           best_crowded = crowded;
           best_unplaced = unplaced;
           best = c;

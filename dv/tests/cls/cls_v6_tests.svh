@@ -44,7 +44,7 @@ task automatic v6_widest_range();
   policy.selector.src_hi = top - 1;
   policy.selector.dst_lo = 1;
   policy.selector.dst_hi = top - 1;
-  check(ref_entry_count(policy.selector) == 254 * 254, "stimulus: 254 x 254 prefixes");
+  check(ref_model::ref_entry_count(policy.selector) == 254 * 254, "stimulus: 254 x 254 prefixes");
   expect_too_many(policy, "source and destination 1 to 2^128-2");
   policy.selector.dst_lo = 0;
   policy.selector.dst_hi = 2;
@@ -58,13 +58,13 @@ task automatic v6_widest_range();
 
   policy.selector.src_port_lo = 0;
   policy.selector.src_port_hi = '1;
-  check(ref_entry_count(policy.selector) == 254, "stimulus: 254 prefixes");
+  check(ref_model::ref_entry_count(policy.selector) == 254, "stimulus: 254 prefixes");
   $display("254-entry policy: %0d crowded entries under the reset tuples",
-           ref_crowded_entries(policy.selector));
+           ref_model::ref_crowded_entries(policy.selector));
   allow_table_full = 1'b1;
   add_run(policy, cpl);
   allow_table_full = 1'b0;
-  figure("cls_v6_widest_range_add", code_text(cpl.code));
+  figure("cls_v6_widest_range_add", ref_model::code_text(cpl.code));
   if (cpl.code != CODE_OK) begin
     abort("abort the 254-entry policy");
     return;

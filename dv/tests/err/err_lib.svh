@@ -245,7 +245,7 @@ function automatic ref_poison_t poison_content(input entry_t entry);
   ref_poison_t content = '0;
   ref_policy_t policy;
   if (!slot_used(entry)) return content;
-  policy = ref_current(entry.policy_id);
+  policy = ref_model::ref_current(entry.policy_id);
   content.holds_entry = 1'b1;
   content.policy = '{id: entry.policy_id, gen: policy.gen};
   content.entry = '{lens: entry.lens, key: entry.key};
@@ -285,13 +285,13 @@ function automatic void scan_tables(output int unsigned singles, output int unsi
       continue;
     end
     if (!slot_used(entry)) continue;
-    if (ref_is_free(entry.policy_id)) begin
+    if (ref_model::ref_is_free(entry.policy_id)) begin
       note_error($sformatf("%s: %s slot %0d/%0d/%0d holds an entry of free policy %0d", what,
                            in_stash ? "stash" : "bank", bank, row, slot, entry.policy_id));
       continue;
     end
     if (!cache.exists(entry.policy_id)) begin
-      ref_expand(ref_current(entry.policy_id).selector, expected);
+      ref_model::ref_expand(ref_model::ref_current(entry.policy_id).selector, expected);
       cache[entry.policy_id] = expected;
     end
     known = 1'b0;
@@ -438,9 +438,9 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
   cmd.opcode = opcode_e'(request.opcode);
   cmd.tag = err_next_tag++;
   cmd.args = request.args;
-  bound = ref_counter_floor(request.args[0][PolicyIdWidth-1:0]);
-  if (request.opcode == OP_COMMIT) ref_note_commit_push();
-  if (trace_commands) $display("cycle %0d: push %s", cycle, op_text(cmd));
+  bound = ref_model::ref_counter_floor(request.args[0][PolicyIdWidth-1:0]);
+  if (request.opcode == OP_COMMIT) ref_model::ref_note_commit_push();
+  if (trace_commands) $display("cycle %0d: push %s", cycle, ref_model::op_text(cmd));
   bus_write(ErrAddrCmdPush, {cmd.tag, 8'h00, request.opcode});
 
   deadline = cycle + ErrCommandTimeout;
@@ -460,7 +460,7 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
       continue;
     end
     if (entry[0][31]) break;
-    if (cycle > deadline) fail_now($sformatf("%s: no completion in %0d cycles", op_text(cmd),
+    if (cycle > deadline) fail_now($sformatf("%s: no completion in %0d cycles", ref_model::op_text(cmd),
                                              ErrCommandTimeout));
   end
   for (int unsigned word = 1; word < 6; word++) bus_read(ErrAddrEvqHead0 + 12'(4 * word), entry[word]);
@@ -469,7 +469,7 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
   cpl.code = code_e'(entry[0][23:16]);
   for (int unsigned word = 0; word < CplDataWords; word++) cpl.data[word] = entry[2+word];
   if (entry[0][7:0] !== cmd.opcode || entry[1] !== {16'h0, cmd.tag}) begin
-    note_error($sformatf("completion head 0x%08x 0x%08x for %s", entry[0], entry[1], op_text(cmd)));
+    note_error($sformatf("completion head 0x%08x 0x%08x for %s", entry[0], entry[1], ref_model::op_text(cmd)));
   end
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
@@ -478,18 +478,18 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
     end
   end
   if (trace_commands) begin
-    $display("cycle %0d: %s completed %s", cycle, op_text(cmd), code_text(cpl.code));
+    $display("cycle %0d: %s completed %s", cycle, ref_model::op_text(cmd), ref_model::code_text(cpl.code));
   end
-  if (!err_model_off && !err_skip_model && !ref_complete(cmd, cpl, bound, message)) begin
+  if (!err_model_off && !err_skip_model && !ref_model::ref_complete(cmd, cpl, bound, message)) begin
     note_error(message);
   end
   if (cmd.opcode == OP_COMMIT) err_tighten_versions(seen_cycle);
   if (cpl.code == CODE_TABLE_FULL && !err_allow_table_full && !err_model_off) begin
-    note_error($sformatf("%s: TABLE_FULL with %0d entries held", op_text(cmd), ref_entries_held()));
+    note_error($sformatf("%s: TABLE_FULL with %0d entries held", ref_model::op_text(cmd), ref_model::ref_entries_held()));
   end
   if (request.check_code && cpl.code !== request.code) begin
-    note_error($sformatf("%s: completion %s, expected %s", request.what, code_text(cpl.code),
-                         code_text(request.code)));
+    note_error($sformatf("%s: completion %s, expected %s", request.what, ref_model::code_text(cpl.code),
+                         ref_model::code_text(request.code)));
   end
 endtask
 
@@ -528,7 +528,7 @@ initial begin : err_reset_server
     @(posedge clk);
     #0.4 rst_n = 1'b0;
     scoreboard_reset();
-    ref_reset();
+    ref_model::ref_reset();
     err_staged = '0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
@@ -735,7 +735,7 @@ function automatic ref_policy_t small_policy(input int unsigned id);
 endfunction
 
 function automatic err_args_t policy_args(input ref_policy_t policy);
-  return ref_encode_add(policy);
+  return ref_model::ref_encode_add(policy);
 endfunction
 
 function automatic err_args_t err_id_args(input int unsigned id);
@@ -806,7 +806,7 @@ function automatic sel_req_t request_in_row(input int unsigned bank, input int u
     req.src_port = 16'(random_word());
     req.dst_port = 16'(random_word());
     req.length = 16'd100;
-    if (ref_bucket_row(bank, ref_request_key(dir, req)) == row) begin
+    if (ref_model::ref_bucket_row(bank, ref_model::ref_request_key(dir, req)) == row) begin
       found = 1'b1;
       return req;
     end
@@ -827,7 +827,7 @@ function automatic sel_req_t random_lookup(input int unsigned channel);
     req.length = 16'(random_word());
     return req;
   end
-  req = request_in(ref_current(ref_live_ids[random_below(ref_live_ids.size())]));
+  req = request_in(ref_model::ref_current(ref_live_ids[random_below(ref_live_ids.size())]));
   if (channel == ChannelIn && err_chance(50)) req.owner_valid = 1'b1;
   return req;
 endfunction
@@ -855,7 +855,7 @@ function automatic void check_hash_rows(input sel_req_t req, input logic [NumBan
                                         input string what);
   int unsigned row;
   for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-    row = ref_bucket_row(bank, ref_request_key(DIR_OUT, req));
+    row = ref_model::ref_bucket_row(bank, ref_model::ref_request_key(DIR_OUT, req));
     check(row == rows[bank], $sformatf(
           "model bucket hash gives row %02x in bank %0d for the %s, expected %02x", row, bank,
           what, rows[bank]));

@@ -39,17 +39,17 @@ task automatic load_churn();
     added.delete();
     for (int unsigned step = 0; step < 3; step++) begin
       id = random_below(load_ids);
-      if (ref_is_free(id)) begin
+      if (ref_model::ref_is_free(id)) begin
         err_command(OP_POLICY_ADD, policy_args(small_policy(id)), 1'b0, CODE_OK, "churn add", cpl);
         added[id] = 1'b1;
-      end else if (ref_is_staged(id) && !added.exists(id) && err_chance(40)) begin
+      end else if (ref_model::ref_is_staged(id) && !added.exists(id) && err_chance(40)) begin
         err_command(OP_POLICY_DELETE, err_id_args(id), 1'b0, CODE_OK, "churn delete", cpl);
-      end else if (ref_is_staged(id)) begin
+      end else if (ref_model::ref_is_staged(id)) begin
         err_command(OP_POLICY_MODIFY, err_modify_args(id, random_below(64)), 1'b0, CODE_OK,
                     "churn modify", cpl);
       end
     end
-    if (ref_batch_failed()) err_command(OP_ABORT, '0, 1'b1, CODE_OK, "churn abort", cpl);
+    if (ref_model::ref_batch_failed()) err_command(OP_ABORT, '0, 1'b1, CODE_OK, "churn abort", cpl);
     else err_command(OP_COMMIT, '0, 1'b1, CODE_OK, "churn commit", cpl);
   end
   load_churn_idle = 1'b1;
@@ -150,7 +150,7 @@ task automatic test_load();
           if (places.size() != 0) begin
             places[0] = places[random_below(places.size())];
             inject_bank(places[0].bank, places[0].row, places[0].slot, 1'b1);
-            ref_poison_slot(places[0].bank, places[0].row, places[0].slot,
+            ref_model::ref_poison_slot(places[0].bank, places[0].row, places[0].slot,
                             poison_content(places[0].entry));
             bad.push_back(places[0]);
             $display("cycle %0d: double error in %s, entry of policy %0d", cycle,

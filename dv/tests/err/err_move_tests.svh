@@ -32,7 +32,7 @@ endfunction
 
 function automatic key_t host_key(input ref_policy_t policy);
   prefix_entry_t entries[$];
-  ref_expand(policy.selector, entries);
+  ref_model::ref_expand(policy.selector, entries);
   return entries[0].key;
 endfunction
 
@@ -63,7 +63,7 @@ function automatic ref_policy_t prefix_in_row(input int unsigned id, input int u
   ref_policy_t policy;
   for (int unsigned attempt = 0; attempt < 64 * BankRows; attempt++) begin
     policy = prefix_policy(id, 4 + random_below(64), 16'(random_word()));
-    if (ref_bucket_row(bank, host_key(policy)) == row) return policy;
+    if (ref_model::ref_bucket_row(bank, host_key(policy)) == row) return policy;
   end
   note_error("no key found for the row");
   return policy;
@@ -71,8 +71,8 @@ endfunction
 
 function automatic err_args_t move_tuple_args(input int unsigned tuple, input lens_t lens);
   err_args_t args = '0;
-  logic [SeedWidth-1:0] seed0 = ref_reset_seed(2 * tuple);
-  logic [SeedWidth-1:0] seed1 = ref_reset_seed(2 * tuple + 1);
+  logic [SeedWidth-1:0] seed0 = ref_model::ref_reset_seed(2 * tuple);
+  logic [SeedWidth-1:0] seed1 = ref_model::ref_reset_seed(2 * tuple + 1);
   args[0] = 32'(tuple);
   args[1] = {lens.proto_exact, 2'b0, 5'(lens.dst_port_len), 3'b0, 5'(lens.src_port_len),
              8'(lens.dst_len), 8'(lens.src_len)};
@@ -103,8 +103,8 @@ task automatic setup_move(output ref_policy_t newcomer, output ref_policy_t fill
   newcomer = prefix_policy(200, 3, 16'(random_word()));
   newcomer.prio = 10;
   key = host_key(newcomer);
-  rows[0] = ref_bucket_row(0, key);
-  rows[1] = ref_bucket_row(1, key);
+  rows[0] = ref_model::ref_bucket_row(0, key);
+  rows[1] = ref_model::ref_bucket_row(1, key);
   fillers.delete();
 
   // Policies with one key share both its buckets and each takes the less full one, so
@@ -123,7 +123,7 @@ task automatic setup_move(output ref_policy_t newcomer, output ref_policy_t fill
     end
     if (trace_commands) begin
       $display("filler %0d rows %0d %0d, buckets hold %0d %0d", id,
-               ref_bucket_row(0, host_key(filler)), ref_bucket_row(1, host_key(filler)),
+               ref_model::ref_bucket_row(0, host_key(filler)), ref_model::ref_bucket_row(1, host_key(filler)),
                used_slots(0, rows[0]), used_slots(1, rows[1]));
     end
   end
@@ -235,7 +235,7 @@ task automatic test_move();
         note_error($sformatf("uncorrectable word in %s after a move from %s to %s",
                              place_text(bad[k]), place_text(source), place_text(target)));
       end
-      ref_poison_slot(bad[k].bank, bad[k].row, bad[k].slot, poison_content(source.entry));
+      ref_model::ref_poison_slot(bad[k].bank, bad[k].row, bad[k].slot, poison_content(source.entry));
     end
     find_entries(fillers[moved].id, end_places);
     $display("after the add: %0d uncorrectable words%s, the moving entry readable in %0d places%s",

@@ -278,7 +278,7 @@ task automatic test_sa_hash();
   expect_verdict(other, 1, VERDICT_ERROR, "check of an absent key sharing the bad bucket");
   err_command(OP_SA_ADD, inbound_args(11, other), 1'b0, CODE_OK, "add into the bad bucket", cpl);
   check(cpl.code != CODE_OK, "SA_ADD of a key whose bucket holds an uncorrectable slot was taken");
-  $display("SA_ADD into the bad bucket completed %s", code_text(cpl.code));
+  $display("SA_ADD into the bad bucket completed %s", ref_model::code_text(cpl.code));
 
   // a key with neither bucket bad is not affected
   do begin

@@ -190,7 +190,7 @@ task automatic check_error_log(input string what, output int unsigned level,
     $display("%s: log entry %0d table %0d address 0x%08x count %0d", what, entry,
              info[entry][19:16], address[entry], info[entry][15:0]);
   end
-  message = ref_log_compare(level, info, address);
+  message = ref_model::ref_log_compare(level, info, address);
   if (message != "") note_error({what, ": ", message});
   for (int unsigned entry = 0; entry < level && entry < 16; entry++) begin
     events = 0;
@@ -230,7 +230,7 @@ task automatic clear_log();
   request.addr = ErrAddrLogClear;
   request.data = 0;
   err_bus_call(request, ticket);
-  ref_log_clear();
+  ref_model::ref_log_clear();
   ecc_event_words.delete();
 endtask
 

@@ -161,14 +161,14 @@ function automatic void expect_target_report(input table_e table_id);
   int unsigned row = target_row(table_id);
   if (table_id == TABLE_SAD) begin
     for (int unsigned copy = 0; copy < 2; copy++) begin
-      ref_log_report(table_id, table_address(table_id, row, target_sad_slot, copy), 1'b1);
+      ref_model::ref_log_report(table_id, table_address(table_id, row, target_sad_slot, copy), 1'b1);
     end
   end else begin
-    ref_log_report(table_id, table_address(table_id, row), !reported_at_once(table_id));
+    ref_model::ref_log_report(table_id, table_address(table_id, row), !reported_at_once(table_id));
   end
   // A replica rebuilt from a bad state row stays uncorrectable, and a check then finds it.
   if (table_id == TABLE_SA_MASTER) begin
-    ref_log_report(TABLE_SA_REPLICA, table_address(TABLE_SA_REPLICA, row), 1'b1);
+    ref_model::ref_log_report(TABLE_SA_REPLICA, table_address(TABLE_SA_REPLICA, row), 1'b1);
   end
 endfunction
 
@@ -178,7 +178,7 @@ endfunction
 
 // The double error and the outcomes that follow it right away, with the traffic quiet
 task automatic table_double(input table_e table_id);
-  ref_policy_t policy = ref_current(StablePolicy);
+  ref_policy_t policy = ref_model::ref_current(StablePolicy);
   cpl_t cpl;
   verdict_e verdict;
   sa_res_t res;
@@ -189,19 +189,19 @@ task automatic table_double(input table_e table_id);
   expect_target_report(table_id);
   case (table_id)
     TABLE_ACTION: begin
-      ref_poison_action(StablePolicy);
+      ref_model::ref_poison_action(StablePolicy);
       expect_ecc(channel_of(policy), request_in(policy), 1'b1, "lookup of the bad action row");
       expect_command(OP_POLICY_READ, err_id_args(StablePolicy), CODE_ECC_ERROR, "POLICY_READ");
     end
     TABLE_COUNTER: begin
-      ref_poison_counter(StablePolicy);
+      ref_model::ref_poison_counter(StablePolicy);
       for (int unsigned k = 0; k < 4; k++) begin
         expect_ecc(channel_of(policy), request_in(policy), 1'b0, "lookup with a bad counter");
       end
       expect_command(OP_COUNTER_READ, err_id_args(StablePolicy), CODE_ECC_ERROR, "COUNTER_READ");
     end
     TABLE_DESCRIPTOR: begin
-      ref_poison_descriptor(StablePolicy);
+      ref_model::ref_poison_descriptor(StablePolicy);
       expect_ecc(channel_of(policy), request_in(policy), 1'b0, "lookup with a bad descriptor");
       expect_command(OP_POLICY_DELETE, err_id_args(StablePolicy), CODE_ECC_ERROR, "POLICY_DELETE");
       expect_command(OP_ABORT, '0, CODE_OK, "ABORT");
@@ -238,7 +238,7 @@ task automatic table_double(input table_e table_id);
       err_command(OP_SA_READ, handle_args(target_sa, 1'b0), 1'b0, CODE_OK, "SA_READ", cpl);
       err_skip_model = 1'b0;
       $display("bad limits word: commit %s, check %s, SA_READ %s", status.name(),
-               sa_result_text(res), code_text(cpl.code));
+               sa_result_text(res), ref_model::code_text(cpl.code));
     end
   endcase
 endtask
@@ -284,7 +284,7 @@ task automatic test_table(input table_e table_id);
   table_resume();
   if (table_id == TABLE_SA_REPLICA) wait_replica_repair();
   wait_event(table_id, ErrScrubWait, "double error", target_events(table_id));
-  ref_log_require(table_id);
+  ref_model::ref_log_require(table_id);
   repeat (2000) @(posedge clk);
   table_traffic_stop();
   expect_log("at the end");
@@ -309,8 +309,8 @@ task automatic test_hot_slot();
   add_policies(0, 24);
   wait_idle();
   inject_stash(StashSlots - 1, 1'b1);
-  ref_poison_stash(StashSlots - 1, '0);
-  ref_log_report(TABLE_STASH, StashSlots - 1);
+  ref_model::ref_poison_stash(StashSlots - 1, '0);
+  ref_model::ref_log_report(TABLE_STASH, StashSlots - 1);
   $display("cycle %0d: double error in stash slot %0d", cycle, StashSlots - 1);
 
   // No bus access during the flood, so nothing is popped.
@@ -370,7 +370,7 @@ task automatic test_counter_hot();
   wait_idle();
   ob_driver.valid_percent = 100;
   ob_sink.ready_percent = 100;
-  req = request_in(ref_current(StablePolicy));
+  req = request_in(ref_model::ref_current(StablePolicy));
   fork
     for (int unsigned k = 0; k < 6000; k++) begin
       while (ob_driver.backlog() >= 4 || hot_pause) @(posedge clk);
@@ -400,8 +400,8 @@ task automatic test_counter_hot();
         if (!seen) $display("cycle %0d: flip after a gap of %0d cycles not reported", cycle, 4 * attempt);
       end
       if (!seen) note_error("no flip of the counter row was reported, with gaps of up to 76 cycles");
-      ref_poison_counter(StablePolicy);
-      ref_log_report(TABLE_COUNTER, table_address(TABLE_COUNTER, StablePolicy));
+      ref_model::ref_poison_counter(StablePolicy);
+      ref_model::ref_log_report(TABLE_COUNTER, table_address(TABLE_COUNTER, StablePolicy));
       $display("cycle %0d: double error in the counter row of policy %0d", cycle, StablePolicy);
     end
   join
@@ -482,9 +482,9 @@ task automatic test_scrub_race();
                                   doubles));
     foreach (ref_live_ids[k]) begin
       find_entries(ref_live_ids[k], found);
-      check(found.size() == ref_entry_count(ref_current(ref_live_ids[k]).selector), $sformatf(
+      check(found.size() == ref_model::ref_entry_count(ref_model::ref_current(ref_live_ids[k]).selector), $sformatf(
             "round %0d: policy %0d has %0d entries in the tables, expected %0d", round,
-            ref_live_ids[k], found.size(), ref_entry_count(ref_current(ref_live_ids[k]).selector)));
+            ref_live_ids[k], found.size(), ref_model::ref_entry_count(ref_model::ref_current(ref_live_ids[k]).selector)));
     end
     load_resume();
   end

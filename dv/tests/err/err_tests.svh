@@ -13,13 +13,13 @@ task automatic poison_bank_entry(input int unsigned id, output err_place_t place
   if (places.size() == 0) fail_now($sformatf("policy %0d has no bank entry", id));
   place = places[random_below(places.size())];
   inject_bank(place.bank, place.row, place.slot, 1'b1);
-  ref_poison_slot(place.bank, place.row, place.slot, poison_content(place.entry));
+  ref_model::ref_poison_slot(place.bank, place.row, place.slot, poison_content(place.entry));
   $display("cycle %0d: double error in %s, entry of policy %0d", cycle, place_text(place), id);
 endtask
 
 // lookups of the entry in the bad slot and of other keys of its rows
 task automatic check_bucket_lookups(input err_place_t place, input string what);
-  ref_policy_t policy = ref_current(place.entry.policy_id);
+  ref_policy_t policy = ref_model::ref_current(place.entry.policy_id);
   sel_req_t req;
   bit found;
   for (int unsigned round = 0; round < 4; round++) begin
@@ -55,9 +55,9 @@ task automatic test_single_bank();
   foreach (ref_live_ids[k]) begin
     err_place_t found[$];
     find_entries(ref_live_ids[k], found);
-    check(found.size() == ref_entry_count(ref_current(ref_live_ids[k]).selector), $sformatf(
+    check(found.size() == ref_model::ref_entry_count(ref_model::ref_current(ref_live_ids[k]).selector), $sformatf(
           "policy %0d: %0d entries found in the tables, it has %0d", ref_live_ids[k],
-          found.size(), ref_entry_count(ref_current(ref_live_ids[k]).selector)));
+          found.size(), ref_model::ref_entry_count(ref_model::ref_current(ref_live_ids[k]).selector)));
     places = {places, found};
   end
   foreach (places[p]) begin
@@ -205,7 +205,7 @@ task automatic test_delete_modify();
     if (id == victim) continue;
     err_command(OP_POLICY_MODIFY, err_modify_args(id, 30 + id), 1'b0, CODE_OK, "modify", cpl);
   end
-  if (ref_batch_failed()) expect_command(OP_ABORT, '0, CODE_OK, "abort");
+  if (ref_model::ref_batch_failed()) expect_command(OP_ABORT, '0, CODE_OK, "abort");
   else expect_command(OP_COMMIT, '0, CODE_OK, "commit of the modifies");
   random_lookups(800);
   err_drain("after the modifies");
@@ -253,7 +253,7 @@ task automatic test_double_stash();
 
   // an empty stash slot: every lookup reads it
   inject_stash(empty_slot, 1'b1);
-  ref_poison_stash(empty_slot, '0);
+  ref_model::ref_poison_stash(empty_slot, '0);
   for (int unsigned round = 0; round < 6; round++) begin
     expect_ecc(round % 2, random_lookup(round % 2), 1'b1, "lookup with a bad empty stash slot");
   end
@@ -272,7 +272,7 @@ task automatic test_double_stash();
 
   // a used stash slot, then its clear loses the entry
   inject_stash(used_slot, 1'b1);
-  ref_poison_stash(used_slot, poison_content(lost));
+  ref_model::ref_poison_stash(used_slot, poison_content(lost));
   req = request_for_entry(policy, lost);
   expect_ecc(ChannelOut, req, 1'b1, "lookup of the bad stash entry");
   random_lookups(400);
@@ -294,12 +294,12 @@ task automatic test_double_action();
   add_policies(0, 16);
   victim = random_below(16);
   inject_action(victim, 1'b1);
-  ref_poison_action(victim);
+  ref_model::ref_poison_action(victim);
   $display("cycle %0d: double error in the action row of policy %0d", cycle, victim);
 
   for (int unsigned round = 0; round < 8; round++) begin
-    req = request_in(ref_current(victim));
-    err_lookup(channel_of(ref_current(victim)), req, res);
+    req = request_in(ref_model::ref_current(victim));
+    err_lookup(channel_of(ref_model::ref_current(victim)), req, res);
   end
   random_lookups(1000);
   err_drain("bad action row");
@@ -342,7 +342,7 @@ task automatic test_slot_clear();
   end
 
   // software re-adds the policy under a new id, then clears the slot
-  copy = ref_current(victim);
+  copy = ref_model::ref_current(victim);
   copy.id = 100;
   expect_command(OP_POLICY_ADD, policy_args(copy), CODE_OK, "re-add");
   expect_command(OP_COMMIT, '0, CODE_OK, "commit of the re-add");
@@ -355,7 +355,7 @@ task automatic test_slot_clear();
   end
   expect_command(OP_SLOT_CLEAR, clear_args(1'b0, place.bank, place.row, place.slot), CODE_NOT_POISONED,
                  "second clear of the slot");
-  req = request_for_entry(ref_current(victim), place.entry);
+  req = request_for_entry(ref_model::ref_current(victim), place.entry);
   err_lookup(channel_of(copy), req, res);
   check(res.reason != REASON_ECC, "lookup of the cleared slot still ECC");
   expect_command(OP_POLICY_DELETE, err_id_args(victim), CODE_OK, "delete of the lost policy");

@@ -78,7 +78,7 @@ function automatic void sample_lookups(input int unsigned channel, input logic r
       lookup.res = res;
       lookup.result_cycle = cycle;
       lookups_unverified[channel].push_back(lookup);
-      ref_count_result(res, lookup.req.length);
+      ref_model::ref_count_result(res, lookup.req.length);
       if (measure_lookups && channel == ChannelOut && res.action == ACTION_PROTECT) begin
         measured_allocations++;
       end
@@ -113,8 +113,8 @@ function automatic void verify_lookups();
       found = 1'b0;
       first_expected = '0;
       for (int unsigned version = lookup.oldest; version <= lookup.newest && !found; version++) begin
-        if (!ref_have_version(version)) continue;
-        found = ref_sa_outbound_match(dir_e'(channel), ref_classify(version, dir_e'(channel),
+        if (!ref_model::ref_have_version(version)) continue;
+        found = ref_model::ref_sa_outbound_match(dir_e'(channel), ref_model::ref_classify(version, dir_e'(channel),
                                                                     lookup.req), lookup.res,
                                       lookup.req.length, lookup.accept_cycle, expected);
         if (version == lookup.oldest) first_expected = expected;
@@ -165,7 +165,7 @@ always @(negedge clk) begin
             lookups_unverified[channel][0].oldest < oldest)
           oldest = lookups_unverified[channel][0].oldest;
       end
-      ref_prune(oldest);
+      ref_model::ref_prune(oldest);
     end
   end
 end
@@ -367,14 +367,14 @@ task automatic serve_push(input logic [7:0] opcode, input args_t args);
   issued.cmd.opcode = opcode_e'(opcode);
   issued.cmd.tag = next_command_tag++;
   issued.cmd.args = args;
-  issued.bound = ref_counter_floor(args[0][PolicyIdWidth-1:0]);
-  if (opcode == OP_COMMIT) ref_note_commit_push();
-  ref_sa_clock(cycle);
-  ref_sa_note_push(issued.cmd);
+  issued.bound = ref_model::ref_counter_floor(args[0][PolicyIdWidth-1:0]);
+  if (opcode == OP_COMMIT) ref_model::ref_note_commit_push();
+  ref_model::ref_sa_clock(cycle);
+  ref_model::ref_sa_note_push(issued.cmd);
   commands.push_back(issued);
   if (trace_commands) begin
     $display("cycle %0d: push %s args %08x %08x limits %0d %0d %0d %0d %0d %0d", cycle,
-             op_text(issued.cmd), args[0], args[1], {args[9], args[8]}, {args[11], args[10]},
+             ref_model::op_text(issued.cmd), args[0], args[1], {args[9], args[8]}, {args[11], args[10]},
              {args[13], args[12]}, {args[15], args[14]}, {args[17], args[16]},
              {args[19], args[18]});
   end
@@ -392,10 +392,10 @@ task automatic take_event(input logic [5:0][31:0] entry);
   if (!(event_entry.kind inside {EVENT_SA_SOFT_LIMIT, EVENT_SA_HARD_LIMIT, EVENT_SA_SEQ_EXHAUSTED})) begin
     note_error($sformatf("unexpected event 0x%08x data 0x%08x", entry[0], entry[2]));
   end
-  if (trace_commands) $display("cycle %0d: event %s", cycle, event_text(event_entry));
+  if (trace_commands) $display("cycle %0d: event %s", cycle, ref_model::event_text(event_entry));
   event_entries++;
   events_read.push_back(event_entry);
-  ref_sa_event_seen(event_entry);
+  ref_model::ref_sa_event_seen(event_entry);
 endtask
 
 // Reads the head. An event is taken and popped, a completion is left in place.
@@ -453,7 +453,7 @@ task automatic serve_collect(output cpl_t cpl);
   if (entry[0][7:0] !== issued.cmd.opcode || entry[1] !== {16'h0, issued.cmd.tag} ||
       entry[0][30:24] !== 0 || entry[0][15:8] !== 0) begin
     note_error($sformatf(
-               "completion head 0x%08x 0x%08x for %s", entry[0], entry[1], op_text(issued.cmd)));
+               "completion head 0x%08x 0x%08x for %s", entry[0], entry[1], ref_model::op_text(issued.cmd)));
   end
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < lookups_in_flight[channel].size(); k++) begin
@@ -462,11 +462,11 @@ task automatic serve_collect(output cpl_t cpl);
     end
   end
   if (trace_commands) begin
-    $display("cycle %0d: %s completed %s data %08x %08x %08x %08x", cycle, op_text(issued.cmd),
-             code_text(cpl.code), cpl.data[0], cpl.data[1], cpl.data[2], cpl.data[3]);
+    $display("cycle %0d: %s completed %s data %08x %08x %08x %08x", cycle, ref_model::op_text(issued.cmd),
+             ref_model::code_text(cpl.code), cpl.data[0], cpl.data[1], cpl.data[2], cpl.data[3]);
   end
-  ref_sa_clock(cycle);
-  if (!ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
+  ref_model::ref_sa_clock(cycle);
+  if (!ref_model::ref_complete(issued.cmd, cpl, issued.bound, message)) note_error(message);
   if (issued.cmd.opcode == OP_COMMIT) tighten_versions(seen_cycle);
 endtask
 
@@ -493,8 +493,8 @@ initial begin : bus_server
         serve_push(request.opcode, request.args);
         serve_collect(cpl);
         if (request.check_code && cpl.code !== request.code) begin
-          note_error($sformatf("%s: completion %s, expected %s", request.what, code_text(cpl.code),
-                               code_text(request.code)));
+          note_error($sformatf("%s: completion %s, expected %s", request.what, ref_model::code_text(cpl.code),
+                               ref_model::code_text(request.code)));
         end
         bus_completions[request.ticket] = cpl;
       end
@@ -625,7 +625,7 @@ initial begin : reset_server
     lookups_reset();
     sa_scoreboard_reset();
     commands.delete();
-    ref_reset();
+    ref_model::ref_reset();
     staged_words = '0;
     repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -760,7 +760,7 @@ function automatic ref_policy_t protect_policy(input int unsigned id, input int 
 endfunction
 
 task automatic add_policy(input ref_policy_t policy, input code_e code, input string what);
-  cmd_expect(OP_POLICY_ADD, ref_encode_add(policy), code, what);
+  cmd_expect(OP_POLICY_ADD, ref_model::ref_encode_add(policy), code, what);
 endtask
 
 task automatic commit_policies(input string what);
@@ -817,7 +817,7 @@ task automatic settle_events(input int unsigned limit = 4000);
   longint unsigned deadline = cycle + limit;
   forever begin
     read_events();
-    if (ref_sa_events_owed() == 0 || cycle > deadline) break;
+    if (ref_model::ref_sa_events_owed() == 0 || cycle > deadline) break;
     repeat (200) @(posedge clk);
   end
 endtask
@@ -826,9 +826,9 @@ task automatic sa_finish();
   string text;
   drain("end of test");
   settle_events();
-  text = ref_sa_events_owed_text();
+  text = ref_model::ref_sa_events_owed_text();
   if (text != "") note_error({"limit events never posted: ", text});
-  text = ref_sa_events_unexpected();
+  text = ref_model::ref_sa_events_unexpected();
   if (text != "") note_error({"events posted that the model did not raise or raised once: ", text});
   if (crypto.errors != 0) note_error({"crypto engine: ", crypto.first_error});
   $display(
