@@ -92,7 +92,7 @@ Mutants
      - killed
    * - m003
      - r2p
-     - ``rtl/r2p/sme_r2p.sv:197``
+     - ``rtl/r2p/sme_r2p.sv:196``
      - control
      - ``field_start_q <= (state_q == StateIdle) && start_i;``
      - ``field_start_q <= (state_q == StateIdle) || start_i;``
@@ -194,14 +194,6 @@ Mutants
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
      - ``test-csr``
      - killed
-   * - m016
-     - r2p
-     - ``rtl/r2p/sme_r2p.sv:290``
-     - data
-     - ``src_port_index_q <= src_port_wrap ? '0 : src_port_index_q + 1'b1;``
-     - ``src_port_index_q <= src_port_wrap ? src_port_index_q + 1'b1 : '0;``
-     - ``test-r2p``
-     - killed
    * - m017
      - ins
      - ``rtl/ins/sme_ins.sv:327``
@@ -266,14 +258,6 @@ Mutants
      - ``finish      = 1'b0;``
      - ``test-ins``
      - killed
-   * - m025
-     - r2p
-     - ``rtl/r2p/sme_r2p.sv:277``
-     - data
-     - ``issued_all_q     <= 1'b0;``
-     - ``issued_all_q     <= 1'b1;``
-     - ``test-r2p``
-     - waived: issued_all_q is cleared in the Count state, which always precedes Emit, the only state that reads it, so the reset value is never observed (read, not proved)
    * - m026
      - tss
      - ``rtl/tss/sme_tss_stash.sv:51``

@@ -2,10 +2,10 @@
 
 `include "sme_assert.svh"
 
-// A selector's four ranges are turned into their prefix covers in parallel, one prefix per
-// cycle per field, and held in flop buffers. We then count the cross product and report it
-// once. A product above MaxExpansion is refused and nothing is emitted. Otherwise the product is
-// emitted one entry per accepted cycle, source outermost and destination port innermost.
+// A selector's four ranges are turned into prefix covers by four field walkers, which first
+// count their covers from two bit masks each. We multiply the counts and report the product
+// once, and a product above MaxExpansion is refused with nothing emitted. Otherwise the walkers
+// step like an odometer, destination port fastest, and each accepted entry moves them by one.
 module sme_r2p
   import sme_pkg::*;
 (
@@ -54,57 +54,52 @@ module sme_r2p
     return (product > ProductWidth'(MaxExpansion)) ? CountSaturated : count_t'(product);
   endfunction
 
-  state_e                             state_q;
-  state_e                             state_d;
-  selector_t                          selector_q;
-  logic                               field_start_q;
+  state_e                         state_q;
+  state_e                         state_d;
+  selector_t                      selector_q;
+  logic                           field_start_q;
 
-  // field buffers
-  logic                               src_done;
-  logic                               dst_done;
-  logic                               src_port_done;
-  logic                               dst_port_done;
-  logic                               fields_done;
-  logic          [AddrCountWidth-1:0] src_count;
-  logic          [AddrCountWidth-1:0] dst_count;
-  logic          [PortCountWidth-1:0] src_port_count;
-  logic          [PortCountWidth-1:0] dst_port_count;
-  logic          [     AddrWidth-1:0] src_prefix;
-  logic          [     AddrWidth-1:0] dst_prefix;
-  logic          [     PortWidth-1:0] src_port_prefix;
-  logic          [     PortWidth-1:0] dst_port_prefix;
-  logic          [  AddrLenWidth-1:0] src_len;
-  logic          [  AddrLenWidth-1:0] dst_len;
-  logic          [  PortLenWidth-1:0] src_port_len;
-  logic          [  PortLenWidth-1:0] dst_port_len;
+  // field walkers
+  logic                           src_done;
+  logic                           dst_done;
+  logic                           src_port_done;
+  logic                           dst_port_done;
+  logic                           fields_done;
+  logic      [AddrCountWidth-1:0] src_count;
+  logic      [AddrCountWidth-1:0] dst_count;
+  logic      [PortCountWidth-1:0] src_port_count;
+  logic      [PortCountWidth-1:0] dst_port_count;
+  logic                           src_step;
+  logic                           dst_step;
+  logic                           src_port_step;
+  logic                           dst_port_step;
+  logic      [     AddrWidth-1:0] src_prefix;
+  logic      [     AddrWidth-1:0] dst_prefix;
+  logic      [     PortWidth-1:0] src_port_prefix;
+  logic      [     PortWidth-1:0] dst_port_prefix;
+  logic      [  AddrLenWidth-1:0] src_len;
+  logic      [  AddrLenWidth-1:0] dst_len;
+  logic      [  PortLenWidth-1:0] src_port_len;
+  logic      [  PortLenWidth-1:0] dst_port_len;
+  logic                           src_last;
+  logic                           dst_last;
+  logic                           src_port_last;
+  logic                           dst_port_last;
 
   // count
-  count_t                             addr_pair_q;
-  count_t                             port_pair_q;
-  logic          [  ProductWidth-1:0] total;
-  logic                               count_valid_q;
-  count_t                             count_q;
-  logic                               too_many_q;
+  count_t                         addr_pair_q;
+  count_t                         port_pair_q;
+  logic      [  ProductWidth-1:0] total;
+  logic                           count_valid_q;
+  count_t                         count_q;
+  logic                           too_many_q;
 
   // emission
-  logic          [AddrCountWidth-1:0] src_index_q;
-  logic          [AddrCountWidth-1:0] dst_index_q;
-  logic          [PortCountWidth-1:0] src_port_index_q;
-  logic          [PortCountWidth-1:0] dst_port_index_q;
-  logic          [AddrCountWidth-1:0] src_last_q;
-  logic          [AddrCountWidth-1:0] dst_last_q;
-  logic          [PortCountWidth-1:0] src_port_last_q;
-  logic          [PortCountWidth-1:0] dst_port_last_q;
-  logic                               src_wrap;
-  logic                               dst_wrap;
-  logic                               src_port_wrap;
-  logic                               dst_port_wrap;
-  logic                               issue;
-  logic                               issued_all_q;
-  logic                               entry_valid_q;
-  logic                               entry_last_q;
-  prefix_entry_t                      entry_d;
-  prefix_entry_t                      entry_q;
+  logic                           entry_valid_q;
+  logic                           load;
+  logic                           accept;
+  logic                           all_last;
+  logic                           advance;
 
   // ---------------------------------------------------------------------------
   // Prefix covers
@@ -113,61 +108,65 @@ module sme_r2p
   sme_r2p_field #(
       .Width(AddrWidth)
   ) u_src (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (field_start_q),
-      .lo_i         (selector_q.src_lo),
-      .hi_i         (selector_q.src_hi),
-      .done_o       (src_done),
-      .count_o      (src_count),
-      .read_index_i (src_index_q),
-      .read_prefix_o(src_prefix),
-      .read_len_o   (src_len)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (field_start_q),
+      .lo_i    (selector_q.src_lo),
+      .hi_i    (selector_q.src_hi),
+      .done_o  (src_done),
+      .count_o (src_count),
+      .step_i  (src_step),
+      .prefix_o(src_prefix),
+      .len_o   (src_len),
+      .last_o  (src_last)
   );
 
   sme_r2p_field #(
       .Width(AddrWidth)
   ) u_dst (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (field_start_q),
-      .lo_i         (selector_q.dst_lo),
-      .hi_i         (selector_q.dst_hi),
-      .done_o       (dst_done),
-      .count_o      (dst_count),
-      .read_index_i (dst_index_q),
-      .read_prefix_o(dst_prefix),
-      .read_len_o   (dst_len)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (field_start_q),
+      .lo_i    (selector_q.dst_lo),
+      .hi_i    (selector_q.dst_hi),
+      .done_o  (dst_done),
+      .count_o (dst_count),
+      .step_i  (dst_step),
+      .prefix_o(dst_prefix),
+      .len_o   (dst_len),
+      .last_o  (dst_last)
   );
 
   sme_r2p_field #(
       .Width(PortWidth)
   ) u_src_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (field_start_q),
-      .lo_i         (selector_q.src_port_lo),
-      .hi_i         (selector_q.src_port_hi),
-      .done_o       (src_port_done),
-      .count_o      (src_port_count),
-      .read_index_i (src_port_index_q),
-      .read_prefix_o(src_port_prefix),
-      .read_len_o   (src_port_len)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (field_start_q),
+      .lo_i    (selector_q.src_port_lo),
+      .hi_i    (selector_q.src_port_hi),
+      .done_o  (src_port_done),
+      .count_o (src_port_count),
+      .step_i  (src_port_step),
+      .prefix_o(src_port_prefix),
+      .len_o   (src_port_len),
+      .last_o  (src_port_last)
   );
 
   sme_r2p_field #(
       .Width(PortWidth)
   ) u_dst_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (field_start_q),
-      .lo_i         (selector_q.dst_port_lo),
-      .hi_i         (selector_q.dst_port_hi),
-      .done_o       (dst_port_done),
-      .count_o      (dst_port_count),
-      .read_index_i (dst_port_index_q),
-      .read_prefix_o(dst_port_prefix),
-      .read_len_o   (dst_port_len)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (field_start_q),
+      .lo_i    (selector_q.dst_port_lo),
+      .hi_i    (selector_q.dst_port_hi),
+      .done_o  (dst_port_done),
+      .count_o (dst_port_count),
+      .step_i  (dst_port_step),
+      .prefix_o(dst_port_prefix),
+      .len_o   (dst_port_len),
+      .last_o  (dst_port_last)
   );
 
   // a field's done is stale in the cycle its start is applied
@@ -183,7 +182,7 @@ module sme_r2p
       StateIdle:   if (start_i) state_d = StateExpand;
       StateExpand: if (fields_done) state_d = StateCount;
       StateCount:  state_d = (total > ProductWidth'(MaxExpansion)) ? StateIdle : StateEmit;
-      StateEmit:   if (entry_valid_q && entry_ready_i && entry_last_q) state_d = StateIdle;
+      StateEmit:   if (accept && all_last) state_d = StateIdle;
       default:     state_d = StateIdle;
     endcase
   end
@@ -216,10 +215,6 @@ module sme_r2p
     if (state_q == StateExpand && fields_done) begin
       addr_pair_q <= saturate_addr(AddrPairWidth'(src_count) * AddrPairWidth'(dst_count));
       port_pair_q <= saturate_port(PortPairWidth'(src_port_count) * PortPairWidth'(dst_port_count));
-      src_last_q <= src_count - 1'b1;
-      dst_last_q <= dst_count - 1'b1;
-      src_port_last_q <= src_port_count - 1'b1;
-      dst_port_last_q <= dst_port_count - 1'b1;
     end
 
     if (state_q == StateCount) begin
@@ -237,85 +232,54 @@ module sme_r2p
   end
 
   assign count_valid_o = count_valid_q;
-  assign count_o = count_q;
-  assign too_many_o = too_many_q;
+  assign count_o       = count_q;
+  assign too_many_o    = too_many_q;
 
   // ---------------------------------------------------------------------------
-  // Emission: an odometer over the four buffers, destination port fastest
+  // Emission: the walkers hold the entry on offer, destination port fastest
   // ---------------------------------------------------------------------------
 
-  assign dst_port_wrap = (dst_port_index_q == dst_port_last_q);
-  assign src_port_wrap = (src_port_index_q == src_port_last_q);
-  assign dst_wrap = (dst_index_q == dst_last_q);
-  assign src_wrap = (src_index_q == src_last_q);
+  // Every walker stands on its last prefix after the count, so the load in the first cycle of
+  // StateEmit steps all four to their first prefixes.
+  assign load          = (state_q == StateEmit) && !entry_valid_q;
+  assign accept        = entry_valid_q && entry_ready_i;
+  assign all_last      = src_last && dst_last && src_port_last && dst_port_last;
+  assign advance       = accept && !all_last;
 
-  assign issue = (state_q == StateEmit) && !issued_all_q && (!entry_valid_q || entry_ready_i);
-
-  always_comb begin
-    entry_d                   = '0;
-    entry_d.key.dir           = selector_q.dir;
-    entry_d.key.vrf           = selector_q.vrf;
-    entry_d.key.family        = selector_q.family;
-    entry_d.key.src_addr      = src_prefix;
-    entry_d.key.dst_addr      = dst_prefix;
-    entry_d.key.proto         = selector_q.proto_any ? '0 : selector_q.proto;
-    entry_d.key.src_port      = src_port_prefix;
-    entry_d.key.dst_port      = dst_port_prefix;
-    entry_d.lens.src_len      = src_len;
-    entry_d.lens.dst_len      = dst_len;
-    entry_d.lens.proto_exact  = !selector_q.proto_any;
-    entry_d.lens.src_port_len = src_port_len;
-    entry_d.lens.dst_port_len = dst_port_len;
-  end
+  assign dst_port_step = load || advance;
+  assign src_port_step = load || (advance && dst_port_last);
+  assign dst_step      = load || (advance && dst_port_last && src_port_last);
+  assign src_step      = load || (advance && dst_port_last && src_port_last && dst_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      src_index_q      <= '0;
-      dst_index_q      <= '0;
-      src_port_index_q <= '0;
-      dst_port_index_q <= '0;
-      issued_all_q     <= 1'b0;
-      entry_valid_q    <= 1'b0;
-      entry_last_q     <= 1'b0;
-    end else begin
-      if (state_q == StateCount) begin
-        src_index_q      <= '0;
-        dst_index_q      <= '0;
-        src_port_index_q <= '0;
-        dst_port_index_q <= '0;
-        issued_all_q     <= 1'b0;
-      end else if (issue) begin
-        dst_port_index_q <= dst_port_wrap ? '0 : dst_port_index_q + 1'b1;
-        if (dst_port_wrap) begin
-          src_port_index_q <= src_port_wrap ? '0 : src_port_index_q + 1'b1;
-          if (src_port_wrap) begin
-            dst_index_q <= dst_wrap ? '0 : dst_index_q + 1'b1;
-            if (dst_wrap) begin
-              src_index_q  <= src_wrap ? '0 : src_index_q + 1'b1;
-              issued_all_q <= src_wrap;
-            end
-          end
-        end
-      end
-
-      if (issue) begin
-        entry_valid_q <= 1'b1;
-        entry_last_q  <= src_wrap && dst_wrap && src_port_wrap && dst_port_wrap;
-      end else if (entry_ready_i) begin
-        entry_valid_q <= 1'b0;
-      end
+      entry_valid_q <= 1'b0;
+    end else if (load) begin
+      entry_valid_q <= 1'b1;
+    end else if (accept && all_last) begin
+      entry_valid_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      entry_q <= entry_d;
-    end
+  always_comb begin
+    entry_o                   = '0;
+    entry_o.key.dir           = selector_q.dir;
+    entry_o.key.vrf           = selector_q.vrf;
+    entry_o.key.family        = selector_q.family;
+    entry_o.key.src_addr      = src_prefix;
+    entry_o.key.dst_addr      = dst_prefix;
+    entry_o.key.proto         = selector_q.proto_any ? '0 : selector_q.proto;
+    entry_o.key.src_port      = src_port_prefix;
+    entry_o.key.dst_port      = dst_port_prefix;
+    entry_o.lens.src_len      = src_len;
+    entry_o.lens.dst_len      = dst_len;
+    entry_o.lens.proto_exact  = !selector_q.proto_any;
+    entry_o.lens.src_port_len = src_port_len;
+    entry_o.lens.dst_port_len = dst_port_len;
   end
 
   assign entry_valid_o = entry_valid_q;
-  assign entry_o       = entry_q;
-  assign entry_last_o  = entry_last_q;
+  assign entry_last_o  = entry_valid_q && all_last;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -323,6 +287,7 @@ module sme_r2p
 
   `SME_ASSERT_KNOWN(StartKnown, start_i)
   `SME_ASSERT_KNOWN(EntryReadyKnown, entry_valid_o ? entry_ready_i : 1'b0)
+  `SME_ASSERT_KNOWN(EntryKnown, entry_valid_o ? entry_o : '0)
   `SME_ASSERT(StartWhenReady, start_i |-> ready_o)
   `SME_ASSERT(EntryHeld, entry_valid_o && !entry_ready_i |=> entry_valid_o && $stable(entry_o)
                          && $stable(entry_last_o))
@@ -333,5 +298,6 @@ module sme_r2p
   `SME_ASSERT(RefusedEmitsNothing, count_valid_o && too_many_o |-> !entry_valid_o && ready_o)
   `SME_ASSERT(EntryOnlyWhenEmitting, entry_valid_o |-> state_q == StateEmit)
   `SME_ASSERT(NotReadyWhileBusy, state_q != StateIdle |-> !ready_o)
+  `SME_ASSERT(LoadFromLast, load |-> all_last)
 
 endmodule

@@ -2,10 +2,11 @@
 
 `include "sme_assert.svh"
 
-// We cover [lo, hi] with the fewest aligned blocks, lowest address first, and store them in a
-// flop buffer. Below the highest bit where lo and hi differ, the blocks above lo sit at the zero
-// bits of lo (taken in ascending order) and the blocks below hi at the one bits of hi (taken in
-// descending order), so each cycle only picks the next bit of one of two masks, with no adder.
+// We cover [lo, hi] with the fewest aligned blocks, lowest address first. Below the highest bit
+// where lo and hi differ, the blocks above lo sit at the zero bits of lo (taken in ascending
+// order) and the blocks below hi at the one bits of hi (taken in descending order), so the whole
+// cover is two bit masks and its count is their population. The field keeps only the current
+// prefix and walks the masks again from the start whenever it is stepped past its last one.
 module sme_r2p_field #(
     parameter  int unsigned Width      = 32,
     localparam int unsigned Depth      = 2 * Width - 2,
@@ -19,19 +20,21 @@ module sme_r2p_field #(
     input  logic [     Width-1:0] hi_i,
     output logic                  done_o,
     output logic [CountWidth-1:0] count_o,
-    input  logic [CountWidth-1:0] read_index_i,
-    output logic [     Width-1:0] read_prefix_o,
-    output logic [  LenWidth-1:0] read_len_o
+    input  logic                  step_i,
+    output logic [     Width-1:0] prefix_o,
+    output logic [  LenWidth-1:0] len_o,
+    output logic                  last_o
 );
 
   // Bit p of a block mask stands for a block of 2^p addresses, so bit Width is the whole space.
   typedef logic [Width-1:0] word_t;
   typedef logic [Width:0] mask_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseMasks,
-    PhaseGenerate
+    PhaseCount
   } phase_e;
 
   // all ones at and below the highest set bit
@@ -65,36 +68,41 @@ module sme_r2p_field #(
     return len;
   endfunction
 
-  phase_e                                phase_q;
-  word_t                                 span_q;
-  mask_t                                 left_q;
-  word_t                                 right_q;
-  logic                                  pick_valid_q;
-  word_t                                 pick_prefix_q;
-  logic   [  LenWidth-1:0]               pick_len_q;
-  logic   [CountWidth-1:0]               count_q;
-  word_t  [     Depth-1:0]               prefix_q;
-  logic   [     Depth-1:0][LenWidth-1:0] len_q;
+  phase_e                phase_q;
+  word_t                 span_q;
+  mask_t                 left_start_q;
+  word_t                 right_start_q;
+  count_t                count_q;
+  count_t                remaining_q;
+  logic                  last_q;
+  mask_t                 left_q;
+  word_t                 right_q;
+  word_t                 prefix_q;
+  logic   [LenWidth-1:0] len_q;
 
-  word_t                                 inner;
-  word_t                                 lo_low;
-  word_t                                 hi_gap;
-  mask_t                                 lo_low_smear;
-  mask_t                                 hi_gap_smear;
-  mask_t                                 left_start;
-  word_t                                 right_start;
+  word_t                 inner;
+  word_t                 lo_low;
+  word_t                 hi_gap;
+  mask_t                 lo_low_smear;
+  mask_t                 hi_gap_smear;
+  mask_t                 left_start;
+  word_t                 right_start;
 
-  mask_t                                 left_smear;
-  mask_t                                 left_onehot;
-  word_t                                 left_prefix;
-  word_t                                 right_smear;
-  word_t                                 right_onehot;
-  word_t                                 right_prefix;
+  logic                  rewind;
+  mask_t                 left_source;
+  word_t                 right_source;
+  logic                  take_left;
+  mask_t                 left_smear;
+  mask_t                 left_onehot;
+  word_t                 left_prefix;
+  word_t                 right_smear;
+  word_t                 right_onehot;
+  word_t                 right_prefix;
 
   // span of the range: bits at and below the highest bit where lo and hi differ
   assign inner = span_q >> 1;
 
-  // starting masks
+  // masks of the whole cover
   always_comb begin
     lo_low       = lo_i & inner;
     hi_gap       = ~hi_i & inner;
@@ -121,31 +129,38 @@ module sme_r2p_field #(
     end
   end
 
+  // A step past the last prefix starts the walk again from the whole cover. After a count the
+  // field stands on its last prefix, so the first step of an emission rewinds it too. The flag
+  // is kept in a flop of its own because it selects every mask bit.
+  assign rewind       = last_q;
+  assign left_source  = rewind ? left_start_q : left_q;
+  assign right_source = rewind ? right_start_q : right_q;
+  assign take_left    = (left_source != '0);
+
   // next block above lo, lowest first
   always_comb begin
-    left_smear  = smear_up(left_q);
-    left_onehot = left_q & ~(left_smear << 1);
+    left_smear  = smear_up(left_source);
+    left_onehot = left_source & ~(left_smear << 1);
     left_prefix = (lo_i & left_smear[Width-1:0]) | (left_onehot[Width-1:0] & inner);
   end
 
   // next block below hi, highest first
   always_comb begin
-    right_smear  = smear_down(right_q);
-    right_onehot = right_q & ~(right_smear >> 1);
+    right_smear  = smear_down(right_source);
+    right_onehot = right_source & ~(right_smear >> 1);
     right_prefix = hi_i & ~((right_smear >> 1) | (right_onehot & inner));
   end
 
   // control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= PhaseIdle;
-      left_q       <= '0;
-      right_q      <= '0;
-      pick_valid_q <= 1'b0;
-      count_q      <= '0;
+      phase_q     <= PhaseIdle;
+      count_q     <= '0;
+      remaining_q <= '0;
+      last_q      <= 1'b1;
+      left_q      <= '0;
+      right_q     <= '0;
     end else begin
-      pick_valid_q <= 1'b0;
-
       unique case (phase_q)
         PhaseIdle: begin
           if (start_i) begin
@@ -154,30 +169,26 @@ module sme_r2p_field #(
         end
 
         PhaseMasks: begin
-          left_q  <= left_start;
-          right_q <= right_start;
-          count_q <= '0;
-          phase_q <= PhaseGenerate;
+          phase_q <= PhaseCount;
         end
 
-        PhaseGenerate: begin
-          if (left_q != '0) begin
-            left_q       <= left_q ^ left_onehot;
-            pick_valid_q <= 1'b1;
-          end else if (right_q != '0) begin
-            right_q      <= right_q ^ right_onehot;
-            pick_valid_q <= 1'b1;
-          end else begin
-            // the last pick is written in this cycle
-            phase_q <= PhaseIdle;
-          end
+        PhaseCount: begin
+          count_q     <= count_t'($countones(left_start_q)) + count_t'($countones(right_start_q));
+          remaining_q <= '0;
+          last_q      <= 1'b1;
+          left_q      <= '0;
+          right_q     <= '0;
+          phase_q     <= PhaseIdle;
         end
 
         default: phase_q <= PhaseIdle;
       endcase
 
-      if (pick_valid_q) begin
-        count_q <= count_q + 1'b1;
+      if (step_i) begin
+        remaining_q <= rewind ? count_q - 1'b1 : remaining_q - 1'b1;
+        last_q      <= rewind ? (count_q == count_t'(1)) : (remaining_q == count_t'(1));
+        left_q      <= left_source ^ left_onehot;
+        right_q     <= take_left ? right_source : right_source ^ right_onehot;
       end
     end
   end
@@ -188,36 +199,40 @@ module sme_r2p_field #(
       span_q <= smear_down(lo_i ^ hi_i);
     end
 
-    if (phase_q == PhaseGenerate) begin
-      if (left_q != '0) begin
-        pick_prefix_q <= left_prefix;
-        pick_len_q    <= block_len(left_onehot);
-      end else begin
-        pick_prefix_q <= right_prefix;
-        pick_len_q    <= block_len({1'b0, right_onehot});
-      end
+    if (phase_q == PhaseMasks) begin
+      left_start_q  <= left_start;
+      right_start_q <= right_start;
     end
 
-    if (pick_valid_q) begin
-      prefix_q[count_q] <= pick_prefix_q;
-      len_q[count_q]    <= pick_len_q;
+    if (step_i) begin
+      if (take_left) begin
+        prefix_q <= left_prefix;
+        len_q    <= block_len(left_onehot);
+      end else begin
+        prefix_q <= right_prefix;
+        len_q    <= block_len({1'b0, right_onehot});
+      end
     end
   end
 
-  assign done_o        = (phase_q == PhaseIdle);
-  assign count_o       = count_q;
-  // Depth is no power of two, so an index past the list reads zero rather than an undefined word
-  assign read_prefix_o = (read_index_i < CountWidth'(Depth)) ? prefix_q[read_index_i] : '0;
-  assign read_len_o    = (read_index_i < CountWidth'(Depth)) ? len_q[read_index_i] : '0;
+  assign done_o   = (phase_q == PhaseIdle);
+  assign count_o  = count_q;
+  assign prefix_o = prefix_q;
+  assign len_o    = len_q;
+  assign last_o   = rewind;
 
   // assertions
   `SME_ASSERT_KNOWN(StartKnown, start_i)
+  `SME_ASSERT_KNOWN(StepKnown, step_i)
   `SME_ASSERT(StartWhenIdle, start_i |-> phase_q == PhaseIdle)
+  `SME_ASSERT(StepWhenIdle, step_i |-> phase_q == PhaseIdle && !start_i)
   `SME_ASSERT(RangeOrdered, phase_q == PhaseMasks |-> lo_i <= hi_i)
-  `SME_ASSERT(RangeHeld, phase_q != PhaseIdle |-> $stable(lo_i) && $stable(hi_i))
-  `SME_ASSERT(WriteInBuffer, pick_valid_q |-> count_q < CountWidth'(Depth))
-  `SME_ASSERT(ReadInList, done_o |-> read_index_i < count_q || count_q == '0)
-  `SME_ASSERT(OnePrefixPerBit, phase_q == PhaseGenerate |-> $onehot0(left_onehot) && $onehot0
-                               (right_onehot))
+  `SME_ASSERT(RangeHeld, phase_q != PhaseIdle || !last_o |-> $stable(lo_i) && $stable(hi_i))
+  `SME_ASSERT(CountInRange, phase_q == PhaseIdle && $past(phase_q)
+                            == PhaseCount |-> count_q != '0 && count_q <= count_t'(Depth))
+  `SME_ASSERT(StepHasBlock, step_i |-> left_source != '0 || right_source != '0)
+  `SME_ASSERT(OnePrefixPerBit, step_i |-> $onehot0(left_onehot) && $onehot0(right_onehot))
+  `SME_ASSERT(LastMatchesCount, last_q == (remaining_q == '0))
+  `SME_ASSERT(LastMatchesMasks, last_q == (left_q == '0 && right_q == '0))
 
 endmodule
