@@ -8,7 +8,7 @@ module tb_r2p;
   localparam int unsigned RandomCases = 400;
 
   // count_valid_o must follow start_i within this many cycles
-  localparam int unsigned CountLatencyBound = 2 * AddrWidth + 8;
+  localparam int unsigned CountLatencyBound = 6;
 
   // wide enough for the largest address and one block past it
   typedef logic [128:0] wide_t;
@@ -178,7 +178,7 @@ module tb_r2p;
     sel           = '0;
     sel.dir       = dir_e'($urandom_range(1));
     sel.vrf       = VrfWidth'($urandom());
-    sel.family    = FAMILY_IPV4;
+    sel.family    = (AddrWidth > 32) ? family_e'($urandom_range(1)) : FAMILY_IPV4;
     sel.proto_any = $urandom_range(1);
     sel.proto     = ProtoWidth'($urandom());
     return sel;
@@ -251,6 +251,7 @@ module tb_r2p;
     bit              counted;
     bit              refused;
     int unsigned     idle_after;
+    bit              count_seen;
 
     got.delete();
     product = model_count(sel);
@@ -267,6 +268,12 @@ module tb_r2p;
       if (cycle - start_cycle > CountLatencyBound + (MaxExpansion + 1) * 300 / ready_percent) begin
         error("expansion did not finish");
         break;
+      end
+
+      // at full rate every cycle after the count carries an entry
+      count_seen = counted && !count_valid;
+      if (ready_percent == 100 && count_seen && !refused && !entry_valid) begin
+        error($sformatf("no entry offered in cycle %0d after the count", cycle - start_cycle));
       end
 
       if (count_valid) begin
@@ -471,10 +478,10 @@ module tb_r2p;
     // 43 x 6 = 258: [1, 2^31 + 0xffe] has 31 + 12 prefixes, [1, 2^5] has 5 + 1
     sel        = single_selector();
     sel.src_lo = AddrWidth'(1);
-    sel.src_hi = (AddrWidth'(1) << (AddrWidth - 1)) | AddrWidth'(32'hffe);
+    sel.src_hi = AddrWidth'(33'h0_8000_0ffe);
     sel.dst_lo = AddrWidth'(1);
     sel.dst_hi = AddrWidth'(32);
-    if (AddrWidth == 32) expect_model_size(sel, 258);
+    expect_model_size(sel, 258);
     expand(sel, 100, got);
 
     // the largest product of all
@@ -573,6 +580,249 @@ module tb_r2p;
     end_test();
   endtask
 
+  // all four fields wrap: [1, 6] covers in 4 prefixes in every field
+  task automatic test_odometer();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_odometer");
+    sel             = single_selector();
+    sel.src_lo      = AddrWidth'(1);
+    sel.src_hi      = AddrWidth'(6);
+    sel.dst_lo      = AddrWidth'(1);
+    sel.dst_hi      = AddrWidth'(6);
+    sel.src_port_lo = 16'd1;
+    sel.src_port_hi = 16'd6;
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd6;
+    expect_model_size(sel, 256);
+    expand(sel, 100, got);
+    expand(sel, 45, got);
+
+    // 2 x 3 x 43 = 258 over three fields
+    sel             = single_selector();
+    sel.src_lo      = AddrWidth'(1);
+    sel.src_hi      = AddrWidth'(2);
+    sel.dst_lo      = AddrWidth'(1);
+    sel.dst_hi      = AddrWidth'(33'h0_8000_0ffe);
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd4;
+    expect_model_size(sel, 258);
+    expand(sel, 100, got);
+    end_test();
+  endtask
+
+  // The widest 128-bit range [1, 2^128 - 2] covers in 254 prefixes, [1, 2^65 - 2] in 128 and
+  // [1, 2^65 + 2^64 - 2] in 65 + 64, and the port range [1, 2] in 2.
+  task automatic test_v6_worst();
+    selector_t   sel;
+    entry_list_t got;
+    begin_test("r2p_v6_worst");
+
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = '1 - AddrWidth'(1);
+    expect_model_size(sel, 254);
+    expand(sel, 100, got);
+    expand(sel, 35, got);
+
+    // against the 30 prefixes of 1-65534, and against itself
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd65534;
+    expect_model_size(sel, 254 * 30);
+    expand(sel, 100, got);
+    sel             = single_selector();
+    sel.dst_lo      = AddrWidth'(1);
+    sel.dst_hi      = '1 - AddrWidth'(1);
+    sel.src_port_lo = 16'd1;
+    sel.src_port_hi = 16'd65534;
+    expect_model_size(sel, 254 * 30);
+    expand(sel, 100, got);
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = '1 - AddrWidth'(1);
+    expect_model_size(sel, 254 * 254 * 30);
+    expand(sel, 100, got);
+
+    // 128 x 2 is accepted, 129 x 2 refused
+    sel             = single_selector();
+    sel.src_lo      = AddrWidth'(1);
+    sel.src_hi      = (AddrWidth'(1) << 65) - AddrWidth'(2);
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd2;
+    expect_model_size(sel, 256);
+    expand(sel, 100, got);
+    expand(sel, 50, got);
+    sel.src_hi = (AddrWidth'(3) << 64) - AddrWidth'(2);
+    expect_model_size(sel, 258);
+    expand(sel, 100, got);
+
+    // the same with the wide field inside and the pair outside
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = AddrWidth'(2);
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = (AddrWidth'(1) << 65) - AddrWidth'(2);
+    expect_model_size(sel, 256);
+    expand(sel, 100, got);
+    sel.dst_hi = (AddrWidth'(3) << 64) - AddrWidth'(2);
+    expect_model_size(sel, 258);
+    expand(sel, 100, got);
+
+    // an IPv4 range in the top 32 bits against the widest range, then alone
+    sel = single_selector();
+    sel.src_lo = AddrWidth'(32'h0000_0001) << (AddrWidth - 32);
+    sel.src_hi = (AddrWidth'(32'hffff_fffe) << (AddrWidth - 32))
+               | ((AddrWidth'(1) << (AddrWidth - 32)) - AddrWidth'(1));
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = '1 - AddrWidth'(1);
+    expect_model_size(sel, 62 * 254);
+    expand(sel, 100, got);
+    sel.dst_lo = sel.dst_hi;
+    expect_model_size(sel, 62);
+    expand(sel, 100, got);
+    end_test();
+  endtask
+
+  // Policies started in the first cycle that ready_o is high, a refused count included, checked
+  // as one stream against the model.
+  task automatic test_back_to_back();
+    selector_t       list          [$];
+    selector_t       sel;
+    entry_list_t     expected;
+    longint unsigned product;
+    longint unsigned first_cycle;
+    int unsigned     policy;
+    int unsigned     index;
+    int unsigned     ready_percent;
+    bit              open;
+    bit              offer_due;
+    int unsigned     refused;
+
+    begin_test("r2p_back_to_back");
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = '1 - AddrWidth'(1);
+    list.push_back(sel);
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd65534;
+    list.push_back(sel);
+    sel        = single_selector();
+    sel.src_lo = AddrWidth'(1);
+    sel.src_hi = AddrWidth'(510);
+    sel.dst_lo = AddrWidth'(1);
+    sel.dst_hi = AddrWidth'(510);
+    list.push_back(sel);
+    list.push_back(single_selector());
+    list.push_back(single_selector());
+    sel.dst_port_lo = 16'd1;
+    sel.dst_port_hi = 16'd2;
+    list.push_back(sel);
+    list.push_back(single_selector());
+    for (int unsigned round = 0; round < 40; round++) begin
+      random_selector(sel);
+      list.push_back(sel);
+    end
+
+    refused     = 0;
+    first_cycle = cycle;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      ready_percent = (pass == 0) ? 100 : 60;
+      fork
+        begin
+          @(negedge clk);
+          foreach (list[item]) begin
+            while (!ready) @(negedge clk);
+            start    = 1'b1;
+            selector = list[item];
+            @(negedge clk);
+            start = 1'b0;
+            selector = selector_t'({
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom(),
+              $urandom()
+            });
+          end
+        end
+        begin
+          policy    = 0;
+          open      = 1'b0;
+          offer_due = 1'b0;
+          while (policy < list.size()) begin
+            entry_ready = ($urandom_range(99) < ready_percent);
+            @(posedge clk);
+            if (cycle - first_cycle > list.size() * (MaxExpansion + 16) * 4) begin
+              error("stream did not finish");
+              break;
+            end
+
+            if (offer_due && !entry_valid) begin
+              error($sformatf("policy %0d: no entry offered at full rate", policy));
+            end
+
+            if (count_valid) begin
+              if (open) error($sformatf("policy %0d: count while entries are open", policy));
+              product = model_count(list[policy]);
+              if (count != ((product > MaxExpansion) ? MaxExpansion + 1 : product)) begin
+                error($sformatf("policy %0d: count %0d for a product of %0d", policy, count, product
+                      ));
+              end
+              if (too_many != (product > MaxExpansion)) begin
+                error($sformatf(
+                      "policy %0d: too_many %0b for a product of %0d", policy, too_many, product));
+              end
+              if (product > MaxExpansion) begin
+                policy++;
+                refused++;
+              end else begin
+                expected = model_entries(list[policy]);
+                index    = 0;
+                open     = 1'b1;
+              end
+            end
+
+            if (entry_valid && !open)
+              error($sformatf("policy %0d: entry before its count", policy));
+            if (entry_valid && entry_ready && open) begin
+              if (entry !== expected[index]) begin
+                error($sformatf(
+                      "policy %0d: entry %0d is %h, expected %h",
+                      policy,
+                      index,
+                      entry,
+                      expected[index]
+                      ));
+              end
+              if (entry_last != (index + 1 == expected.size())) begin
+                error($sformatf(
+                      "policy %0d: entry_last_o %0b on entry %0d of %0d",
+                      policy,
+                      entry_last,
+                      index,
+                      expected.size()
+                      ));
+              end
+              index++;
+              if (entry_last || index == expected.size()) begin
+                open = 1'b0;
+                policy++;
+              end
+            end
+
+            offer_due = open && ready_percent == 100;
+            @(negedge clk);
+          end
+          entry_ready = 1'b0;
+        end
+      join
+    end
+    $display("  %0d policies back to back, %0d refused", 2 * list.size(), refused);
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -598,6 +848,9 @@ module tb_r2p;
     test_cross_limit();
     test_repeat();
     test_reset();
+    test_odometer();
+    if (AddrWidth > 64) test_v6_worst();
+    test_back_to_back();
     test_random();
 
     if (failures != 0) $fatal(1, "%0d tests failed", failures);
