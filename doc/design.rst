@@ -147,6 +147,37 @@ old epoch's fields, and sme_act does the same for every action row that the batc
 ABORT runs the same scan in the other direction. No command starts until the scan ends,
 because a second flip in the middle of a retire would show lookups half-retired rows.
 
+Range expansion
+---------------
+
+sme_r2p expands a selector into the cross product of the prefix covers of its four ranges.
+Each range has a walker, sme_r2p_field. Below the highest bit where the low and high bounds
+differ, the blocks that start at the low bound sit at its zero bits and grow in size, and the
+blocks that end at the high bound sit at its one bits and shrink again. A walker therefore
+describes the whole cover with two masks of one bit per block, and the cover's count is the
+number of bits set in them. For the ports 1 to 65534 both masks hold bits 0 to 14, which gives
+15 blocks rising from port 1 with length 16 to 16384 with length 2, and 15 falling from 32768
+with length 2 to 65534 with length 16.
+
+The walkers have their masks and counts 4 cycles after the start, and ``count_o`` is valid 2
+cycles later, 6 in all whatever the ranges are. We multiply the four counts in two pairs,
+saturating each product at 257, and report the total once. A total above 256 returns the
+expander to idle, so a refused policy never emits an entry.
+
+The walkers hold no prefix list. Each keeps its current prefix and length and the blocks not yet
+taken, and a step takes the lowest block of the low mask, or the highest of the high mask once
+the low one is empty. A walker stepped past its last prefix starts again from its full masks.
+The four walkers step as an odometer with the destination port fastest, so the inner covers are
+walked again for every prefix of the outer ones. After the count every walker stands on its last
+prefix, so the load in the cycle after ``count_valid_o`` rewinds all four to their first
+prefixes. The entry on offer is made of the walkers' current prefixes, and each accepted entry
+steps them, so with ``entry_ready_i`` high the expander offers a new entry in every cycle.
+
+A walker's flops are the range's span, both masks as built and as left to walk, the current
+prefix, its length and two counters, about six times the field width. ``make test-r2p`` runs the
+unit test on the gw4 and gw46 widths and checks every count, every entry and its order against
+a greedy cover in the testbench, the 6-cycle count, and an entry in every cycle at full rate.
+
 Table maintenance
 -----------------
 
@@ -656,8 +687,7 @@ takes (512). The codec splits such a word into two segments of 312 and 311 bits,
 its own 10 check bits, and reports the word uncorrectable when either segment is. Callers
 see one word with one address, and the poison pattern poisons both segments.
 
-A 128-bit range has up to 254 prefixes against 62 for a 32-bit one, so sme_r2p's two address
-buffers grow to 254 entries of 136 bits each. That is about 69,000 flops in gw46 against
-about 4,700 in gw4. The expander still writes one prefix a cycle into each buffer and then
-emits one entry a cycle, so the expansion of any policy takes at most 254 + 256 cycles plus
-a few, far below the time its entries take to place.
+A 128-bit range has up to 254 prefixes against 62 for a 32-bit one. The range expander's
+walkers keep no list, so only their width grows, to about 800 flops for each address field. The
+count still comes 6 cycles after the start, and the 256 entries of the largest policy follow one
+a cycle, far faster than they can be placed.
