@@ -5,6 +5,8 @@ SIM ?= poppy sim
 SIM_FLAGS ?= --timescale 1ns/1ps
 # SIM_RUN <file list> <top> <seed> <plusargs>
 SIM_RUN = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
+# ends a run at its first failed assertion, for testbenches that stop at their first failure
+SIM_STOP_AT_ERROR = --stop-after-errors 1
 
 # elaboration check: latches, loops, undriven and multiply driven nets
 ELAB = gatesyn lint --rules chip --no-latches
