@@ -43,8 +43,9 @@ test-seq-vl: $(SEQ_VL_TARGETS)
 seq_test = $(basename $(1))
 seq_seed = $(patsubst .%,%,$(suffix $(1)))
 
+# A run ends at the first failed RTL assertion, so a broken copy writes a short log
 $(SEQ_SIM_TARGETS): test-seq-sim-%:
-	$(call sim_test,$*_sim,$(SEQ_FILES),tb_seq,$(call seq_seed,$*),+test=$(call seq_test,$*) +seed=$(call seq_seed,$*))
+	$(call sim_test,$*_sim,$(SEQ_FILES),tb_seq,$(call seq_seed,$*),$(SIM_STOP_AT_ERROR) +test=$(call seq_test,$*) +seed=$(call seq_seed,$*))
 
 $(SEQ_VL_DIR)/Vtb_seq: $(SEQ_SOURCES)
 	$(call vl_build,$(SEQ_VL_DIR),$(SEQ_FILES),tb_seq)

@@ -114,7 +114,9 @@ module tb_seq;
 
   int unsigned     error_kinds                     [string];
 
-  // the first few of each kind are printed, so one frequent mismatch hides no other
+  // The test stops at its first error, because a broken copy of the unit can fail checks
+  // and assertions in every cycle and write gigabytes of log. Errors noted in the same cycle
+  // are still printed, at most a few of each kind.
   function automatic void note_error(input string message, input string kind = "");
     if (kind == "") kind = message;
     if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
@@ -123,6 +125,7 @@ module tb_seq;
     error_kinds[kind]++;
     if (error_count == 0) first_error = message;
     error_count++;
+    stop_requested = 1'b1;
   endfunction
 
   task automatic finish_test();
@@ -150,6 +153,11 @@ module tb_seq;
   initial begin : stopper
     wait (stop_requested);
     finish_test();
+  end
+
+  // the simulator ends the run at the first failed RTL assertion
+  final begin
+    if (!test_done) $display("FAIL %s: run ended at cycle %0d before the verdict", test_name, cycle);
   end
 
   // ---------------------------------------------------------------------------
