@@ -58,6 +58,9 @@ Draws
    * - 32452843
      - m043 to m046
      - seq life
+   * - 49979687
+     - m047 to m050
+     - life
 
 Mutants
 -------
@@ -442,3 +445,35 @@ Mutants
      - ``err_table_q <= report_table[source-1];``
      - ``test-seq``
      - killed
+   * - m047
+     - life
+     - ``rtl/life/sme_life.sv:148``
+     - control
+     - ``bank_we[bank]    = command_write;``
+     - ``bank_we[bank-1]    = command_write;``
+     - ``test-seq``
+     -
+   * - m048
+     - life
+     - ``rtl/life/sme_life.sv:291``
+     - control
+     - ``return limit != '0 && !sum[65];``
+     - ``return limit != '0 || !sum[65];``
+     - ``test-seq``
+     -
+   * - m049
+     - life
+     - ``rtl/life/sme_life.sv:150``
+     - data
+     - ``bank_wcode[bank] = command_code;``
+     - ``bank_wcode[bank+1] = command_code;``
+     - ``test-seq``
+     -
+   * - m050
+     - life
+     - ``rtl/life/sme_life.sv:363``
+     - data
+     - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
+     - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``
+     - ``test-seq``
+     -
