@@ -24,7 +24,7 @@ include tools/tools.mk
 all: ci
 
 # The long jobs go first so that make -j starts them early
-ci: mutants elab lint test
+ci: mutants elab lint test formal
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
@@ -75,6 +75,7 @@ TEST_TARGETS :=
 -include dv/tests/*/*.mk
 include model/model.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 test: $(TEST_TARGETS)
 	@dv/summarize $(BUILD_DIR)/logs

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_pri_group.sv sme_pri.sv sme_formal_epoch.sv --top sme_formal_epoch
+prep -top sme_formal_epoch
+
+[files]
+../../rtl/cfg/gw4f/sme_cfg_pkg.sv
+../../rtl/common/sme_assert.svh
+../../rtl/pkg/sme_pkg.sv
+../../rtl/pri/sme_pri_group.sv
+../../rtl/pri/sme_pri.sv
+sme_formal_epoch.sv

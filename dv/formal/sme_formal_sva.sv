@@ -1,0 +1,324 @@
+// Concurrent copies of the proved properties, bound into the design for the top-level tests
+
+// FIFO order and conservation, for every sme_fifo and sme_fifo_ram
+module sme_formal_fifo_sva #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       push_valid_i,
+    input logic                       push_ready_o,
+    input logic [          Width-1:0] push_data_i,
+    input logic                       pop_valid_o,
+    input logic                       pop_ready_i,
+    input logic [          Width-1:0] pop_data_o,
+    input logic [$clog2(Depth+1)-1:0] count_o
+);
+
+  logic             push;
+  logic             pop;
+  logic [Width-1:0] expected_q[$];
+  logic [Width-1:0] expected_head;
+  int unsigned      held;
+  logic             stalled_q;
+
+  assign push = push_valid_i && push_ready_o;
+  assign pop  = pop_valid_o && pop_ready_i;
+
+  always_comb begin
+    held          = expected_q.size();
+    expected_head = held != 0 ? expected_q[0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q.delete();
+      stalled_q <= 1'b0;
+    end else begin
+      if (pop && expected_q.size() != 0) void'(expected_q.pop_front());
+      if (push) expected_q.push_back(push_data_i);
+      stalled_q <= held != 0 && !pop_valid_o;
+    end
+  end
+
+  FifoHeld : assert property (@(posedge clk_i) disable iff (!rst_ni) held <= Depth && count_o == held)
+    else $error("assertion FifoHeld failed");
+  FifoNoPopEmpty : assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o |-> held != 0)
+    else $error("assertion FifoNoPopEmpty failed");
+  FifoOrder : assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> pop_data_o == expected_head)
+    else $error("assertion FifoOrder failed");
+  FifoHeadInTime : assert property (@(posedge clk_i) disable iff (!rst_ni) stalled_q |-> pop_valid_o)
+    else $error("assertion FifoHeadInTime failed");
+
+endmodule
+
+// Epoch tags, drain tracking and the cut assumptions of the epoch proof
+module sme_formal_epoch_sva
+  import sme_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        accept,
+    input logic        epoch,
+    input logic        flip,
+    input logic        drained,
+    input logic        cand_valid,
+    input lookup_ctx_t cand_ctx,
+    input logic        best_valid,
+    input lookup_ctx_t best_ctx
+);
+
+  localparam int unsigned DrainStages = ActionReadStage;
+
+  // cut of the proof, on the driving side
+  CutCandidateFollowsAccept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> ##TssLatency (cand_valid && cand_ctx.epoch == $past(epoch, TssLatency)))
+    else $error("assertion CutCandidateFollowsAccept failed");
+  CutCandidateOnlyAfterAccept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_valid |-> $past(accept, TssLatency))
+    else $error("assertion CutCandidateOnlyAfterAccept failed");
+  CutFlipWhenDrained : assert property (@(posedge clk_i) disable iff (!rst_ni) flip |-> drained)
+    else $error("assertion CutFlipWhenDrained failed");
+
+  // properties of the proof
+  EpochMovesOnFlip : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> epoch == ($past(epoch) ^ $past(flip)))
+    else $error("assertion EpochMovesOnFlip failed");
+  AnsweredFromOwnEpoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> ##BestStage (best_valid && best_ctx.epoch == $past(epoch, BestStage)))
+    else $error("assertion AnsweredFromOwnEpoch failed");
+  BestOnlyAfterAccept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      best_valid |-> $past(accept, BestStage))
+    else $error("assertion BestOnlyAfterAccept failed");
+
+  for (genvar age = 1; age <= DrainStages; age++) begin : g_in_flight
+    OldEpochNotDrained : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept |-> ##age (epoch == $past(epoch, age) || !drained))
+      else $error("assertion OldEpochNotDrained failed");
+  end
+
+endmodule
+
+// The match stage reads only the fields of the lookup's epoch
+module sme_formal_match_sva
+  import sme_pkg::*;
+  import sme_tss_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           lookup,
+    input slot_t                          slot_i,
+    input word_t      [NumCandidates-1:0] word,
+    input logic       [NumCandidates-1:0] key_match_o,
+    input logic       [NumCandidates-1:0] uncorrectable,
+    input cand_t      [NumCandidates-1:0] cand_o
+);
+
+  for (genvar index = 0; index < NumCandidates; index++) begin : g_entry
+    MatchOwnEpoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lookup |=> cand_o[index].prio == $past(word[index].entry.prio[slot_i.ctx.epoch]) &&
+                   cand_o[index].hit == $past(key_match_o[index] &&
+                                              word[index].entry.valid[slot_i.ctx.epoch] &&
+                                              !uncorrectable[index]))
+      else $error("assertion MatchOwnEpoch failed");
+  end
+
+endmodule
+
+// Sequence numbers in the SA update pipeline. The compute stage must see each row as every
+// older op left it, and the numbers it hands out and commits must be new for their SA.
+module sme_formal_seq_sva
+  import sme_cfg_pkg::*;
+  import sme_pkg::*;
+  import sme_seq_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_write_i,
+    input logic          [SaRowWidth-1:0] init_row_i,
+    input upd_op_t                        compute_q,
+    input upd_op_t                        write_q,
+    input sa_op_t                         command_q,
+    input sa_row_t                        operand,
+    input logic                           operand_bad,
+    input alloc_status_e                  alloc_status,
+    input logic          [          63:0] alloc_seq,
+    input commit_status_e                 commit_status,
+    input logic                           write_en_q,
+    input logic                           poison_q,
+    input sa_row_t                        written_row
+);
+
+  // rows as written, and numbers taken by each SA since its last add or delete
+  sa_row_t     shadow_row     [NumSas];
+  logic        shadow_bad     [NumSas];
+  logic [63:0] last_alloc     [NumSas];
+  logic        allocated      [NumSas];
+  int unsigned lifetime       [NumSas];
+  bit          committed      [longint unsigned][logic [63:0]];
+  sa_row_t     expected;
+  logic        expected_bad;
+  logic        alloc_ok;
+  logic        commit_ok;
+  logic        renewal;
+  longint unsigned key;
+
+  always_comb begin
+    expected     = shadow_row[compute_q.index];
+    expected_bad = shadow_bad[compute_q.index];
+    if (write_q.valid && write_q.index == compute_q.index) begin
+      expected     = written_row;
+      expected_bad = poison_q;
+    end
+  end
+
+  assign alloc_ok  = compute_q.valid && compute_q.kind == UPD_ALLOC && alloc_status == ALLOC_OK;
+  assign commit_ok = compute_q.valid && compute_q.kind == UPD_COMMIT && commit_status == COMMIT_OK;
+  assign renewal   = compute_q.valid && compute_q.kind == UPD_COMMAND &&
+                     command_q.op inside {SA_OP_ADD, SA_OP_DELETE};
+  assign key       = {32'(compute_q.index), lifetime[compute_q.index]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (shadow_bad[row]) begin
+        shadow_bad[row] <= 1'b1;
+        allocated[row]  <= 1'b0;
+        lifetime[row]   <= 0;
+      end
+      committed.delete();
+    end else begin
+      if (init_write_i) begin
+        shadow_row[init_row_i] <= '0;
+        shadow_bad[init_row_i] <= 1'b0;
+      end else if (write_en_q) begin
+        shadow_row[write_q.index] <= written_row;
+        shadow_bad[write_q.index] <= poison_q;
+      end
+      if (alloc_ok) begin
+        last_alloc[compute_q.index] <= alloc_seq;
+        allocated[compute_q.index]  <= 1'b1;
+      end
+      if (commit_ok) committed[key][compute_q.seq] = 1'b1;
+      if (renewal) begin
+        allocated[compute_q.index] <= 1'b0;
+        lifetime[compute_q.index]  <= lifetime[compute_q.index] + 1;
+      end
+    end
+  end
+
+  OperandAsWritten : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      compute_q.valid && compute_q.index_ok && !operand_bad && !expected_bad |-> operand == expected)
+    else $error("assertion OperandAsWritten failed");
+  AllocNext : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_ok |-> alloc_seq == operand.state.seq + 64'd1 && alloc_seq > operand.state.seq)
+    else $error("assertion AllocNext failed");
+  AllocNoWrap32 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_ok && !operand.state.esn |-> alloc_seq <= 64'h0000_0000_ffff_ffff)
+    else $error("assertion AllocNoWrap32 failed");
+  AllocIncreases : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_ok && allocated[compute_q.index] |-> alloc_seq > last_alloc[compute_q.index])
+    else $error("assertion AllocIncreases failed");
+  CommitOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_ok |-> !committed.exists(key) || !committed[key].exists(compute_q.seq))
+    else $error("assertion CommitOnce failed");
+
+endmodule
+
+// Order and latency of the result channels
+module sme_formal_result_sva
+  import sme_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     ob_accept,
+    input logic     ib_accept,
+    input sel_req_t ob_req,
+    input sel_req_t ib_req,
+    input logic     ob_pop,
+    input logic     ib_pop,
+    input sel_res_t ob_res,
+    input sel_res_t ib_res,
+    input logic     ob_push,
+    input logic     ib_push
+);
+
+  logic [TagWidth-1:0] ob_tags_q[$];
+  logic [TagWidth-1:0] ib_tags_q[$];
+  logic [TagWidth-1:0] ob_expected;
+  logic [TagWidth-1:0] ib_expected;
+
+  always_comb begin
+    ob_expected = ob_tags_q.size() != 0 ? ob_tags_q[0] : '0;
+    ib_expected = ib_tags_q.size() != 0 ? ib_tags_q[0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ob_tags_q.delete();
+      ib_tags_q.delete();
+    end else begin
+      if (ob_pop && ob_tags_q.size() != 0) void'(ob_tags_q.pop_front());
+      if (ib_pop && ib_tags_q.size() != 0) void'(ib_tags_q.pop_front());
+      if (ob_accept) ob_tags_q.push_back(ob_req.tag);
+      if (ib_accept) ib_tags_q.push_back(ib_req.tag);
+    end
+  end
+
+  ObInOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ob_pop |-> ob_tags_q.size() != 0 && ob_res.tag == ob_expected)
+    else $error("assertion ObInOrder failed");
+  IbInOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ib_pop |-> ib_tags_q.size() != 0 && ib_res.tag == ib_expected)
+    else $error("assertion IbInOrder failed");
+  ObLatency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ob_accept |-> ##(LookupLatency-1) ob_push)
+    else $error("assertion ObLatency failed");
+  IbLatency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ib_accept |-> ##(LookupLatency-1) ib_push)
+    else $error("assertion IbLatency failed");
+
+endmodule
+
+// Binds
+bind sme_fifo sme_formal_fifo_sva #(
+    .Width(Width),
+    .Depth(Depth)
+) u_formal_fifo_sva (.*);
+
+bind sme_fifo_ram sme_formal_fifo_sva #(
+    .Width(Width),
+    .Depth(Depth)
+) u_formal_fifo_sva (.*);
+
+bind sme_tss_match sme_formal_match_sva u_formal_match_sva (.*);
+
+bind sme_seq_update sme_formal_seq_sva u_formal_seq_sva (.*);
+
+bind sme_top sme_formal_epoch_sva u_formal_epoch_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_sync_n),
+    .accept    (accept),
+    .epoch     (epoch),
+    .flip      (flip),
+    .drained   (drained),
+    .cand_valid(cand_valid),
+    .cand_ctx  (cand_ctx),
+    .best_valid(best_valid),
+    .best_ctx  (best_ctx)
+);
+
+bind sme_top sme_formal_result_sva u_formal_result_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_sync_n),
+    .ob_accept(ob_req_valid_i && ob_req_ready_o),
+    .ib_accept(ib_req_valid_i && ib_req_ready_o),
+    .ob_req   (ob_req_i),
+    .ib_req   (ib_req_i),
+    .ob_pop   (ob_res_valid_o && ob_res_ready_i),
+    .ib_pop   (ib_res_valid_o && ib_res_ready_i),
+    .ob_res   (ob_res_o),
+    .ib_res   (ib_res_o),
+    .ob_push  (u_act.ob_push),
+    .ib_push  (u_act.ib_push)
+);
