@@ -452,7 +452,7 @@ Mutants
      - ``bank_we[bank]    = command_write;``
      - ``bank_we[bank-1]    = command_write;``
      - ``test-seq``
-     -
+     - killed
    * - m048
      - life
      - ``rtl/life/sme_life.sv:291``
@@ -460,7 +460,7 @@ Mutants
      - ``return limit != '0 && !sum[65];``
      - ``return limit != '0 || !sum[65];``
      - ``test-seq``
-     -
+     - killed
    * - m049
      - life
      - ``rtl/life/sme_life.sv:150``
@@ -468,7 +468,7 @@ Mutants
      - ``bank_wcode[bank] = command_code;``
      - ``bank_wcode[bank+1] = command_code;``
      - ``test-seq``
-     -
+     - killed
    * - m050
      - life
      - ``rtl/life/sme_life.sv:363``
@@ -476,4 +476,4 @@ Mutants
      - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
      - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``
      - ``test-seq``
-     -
+     - killed
