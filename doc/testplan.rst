@@ -1207,6 +1207,12 @@ simulator and in Verilator. Each test runs on seed 1, ``seq_reset`` also on seed
 in the log folder. The Verilator build compiles its C++ unoptimized, because with
 optimization the compiler spent over ten minutes on one file of the unit.
 
+A test stops at its first error, and the simulator run also ends at the first failed RTL
+assertion, after which the testbench prints ``FAIL NAME: run ended at cycle N before the
+verdict``. A broken copy of the unit (a mutant) can otherwise fail checks in every cycle
+and write gigabytes of log. At most five messages of one kind are printed from the cycle
+of the first error.
+
 Tests
 -----
 
@@ -1600,3 +1606,232 @@ Where the specification leaves the outcome open, the tests accept what is listed
 * The random commands of the error tests never delete an id in the batch that added it,
   as in the classifier tests, because the generation that a later add of such an id gets
   is open. The block gives it the generation it had before.
+
+Formal proofs
+=============
+
+The proofs take the properties that simulation checks least well (queue order and
+conservation, epoch atomicity and sequence numbers) and prove them with SymbiYosys on the
+units that own them, at small sizes. Each proof has a harness in ``dv/formal`` that drives
+the unit's inputs freely, under the assumptions listed below, and checks the properties with
+immediate assertions, because the proof flow reads no implication or sequence. Units that
+import the build configuration are read with ``rtl/cfg/gw4f``, a gw4 configuration of 4 bank
+rows, 8 policies, 4 SAs and 4 SA hash rows. The sizes that the package fixes (128
+candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as they are.
+
+The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
+binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
+``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
+for the assumptions at the cuts. The top-level testbench includes that file, so the SVA
+runs in every top-level test.
+
+Running
+-------
+
+``make formal`` runs every proof through ``dv/formal/prove``, two at a time, each with a
+wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof and a closing
+``N passed, N failed`` line. A proof passes only when SymbiYosys answers ``PASS``. A
+counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
+part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
+``build/formal/proofs/NAME``.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 46 20
+
+   * - Proof
+     - RTL
+     - Properties
+     - Engine
+   * - ``fifo_flop3``, ``fifo_flop4``
+     - ``sme_fifo``, 4 bits wide, Depth 3 and 4
+     - An entry picked at random from the pushes leaves at the head with its own data, after
+       exactly the entries pushed before it. ``count_o`` equals pushes less pops and never
+       passes Depth. The head is valid only while an entry is held, and a held entry waits
+       at most one cycle for it.
+     - abc pdr, unbounded
+   * - ``fifo_ram3``, ``fifo_ram4``
+     - ``sme_fifo_ram`` with ``sme_ram_1r1w``, Depth 3 and 4
+     - As for ``sme_fifo``.
+     - abc pdr, unbounded
+   * - ``epoch``
+     - ``sme_pri`` (the candidates tied off)
+     - While a lookup is in flight, up to its action read ``ActionReadStage`` cycles after
+       acceptance, ``drained_o`` stays low whenever ``epoch_o`` differs from the lookup's
+       epoch. Every lookup reaches the tree output exactly ``BestStage`` cycles after its
+       acceptance, carrying the epoch it was accepted in, and nothing else does. ``epoch_o``
+       toggles on ``flip_i`` and on nothing else.
+     - k-induction, smtbmc with yices, depth 16, unbounded
+   * - ``match``
+     - ``sme_tss_match``, two copies
+     - The candidates and context of a lookup are the same when the other epoch's valid bit
+       and priority hold any values in all 128 words.
+     - smtbmc with yices, bounded, depth 4
+   * - ``tree``
+     - ``sme_pri`` and ``sme_pri_group``
+     - With lookups back to back, each answer is the hit of lowest (prio, policy_id) among
+       the 128 candidates of its own lookup, or no hit when none hits.
+     - smtbmc with yices, bounded, depth 7
+   * - ``seq``
+     - ``sme_seq_compute``, three copies in a chain
+     - Three ops on one SA row, each starting from the row the one before left. An
+       allocation answers OK only on a live outbound row of its generation, takes the row's
+       number plus one, never wraps at 64 bits, never passes 2^32-1 without ESN, and leaves
+       that number in the row. No op but SA_ADD and SA_DELETE moves an outbound row's number
+       back, so commits, scrub and event slots and SA_OP_LIMITS keep it. Two allocations
+       with no add or delete between them get increasing numbers. After an add only its
+       generation allocates, and after a delete nothing does. An inbound number committed OK
+       is not committed OK again by either of the next two ops, unless an add or delete came
+       between.
+     - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
+   * - ``tree`` and ``match`` together with ``epoch``
+     - as above
+     - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
+       entries, the one it was accepted in.
+     -
+
+The bounded proofs have no feedback inside them. ``sme_tss_match`` is one register stage,
+loaded from the inputs of one cycle: the reset takes cycle 0, a lookup can come in cycle 1,
+its candidates appear in cycle 2, and a clocked check reports one cycle after the edge it
+samples, so depth 4 reaches every state the stage can hold. The tree is four register
+stages, each loaded only when its valid bit is set, so every state is made by the last four
+cycles of inputs and the pattern of loads. The first answer can come in cycle 5 and is
+reported in cycle 6, so depth 7 reaches every state and every pattern of back-to-back
+lookups.
+
+The FIFOs are proved at Depth 3 and 4, and the product's queues are deeper: the result
+queues of ``sme_act`` and ``sme_seq_check`` are ``sme_fifo`` with 32 entries, and the command
+queue and the completion and event queue are ``sme_fifo_ram`` with 64. Depth changes only the
+pointer and count widths and where the pointers wrap, and Depth 3 has the wrap of a depth
+that is not a power of two, Depth 4 that of one that is. By the random pick, the order proof
+holds for data of any width.
+
+Assumptions at the cuts
+-----------------------
+
+Every proof starts with its reset low in the first cycle and high after it. The other
+assumptions of a harness are asserted on the side that drives them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Assumption
+     - Proof
+     - Asserted by
+   * - A lookup accepted by ``sme_tss`` reaches ``sme_pri`` ``TssLatency`` cycles later with
+       the epoch it was accepted in, and nothing else reaches it.
+     - ``epoch``
+     - ``CutCandidateFollowsAccept`` and ``CutCandidateOnlyAfterAccept`` in the SVA file,
+       and ``CandLatency`` in ``sme_tss``
+   * - The inserter flips the epoch only when ``drained_o`` is high.
+     - ``epoch``
+     - ``CutFlipWhenDrained`` in the SVA file and ``FlipOnlyWhenDrained`` in ``sme_pri``
+   * - The inserter sends maintenance requests, which are the only writes to the bucket
+       banks and stash, only while ``drained_o`` is high, so retire rewrites the old epoch's
+       fields only after its last lookup.
+     - ``epoch``
+     - ``CutTableWritesWhenDrained`` in the SVA file and ``RowsAfterDrain`` in
+       ``sme_ins_retire``
+   * - The compute stage of ``sme_seq_update`` starts from the row as every older op left
+       it, read from the master or forwarded from the four ops ahead.
+     - ``seq``
+     - ``OperandAsWritten`` in the SVA file, in simulation only
+   * - The commit helpers of an op are ``commit_aux`` of its number.
+     - ``seq``
+     - read: the update pipeline registers ``commit_aux(decode_q.seq)`` directly
+
+Not proved
+----------
+
+These parts are checked in simulation only, by the SVA file and the unit and top-level
+tests:
+
+* The whole of ``sme_top``. The proofs take the units above, and their cuts are asserted in
+  simulation.
+* The 24-cycle latency past the tree. The epoch proof covers acceptance to the tree output
+  (``BestStage`` cycles). The delay line of ``sme_act`` and the push into the result queue
+  ``LookupLatency - 1`` cycles after acceptance are checked by ``ObLatency`` and
+  ``IbLatency`` in the SVA file and ``ResultLatency`` in ``sme_act``, and the result order
+  by ``ObInOrder`` and ``IbInOrder``.
+* The forwarding of ``sme_seq_update`` (``OperandAsWritten``), the SECDED codecs around the
+  command queue, and the event stage of ``sme_csr_evq`` in front of its FIFO.
+* Commits more than two ops apart on one SA. The window rules that the ``seq`` proof uses
+  do not depend on the distance, and ``seq_commit_stream`` commits one number twice at every
+  spacing from 0 to 20 cycles. ``CommitOnce`` in the SVA file checks every commit of a
+  top-level test against all earlier ones of its SA.
+* Allocations more than three ops apart follow from the proof by chaining, because every op
+  keeps or raises an outbound row's number and every allocation raises it.
+* Cuckoo moves of entries during an add, the action row's resolve against the lookup's
+  epoch in ``sme_act``, and the rekey's move of the outbound SA pointer, of which only the
+  refusal of an allocation on a stale generation is proved.
+
+Planted faults
+--------------
+
+Each row below is a deliberate test bug. ``make formal-faults`` applies it to a copy of
+``rtl`` and ``dv/formal`` under ``build/formal/faults/copies`` and runs its proof there, and
+fails if any proof still passes, or ends in a time-out or a tool error, on its fault. The
+product sources never carry a fault. In the last run of ``make formal-faults`` every proof
+failed on its fault, as the table shows. abc pdr sometimes stops with an error while it writes
+the trace of a counterexample, and a run whose log names the failing frame (``Output N of
+miter ... was asserted in frame N``) counts as a failed proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 32 12 28
+
+   * - Fault
+     - File
+     - Change
+     - Proof
+     - Result
+   * - ``fifo_write_twice``
+     - ``sme_fifo.sv``
+     - ``body_write = push`` instead of ``push && !bypass``, so an entry that goes straight
+       to the head is also stored in the body
+     - ``fifo_flop4``
+     - proof fails
+   * - ``fifo_head_stale``
+     - ``sme_fifo.sv``
+     - the bypass no longer fills the head
+     - ``fifo_flop3``
+     - proof fails
+   * - ``fifo_ram_pop_kept``
+     - ``sme_fifo_ram.sv``
+     - the head stays valid after a pop
+     - ``fifo_ram4``
+     - proof fails
+   * - ``fifo_ram_no_wrap``
+     - ``sme_fifo_ram.sv``
+     - the write pointer does not wrap at ``LastAddr``
+     - ``fifo_ram3``
+     - proof fails
+   * - ``epoch_drain_blind``
+     - ``sme_pri.sv``
+     - lookups in flight are recorded with epoch 0 whatever their epoch
+     - ``epoch``
+     - proof fails
+   * - ``match_both_epochs``
+     - ``sme_tss_match.sv``
+     - an entry hits when it is valid in either epoch
+     - ``match``
+     - proof fails
+   * - ``tree_miss_first``
+     - ``sme_pri_group.sv``
+     - a miss ranks before every hit
+     - ``tree``
+     - proof fails
+   * - ``seq_wrap32``
+     - ``sme_seq_compute.sv``
+     - without ESN the last number is not seen at 2^32-1
+     - ``seq``
+     - proof fails
+   * - ``seq_window_forgets``
+     - ``sme_seq_compute.sv``
+     - a commit behind the window top does not set its window bit
+     - ``seq``
+     - proof fails

@@ -70,6 +70,8 @@ module sme_formal_seq
     for (int unsigned step = 0; step < 3; step++) begin
       // an allocation takes the next number of the row, never wrapping
       if (alloc_ok[step]) begin
+        assert (operand[step].state.valid && operand[step].state.dir == DIR_OUT &&
+                op_i[step].gen == operand[step].state.gen);
         assert (alloc_seq[step] == operand[step].state.seq + 64'd1);
         assert (alloc_seq[step] > operand[step].state.seq);
         assert (operand[step+1].state.seq == alloc_seq[step]);

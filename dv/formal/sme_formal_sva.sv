@@ -63,6 +63,7 @@ module sme_formal_epoch_sva
     input logic        epoch,
     input logic        flip,
     input logic        drained,
+    input logic        mnt_req_valid,
     input logic        cand_valid,
     input lookup_ctx_t cand_ctx,
     input logic        best_valid,
@@ -80,6 +81,9 @@ module sme_formal_epoch_sva
     else $error("assertion CutCandidateOnlyAfterAccept failed");
   CutFlipWhenDrained : assert property (@(posedge clk_i) disable iff (!rst_ni) flip |-> drained)
     else $error("assertion CutFlipWhenDrained failed");
+  CutTableWritesWhenDrained : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_valid |-> drained)
+    else $error("assertion CutTableWritesWhenDrained failed");
 
   // properties of the proof
   EpochMovesOnFlip : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -116,11 +120,15 @@ module sme_formal_match_sva
 );
 
   for (genvar index = 0; index < NumCandidates; index++) begin : g_entry
+    logic [PrioWidth-1:0] own_prio;
+    logic                 own_hit;
+
+    assign own_prio = word[index].entry.prio[slot_i.ctx.epoch];
+    assign own_hit  = key_match_o[index] && word[index].entry.valid[slot_i.ctx.epoch] &&
+                      !uncorrectable[index];
+
     MatchOwnEpoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lookup |=> cand_o[index].prio == $past(word[index].entry.prio[slot_i.ctx.epoch]) &&
-                   cand_o[index].hit == $past(key_match_o[index] &&
-                                              word[index].entry.valid[slot_i.ctx.epoch] &&
-                                              !uncorrectable[index]))
+        lookup |=> cand_o[index].prio == $past(own_prio) && cand_o[index].hit == $past(own_hit))
       else $error("assertion MatchOwnEpoch failed");
   end
 
@@ -211,7 +219,8 @@ module sme_formal_seq_sva
       compute_q.valid && compute_q.index_ok && !operand_bad && !expected_bad |-> operand == expected)
     else $error("assertion OperandAsWritten failed");
   AllocNext : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_ok |-> alloc_seq == operand.state.seq + 64'd1 && alloc_seq > operand.state.seq)
+      alloc_ok |-> alloc_seq == operand.state.seq + 64'd1 && alloc_seq > operand.state.seq &&
+                   operand.state.valid && operand.state.gen == compute_q.gen)
     else $error("assertion AllocNext failed");
   AllocNoWrap32 : assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_ok && !operand.state.esn |-> alloc_seq <= 64'h0000_0000_ffff_ffff)
@@ -302,6 +311,7 @@ bind sme_top sme_formal_epoch_sva u_formal_epoch_sva (
     .epoch     (epoch),
     .flip      (flip),
     .drained   (drained),
+    .mnt_req_valid(mnt_req_valid),
     .cand_valid(cand_valid),
     .cand_ctx  (cand_ctx),
     .best_valid(best_valid),
