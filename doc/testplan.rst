@@ -1667,13 +1667,19 @@ Proofs
      - k-induction, smtbmc with yices, depth 16, unbounded
    * - ``match``
      - ``sme_tss_match``, two copies
-     - The candidates and context of a lookup are the same when the other epoch's valid bit
-       and priority hold any values in all 128 words.
-     - smtbmc with yices, bounded, depth 4
+     - On every lookup, the candidates and context that enter the output register are the
+       same when the other epoch's valid bit and priority hold any values in all 128 words.
+     - smtbmc with yices, depth 1, complete because the compare is combinational
+   * - ``group``
+     - ``sme_pri_group``
+     - The winner of four candidates is one of them, is a hit whenever one of them hits, and
+       no hit ranks before it by (prio, policy_id), at full width.
+     - smtbmc with yices, depth 1, complete because the group is combinational
    * - ``tree``
      - ``sme_pri`` and ``sme_pri_group``
      - With lookups back to back, each answer is the hit of lowest (prio, policy_id) among
-       the 128 candidates of its own lookup, or no hit when none hits.
+       the 128 candidates of its own lookup, or no hit when none hits. The keys of the
+       candidates vary only in their two low bits of prio and of policy_id.
      - smtbmc with yices, bounded, depth 7
    * - ``seq``
      - ``sme_seq_compute``, three copies in a chain
@@ -1687,20 +1693,25 @@ Proofs
        is not committed OK again by either of the next two ops, unless an add or delete came
        between.
      - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
-   * - ``tree`` and ``match`` together with ``epoch``
+   * - ``match``, ``group``, ``tree`` and ``epoch`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
        entries, the one it was accepted in.
      -
 
-The bounded proofs have no feedback inside them. ``sme_tss_match`` is one register stage,
-loaded from the inputs of one cycle: the reset takes cycle 0, a lookup can come in cycle 1,
-its candidates appear in cycle 2, and a clocked check reports one cycle after the edge it
-samples, so depth 4 reaches every state the stage can hold. The tree is four register
-stages, each loaded only when its valid bit is set, so every state is made by the last four
-cycles of inputs and the pattern of loads. The first answer can come in cycle 5 and is
-reported in cycle 6, so depth 7 reaches every state and every pattern of back-to-back
-lookups.
+The tree proof is bounded. Its four register stages have no feedback, and each is loaded
+only when its valid bit is set, so every state is made by the last four cycles of inputs and
+the pattern of loads. The first answer can come in cycle 5 and a clocked check reports one
+cycle after the edge it samples, so depth 7 reaches every state and every pattern of
+back-to-back lookups. A tree of 128 candidates at full key width did not finish within ten
+minutes, so the tree proof ties the high bits of each key to zero. Two bits of prio and two of
+policy_id still let a candidate that the wiring drops, repeats or sends to the wrong group be
+the one minimum, so every wiring fault gives a counterexample, and the compares at full width
+are the ``group`` proof's.
+
+The match proof checks the candidates as they enter the output register of
+``sme_tss_match``, which loads them and the context on every lookup and holds nothing else, so
+one time frame holds the whole proof.
 
 The FIFOs are proved at Depth 3 and 4, and the product's queues are deeper: the result
 queues of ``sme_act`` and ``sme_seq_check`` are ``sme_fifo`` with 32 entries, and the command
@@ -1824,6 +1835,11 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - ``sme_pri_group.sv``
      - a miss ranks before every hit
      - ``tree``
+     - proof fails
+   * - ``group_two_winners``
+     - ``sme_pri_group.sv``
+     - the reverse compare copies the forward one, so two inputs can both win
+     - ``group``
      - proof fails
    * - ``seq_wrap32``
      - ``sme_seq_compute.sv``

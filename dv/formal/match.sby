@@ -1,13 +1,13 @@
 [options]
 mode bmc
-depth 4
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_tss_pkg.sv sme_tss_match.sv sme_formal_match.sv --top sme_formal_match
-prep -top sme_formal_match
+prep -flatten -top sme_formal_match
 
 [files]
 ../../rtl/cfg/gw4f/sme_cfg_pkg.sv

@@ -21,17 +21,25 @@ module sme_formal_match
 
   assign other_epoch = !slot_i.ctx.epoch;
 
-  always_comb begin
-    bank_other  = bank_word_i;
-    stash_other = stash_word_i;
-    for (int unsigned index = 0; index < BankEntries; index++) begin
-      bank_other[index].entry.valid[other_epoch] = other_valid_i[index];
-      bank_other[index].entry.prio[other_epoch]  = other_prio_i[index];
-    end
-    for (int unsigned index = 0; index < StashSlots; index++) begin
-      stash_other[index].entry.valid[other_epoch] = other_valid_i[BankEntries+index];
-      stash_other[index].entry.prio[other_epoch]  = other_prio_i[BankEntries+index];
-    end
+  // Field by field, so that both copies share every other net and the proof is left with the
+  // epoch fields alone
+  function automatic word_t with_other(word_t word, logic epoch, logic valid, logic [PrioWidth-1:0] prio);
+    word_t result;
+    result = word;
+    result.entry.valid = epoch ? {valid, word.entry.valid[0]} : {word.entry.valid[1], valid};
+    result.entry.prio  = epoch ? {prio, word.entry.prio[0]} : {word.entry.prio[1], prio};
+    return result;
+  endfunction
+
+  for (genvar index = 0; index < BankEntries; index++) begin : g_bank
+    assign bank_other[index] = with_other(bank_word_i[index], other_epoch, other_valid_i[index],
+                                          other_prio_i[index]);
+  end
+
+  for (genvar index = 0; index < StashSlots; index++) begin : g_stash
+    assign stash_other[index] = with_other(stash_word_i[index], other_epoch,
+                                           other_valid_i[BankEntries+index],
+                                           other_prio_i[BankEntries+index]);
   end
 
   logic        [NumCandidates-1:0] key_match    [2];
@@ -68,11 +76,13 @@ module sme_formal_match
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
 
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && cand_valid[0]) begin
-      assert (cand_valid[1]);
-      assert (cand[0] == cand[1]);
-      assert (cand_ctx[0] == cand_ctx[1]);
+  // The compare is made on the candidates as they enter the output register, which loads them
+  // on every lookup, so a single time frame holds the whole proof.
+  always_comb begin
+    if (u_match.lookup) begin
+      assert (u_other.lookup);
+      assert (u_match.cand == u_other.cand);
+      assert (u_match.ctx == u_other.ctx);
     end
   end
 

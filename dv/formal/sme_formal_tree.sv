@@ -3,7 +3,9 @@
 
 module sme_formal_tree
   import sme_pkg::*;
-(
+#(
+    localparam int unsigned FreeBits = 2
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            cand_valid_i,
@@ -16,11 +18,24 @@ module sme_formal_tree
   logic        epoch;
   logic        drained;
 
+  // Keys differ only in their low bits here, which is enough to tell all 128 candidates apart,
+  // so a candidate that the wiring drops, repeats or mixes up still makes a counterexample. The
+  // high bits are tied to zero, which the tool folds away before the proof. The compares at full
+  // width are proved on sme_pri_group alone.
+  cand_t [NumCandidates-1:0] cand;
+  for (genvar index = 0; index < NumCandidates; index++) begin : g_narrow
+    assign cand[index] = '{
+            hit: cand_i[index].hit,
+            prio: PrioWidth'(cand_i[index].prio[FreeBits-1:0]),
+            policy_id: PolicyIdWidth'(cand_i[index].policy_id[FreeBits-1:0])
+        };
+  end
+
   sme_pri u_pri (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cand_valid_i(cand_valid_i),
-      .cand_i      (cand_i),
+      .cand_i      (cand),
       .cand_ctx_i  ('0),
       .best_valid_o(best_valid),
       .best_o      (best),
@@ -47,7 +62,7 @@ module sme_formal_tree
   end
 
   always_ff @(posedge clk_i) begin
-    if (cand_valid_i) history_q[0] <= cand_i;
+    if (cand_valid_i) history_q[0] <= cand;
     for (int unsigned stage = 1; stage < PriLatency; stage++) begin
       if (valid_q[stage-1]) history_q[stage] <= history_q[stage-1];
     end

@@ -7,7 +7,7 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_pri_group.sv sme_pri.sv sme_formal_tree.sv --top sme_formal_tree
-prep -top sme_formal_tree
+prep -flatten -top sme_formal_tree
 
 [files]
 ../../rtl/cfg/gw4f/sme_cfg_pkg.sv
