@@ -1826,6 +1826,12 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - lookups in flight are recorded with epoch 0 whatever their epoch
      - ``epoch``
      - proof fails
+   * - ``epoch_answer_early``
+     - ``sme_pri.sv``
+     - the answer leaves the tree one cycle early, so it comes ``BestStage - 1`` cycles after
+       acceptance
+     - ``epoch``
+     - proof fails
    * - ``match_both_epochs``
      - ``sme_tss_match.sv``
      - an entry hits when it is valid in either epoch
