@@ -1622,8 +1622,16 @@ candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as the
 The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
 binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
 ``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
-for the assumptions at the cuts. The top-level testbench includes that file, so the SVA
-runs in every top-level test.
+for the assumptions at the cuts. The file is meant for the file lists of the top-level tests.
+It was run on gw4 with a copy of ``dv/tests/top/top.f`` that names it, in these runs, all of
+which passed with no assertion failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
+``cls_reset_traffic``, ``cls_empty_commit``, ``sa_random``, ``sa_rekey``,
+``sa_modify_limits``, ``sa_esn_wrap``, ``sa_reorder``, ``sa_commands``, ``sa_pipe_ob``,
+``sa_events``, ``evq_order``, ``cmdq_overflow``, ``random``, ``err_sa_state``,
+``err_single_bank``, ``err_double_stash``, ``err_table_master``, ``err_table_replica`` and
+``err_move``, each on seed 1. A copy of the file with the compare of five of its properties
+turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInOrder`` and
+``OperandAsWritten``) failed each of them in ``sa_random``.
 
 Running
 -------
@@ -1703,7 +1711,7 @@ The tree proof is bounded. Its four register stages have no feedback, and each i
 only when its valid bit is set, so every state is made by the last four cycles of inputs and
 the pattern of loads. The first answer can come in cycle 5 and a clocked check reports one
 cycle after the edge it samples, so depth 7 reaches every state and every pattern of
-back-to-back lookups. A tree of 128 candidates at full key width did not finish within ten
+back-to-back lookups. A tree of 128 candidates at full key width did not finish within five
 minutes, so the tree proof ties the high bits of each key to zero. Two bits of prio and two of
 policy_id still let a candidate that the wiring drops, repeats or sends to the wrong group be
 the one minimum, so every wiring fault gives a counterexample, and the compares at full width
