@@ -87,15 +87,20 @@ module sme_formal_seq
 
     // Two allocations with no add or delete between them take increasing numbers, and after the
     // last add only its own generation allocates
-    for (int unsigned later = 1; later < 3; later++) begin
-      for (int signed earlier = int'(later) - 1; earlier >= 0; earlier--) begin
-        if (renewal[earlier]) begin
-          if (alloc_ok[later]) begin
-            assert (command_i[earlier].op == SA_OP_ADD && op_i[later].gen == command_i[earlier].gen);
-          end
-          break;
-        end
-        if (alloc_ok[earlier] && alloc_ok[later]) assert (alloc_seq[later] > alloc_seq[earlier]);
+    if (renewal[0]) begin
+      if (alloc_ok[1]) assert (command_i[0].op == SA_OP_ADD && op_i[1].gen == command_i[0].gen);
+    end else if (alloc_ok[0] && alloc_ok[1]) begin
+      assert (alloc_seq[1] > alloc_seq[0]);
+    end
+
+    if (renewal[1]) begin
+      if (alloc_ok[2]) assert (command_i[1].op == SA_OP_ADD && op_i[2].gen == command_i[1].gen);
+    end else begin
+      if (alloc_ok[1] && alloc_ok[2]) assert (alloc_seq[2] > alloc_seq[1]);
+      if (renewal[0]) begin
+        if (alloc_ok[2]) assert (command_i[0].op == SA_OP_ADD && op_i[2].gen == command_i[0].gen);
+      end else if (alloc_ok[0] && alloc_ok[2]) begin
+        assert (alloc_seq[2] > alloc_seq[0]);
       end
     end
 
