@@ -1,6 +1,4 @@
 // Epoch tags and drain tracking of sme_pri, for the proof flow
-`include "sme_assert.svh"
-
 module sme_formal_epoch
   import sme_pkg::*;
 (

@@ -1,6 +1,4 @@
 // Order and conservation of one FIFO, for the proof flow
-`include "sme_assert.svh"
-
 module sme_formal_fifo #(
     parameter bit          RamBody = 1'b0,
     parameter int unsigned Width = 4,

@@ -1,6 +1,4 @@
 // Minimum tree of sme_pri, for the proof flow
-`include "sme_assert.svh"
-
 module sme_formal_tree
   import sme_pkg::*;
 #(
