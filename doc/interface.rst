@@ -588,6 +588,31 @@ entry that events cannot take.
      - result data 0 to 3
      - event data 0 to 3
 
+Uncorrectable queue entries
+---------------------------
+
+Both queues keep their entries in RAM under SECDED. A single-bit error in an entry is
+corrected and changes nothing that software sees. These queues are not scrubbed, and an
+uncorrectable entry is neither logged nor counted anywhere. It is handled where it leaves
+its queue.
+
+A command whose queue entry is uncorrectable is not executed. It completes with
+``ECC_ERROR`` and result data 0 to 3 zero, in its place in command order. Its opcode and tag
+fields are those read from the entry and can be wrong, so software matches the completion
+to its command by order. Because the command may have been a staging one, the batch is
+marked as failed (see COMMIT and ABORT). Software pushes ABORT, then the batch again.
+
+A completion queue entry that is uncorrectable when it reaches the head reads as an event
+in place of the stored entry: ``EVQ_HEAD0`` is 0xC000_0001 (valid, event,
+``ECC_UNCORRECTABLE``), ``EVQ_HEAD1`` is 0, data 0 is 10 and data 1 to 3 are 0. EVQ_POP
+removes it like any entry. The stored entry, a completion or an event, is lost. Software
+detects a lost completion by counting completions against the commands it pushed, because
+every later completion still arrives in command order. The outcome of the lost command is
+then read back with POLICY_READ, COUNTER_READ (without the clear flag) or SA_READ. A lost
+limit event is not raised again, because its SA recorded it as reported when it was queued,
+so software that sees table 10 reads the counts of its SAs with SA_READ. A lost
+``ECC_UNCORRECTABLE`` event still has its log entry.
+
 Error log
 ---------
 
@@ -596,9 +621,18 @@ reader of a table word reports an uncorrectable one: lookups and checks, table m
 allocations, commits, counter increments, SA commands and the scrubbers on their walk over
 the tables. A lookup that reads several uncorrectable words reports only the first of them, bank
 words before stash words and lower banks and slots first. The scrubber reports every one.
-A unit holds few reports at a time, so when several words of one table are found within a
-few cycles, a report can be lost. The word is poisoned, so its next read or scrub visit
-reports it again and its address still reaches the log, but its repeat count can be low.
+
+The action, counter and descriptor tables (sme_act), the SA hash (sme_sad) and the SA
+state, check replica and limits tables (sme_seq) send their reports to the log through a
+report queue in each of these three units. Each unit has three report sources, and each
+source has a queue of 4 reports. A unit passes one report a cycle to the log and takes its
+waiting sources in turn. A burst in which no source of a unit finds more than 4
+uncorrectable words, starting with that unit's queues empty, therefore loses no report,
+however close together the words are found. A report that finds its source's queue full is
+dropped and counted in ``ECC_REPORT_DROPS``. Its word is poisoned, so its next read or scrub
+visit reports it again and the address still reaches the log, but the repeat count is low by
+the number dropped. The classifier's lookups and bank scrubber (tables 0 and 1) report
+straight to the log and never drop a report.
 
 The log has 16 entries, which fill in the order in which addresses first occur. A report of
 an address that is already logged adds one to that entry's repeat count, which stops at
@@ -611,7 +645,7 @@ event, and its log entry stays. When all 16 entries are in use, a new address is
 logged nor posted, and ``ECC_LOG_FULL`` counts it.
 
 Software reads the entries and then writes ``ECC_LOG_CLEAR``, which empties the log and
-zeroes ``ECC_LOG_FULL``. An address found again after the clear gets a new entry and a new
+zeroes ``ECC_LOG_FULL`` and ``ECC_REPORT_DROPS``. An address found again after the clear gets a new entry and a new
 event. Reports that arrive in the same cycle as the clear go into the emptied log. An entry
 made in the last few cycles before the clear may still be waiting to post its event, and
 that event is then not posted.
@@ -638,7 +672,13 @@ that event is then not posted.
      - ``ECC_LOG_CLEAR``
      - WO
      - 
-     - Any write empties the log and zeroes ``ECC_LOG_FULL``.
+     - Any write empties the log and zeroes ``ECC_LOG_FULL`` and ``ECC_REPORT_DROPS``.
+   * - 0x10C
+     - ``ECC_REPORT_DROPS``
+     - RO
+     - 0
+     - Reports of tables 2 to 8 dropped because their source's report queue was full,
+       saturating at 2^32-1.
    * - 0x180 + 8n
      - ``ECC_LOG_INFO0`` to ``ECC_LOG_INFO15``
      - RO
@@ -679,7 +719,8 @@ are 0. For example, 0x000B_2C03 is slot 3 of row 0x2C in bank 11.
    * - 8 (SA limits)
      - Bits 13:0 SA index, other bits 0.
    * - 9 and 10
-     - The command and completion queues do not report to the log.
+     - The command and completion queues do not report to the log. Their uncorrectable
+       entries are shown as under Uncorrectable queue entries.
 
 Commands
 ========
@@ -902,6 +943,38 @@ id without a new generation, because no lookup can have returned it. A
 modify changes only the staging epoch's copy, and a priority change takes effect in every
 entry of the policy, in place, without needing free table space.
 
+Repairing an uncorrectable action row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A policy's action row holds both epochs' copies of its action, SA handle and generation in
+one word. When that word is uncorrectable, every lookup that matches the policy returns
+discard with reason ``ECC`` and reports the row, and POLICY_READ completes with
+``ECC_ERROR``. Software repairs the row with POLICY_MODIFY or POLICY_DELETE. Both then write
+the row whole, without reading it, and the write clears the poison:
+
+* The staging copy gets what the command gives. For POLICY_MODIFY it is present, with the
+  action of ARG0 bits 17:16 and the SA handle of ARG3, so both bit 28 and bit 29 must be
+  set. Without them the command completes with ``ECC_ERROR`` and changes nothing. For
+  POLICY_DELETE it is absent.
+* The committed copy is written absent. A lookup of the committed epoch that matches the
+  policy still returns discard with reason ``ECC``, because a match whose copy is absent
+  fails closed, but it no longer reports, since the word is correct.
+* Both copies get the generation in ARG2 bits 7:0, which software sets to the generation
+  that POLICY_ADD returned for the policy, because the row's own cannot be read.
+
+The presence check (``NO_POLICY``) is skipped, because presence is kept in the unreadable
+row. The other checks and the entry work are as above, and a priority change (bit 30) is
+made as usual. At the COMMIT, the retire copies the staging copy over the committed one, so
+lookups accepted after the COMMIT completion see the new action, or no match after a
+delete. After a delete's COMMIT the id is free, with the generation of ARG2 plus one, and
+POLICY_ADD of the same id then works as on any free id.
+
+For example, policy 7 was added with generation 3 and its action row turns uncorrectable.
+Lookups that match it return ``ECC`` and the log holds table 2, address 7. Software pushes
+POLICY_MODIFY with ARG0 = 0x3002_0007 (protect, change action and SA handle), ARG2 = 3 and
+ARG3 the SA handle, then COMMIT. Lookups accepted after the COMMIT completion return
+``MATCH``, protect and policy (7, 3).
+
 COMMIT and ABORT
 ----------------
 
@@ -1081,10 +1154,24 @@ With ARG0 bit 31 set, both counters are zeroed by the same read.
 SLOT_CLEAR
 ----------
 
-ARG0 bit 0 selects the stash. ARG1 bits 3:0 hold the bank, ARG2 the row, ARG3 the slot (0
-to 3 in a bucket, 0 to 63 in the stash); a value out of range is ``BAD_FIELD``. A slot that
-holds a correctable word is refused with ``NOT_POISONED``. Otherwise the slot is written
-empty. Software re-adds the lost policy before clearing its poisoned slot.
+ARG0 bits 2:1 select the table: 0 a classifier slot, 1 an action row, 2 a counter row.
+The value 3 is ``BAD_FIELD``.
+
+For a classifier slot, ARG0 bit 0 selects the stash. ARG1 bits 3:0 hold the bank, ARG2 the
+row, ARG3 the slot (0 to 3 in a bucket, 0 to 63 in the stash); a value out of range is
+``BAD_FIELD``. A slot that holds a correctable word is refused with ``NOT_POISONED``.
+Otherwise the slot is written empty. Software re-adds the lost policy before clearing its
+poisoned slot.
+
+For an action or counter row, ARG1 bits 11:0 hold the policy id, and an id not below the
+number of policies is ``BAD_FIELD``. A row that holds a correctable word is refused with
+``NOT_POISONED``. Otherwise an action row is written with both copies absent and the
+generation of ARG2 bits 7:0, and a counter row with both counters zero. The command changes
+no entry, so a lookup that still matches a policy whose action row was cleared this way
+returns discard with reason ``ECC``. Software normally repairs an action row with
+POLICY_MODIFY or POLICY_DELETE instead, and uses SLOT_CLEAR for a row whose policy is
+already gone. A counter row is also repaired by COUNTER_READ with the clear flag and by
+POLICY_ADD, which both write it whole.
 
 SA_ADD
 ------
@@ -1216,19 +1303,28 @@ Lifetime events
 An operation that crosses several limits at once raises the event of each, and so does one
 that finds several events owed. The events are queued one after the other in the order
 ``SA_SOFT_LIMIT``, ``SA_HARD_LIMIT``, ``SA_SEQ_EXHAUSTED``. The first is queued in the cycle
-the operation is answered, and each further one within 16 cycles of the one before when no
-commit and no other SA's events are waiting. Waiting commits go first, because the further
-events use only update cycles that nothing else needs. Up to eight operations can wait for
-their further events at a time. The events of any operation beyond that are raised by the
-SA's next operation or scrub visit.
+the operation is answered (for a commit, the cycle of its response).
+
+Each further event is queued within 37 cycles of the one before, whatever the load on the
+selector, SA and commit channels and the SA commands, provided that no other operation's
+further events are waiting. Each operation whose further events wait ahead of it adds at
+most 32 cycles, and up to eight operations can wait at a time. The events of any operation
+beyond those eight are raised by the SA's next operation or scrub visit. For example, an
+outbound SA with soft and hard packet limits of 2, whose second allocation is answered in
+cycle t with ``SA_SOFT_LIMIT``, has ``SA_HARD_LIMIT`` queued by cycle t + 37 even when
+commits arrive in every cycle.
 
 An SA records a limit event as reported only once the event is queued. An event that is not
-queued stays owed, and so do the events that would have followed it. This happens when the
-queue is full, and also when an ``ECC_UNCORRECTABLE`` event of the error log is queued in
-its cycle instead. The SA's event is then not counted in ``EVENT_DROPS``. Every visit of
-the SA scrubber to a row that shows a crossed limit not yet reported raises the event again,
-so an event dropped for a full queue is raised within one scrub pass even when no further
-packet reaches the SA.
+queued stays owed, and so do the events that would have followed it. This happens only when
+the queue is full, and the event is then counted in ``EVENT_DROPS``. Every visit of the SA
+scrubber to a row that shows a crossed limit not yet reported raises the event again, so an
+event dropped for a full queue is raised within one scrub pass even when no further packet
+reaches the SA.
+
+A limit event and an ``ECC_UNCORRECTABLE`` event that are ready in the same cycle do not
+compete. The limit event is queued, or dropped and counted, in its own cycle, and the error
+log's event waits and is queued in the next cycle in which no limit event is ready. An error
+log event that finds no room when it is offered is dropped and counted, as under Error log.
 
 
 SA state
@@ -1316,7 +1412,7 @@ Events
      - Data
    * - 0x01
      - ``ECC_UNCORRECTABLE``
-     - Data 0 is the table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 9 command queue, 10 completion queue) and data 1 the address, as under Error log. Tables 0 to 8 report. The command and completion queues (tables 9 and 10) do not.
+     - Data 0 is the table (0 bank, 1 stash, 2 action, 3 counter, 4 descriptor, 5 SA hash, 6 SA state, 7 SA check replica, 8 SA limits, 10 completion queue) and data 1 the address, as under Error log. Tables 0 to 8 are posted by the error log. Table 10 is never posted, and is only seen in place of an uncorrectable completion queue entry (see Uncorrectable queue entries).
    * - 0x10
      - ``SA_SOFT_LIMIT``
      - data 0: SA handle
@@ -1334,7 +1430,10 @@ Every table word is protected by SECDED. A single-bit error is corrected inline 
 changes a result. A lookup that reads an uncorrectable word returns discard with reason
 ``ECC``, whatever else it matched: every entry of every bucket it reads counts, and so does
 every stash entry. Table maintenance never re-encodes an uncorrectable word: it is left
-as it is or poisoned, so it stays detected until SLOT_CLEAR. A command whose own word is
+as it is or poisoned, so it stays detected until a command writes the word whole. Those
+commands are SLOT_CLEAR, POLICY_MODIFY and POLICY_DELETE of a policy whose action row is
+uncorrectable (see Repairing an uncorrectable action row), and the counter clears of
+COUNTER_READ and POLICY_ADD. A command whose own word is
 uncorrectable completes with ``ECC_ERROR``.
 
 Reset and initialization
@@ -1508,6 +1607,9 @@ Where requests meet
      - SLVERR, the command is lost, ``CMD_OVERFLOW`` is set.
    * - An event and a full queue
      - The event is dropped and counted. Completions are never dropped.
+   * - A limit event and an ``ECC_UNCORRECTABLE`` event in the same cycle
+     - The limit event goes first. The error log's event is queued in a later cycle, as
+       under Lifetime events.
    * - A reset in mid-traffic
      - Requests in flight are lost without results, the queues are emptied, all tables are empty after the sweep.
    * - A check and a commit on one SA
