@@ -1,9 +1,9 @@
 // Event merge: several event sources share the one event input of sme_csr
 //
-// A round robin picks one valid source per cycle and passes its event straight through, so the
-// queue's taken answer reaches that source in the same cycle. A source that loses the round gets
-// neither a grant nor taken. The SA side then raises its event again later, as for a dropped
-// one, and the error log holds its event until it is granted.
+// The lowest valid source wins and its event passes straight through, so the queue's taken answer
+// reaches it in the same cycle. Source 0 is the SA side, which cannot hold an event, so it always
+// goes ahead and its event is either queued or counted as dropped in its own cycle. The other
+// sources hold their events until granted, which is in a cycle with no lower source valid.
 `include "sme_assert.svh"
 
 module sme_ecc_evt_merge
@@ -28,21 +28,13 @@ module sme_ecc_evt_merge
 
   logic [NumSources-1:0] grant;
 
-  sme_rr_arb #(
-      .N(NumSources)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (src_valid_i),
-      .grant_o  (grant),
-      .advance_i(1'b1)
-  );
-
   always_comb begin
+    grant = '0;
     evt_o = '0;
     for (int unsigned source = 0; source < NumSources; source++) begin
-      if (grant[source]) begin
-        evt_o = src_evt_i[source];
+      if (src_valid_i[source] && grant == '0) begin
+        grant[source] = 1'b1;
+        evt_o         = src_evt_i[source];
       end
     end
   end
@@ -53,5 +45,7 @@ module sme_ecc_evt_merge
 
   `SME_ASSERT_KNOWN(ValidKnown, src_valid_i)
   `SME_ASSERT(TakenOnlyWhenValid, evt_taken_i |-> evt_valid_o)
+  `SME_ASSERT(FirstSourceNeverWaits, src_valid_i[0] |-> grant[0])
+  `SME_ASSERT(OneGrant, $onehot0(grant))
 
 endmodule

@@ -373,35 +373,44 @@ module tb_ecc;
   // Merge test
   // ---------------------------------------------------------------------------
 
-  logic [1:0] src_valid_prev;
-
-  // Each source's event names the source, and the queue takes or drops at random.
+  // Source 0 stands for the SA side, which offers an event for one cycle only, and source 1 for
+  // the error log, which holds its event until granted. The queue takes or drops at random.
   task automatic test_merge();
     int unsigned grants[2];
     int unsigned both;
-    logic [1:0] last_grant;
+    int unsigned log_offered;
+    int unsigned log_waited;
+    int unsigned wait_cycles;
     start_test("ecc_merge");
     reset_dut();
-    grants     = '{0, 0};
-    both       = 0;
-    last_grant = '0;
+    grants      = '{0, 0};
+    both        = 0;
+    log_offered = 0;
+    log_waited  = 0;
+    wait_cycles = 0;
     for (int unsigned step = 0; step < 4000; step++) begin
       @(negedge clk);
-      for (int unsigned source = 0; source < 2; source++) begin
-        src_valid[source]       = chance(step < 2000 ? 60 : 100);
-        src_evt[source]         = '0;
-        src_evt[source].kind    = source == 0 ? EVENT_SA_SOFT_LIMIT : EVENT_ECC_UNCORRECTABLE;
-        src_evt[source].data[0] = $urandom();
-        src_evt[source].data[3] = 32'(source);
+      src_valid[0]       = chance(step < 2000 ? 50 : 90);
+      src_evt[0]         = '0;
+      src_evt[0].kind    = EVENT_SA_SOFT_LIMIT;
+      src_evt[0].data[0] = $urandom();
+      if (!src_valid[1] && chance(40)) begin
+        src_valid[1]       = 1'b1;
+        src_evt[1]         = '0;
+        src_evt[1].kind    = EVENT_ECC_UNCORRECTABLE;
+        src_evt[1].data[0] = $urandom();
+        src_evt[1].data[3] = 32'd1;
+        log_offered++;
+        wait_cycles = 0;
       end
       #1;
       queue_taken = merged_valid && chance(70);
       #1;
       if (merged_valid !== |src_valid) fail("merged valid differs from the sources");
-      if (!$onehot0(src_grant) || (src_grant & ~src_valid) != '0) begin
+      if (src_grant[0] !== src_valid[0]) fail("an SA event was not granted in its cycle");
+      if (src_grant[1] !== (src_valid[1] && !src_valid[0])) begin
         fail($sformatf("grant %b for valid %b", src_grant, src_valid));
       end
-      if (src_valid != '0 && src_grant == '0) fail("no grant with a valid source");
       if (src_taken !== (queue_taken ? src_grant : 2'b00)) fail("taken not the granted source's");
       for (int unsigned source = 0; source < 2; source++) begin
         if (src_grant[source]) begin
@@ -409,21 +418,91 @@ module tb_ecc;
           if (merged !== src_evt[source]) fail("merged event is not the granted source's");
         end
       end
-      // fairness: with both valid, the source that lost last time wins
-      if (src_valid == 2'b11) begin
-        both++;
-        if (last_grant != '0 && src_grant == last_grant && src_valid_prev == 2'b11) begin
-          fail("one source won twice in a row against the other");
-        end
+      if (src_valid == 2'b11) both++;
+      if (src_valid[1] && !src_grant[1]) begin
+        wait_cycles++;
+        if (wait_cycles == 1) log_waited++;
       end
-      src_valid_prev = src_valid;
-      if (src_grant != '0) last_grant = src_grant;
+      @(posedge clk);
+      if (src_grant[1]) src_valid[1] = 1'b0;
     end
+
+    // the log's last event goes once the SA side is quiet
     @(negedge clk);
+    src_valid[0] = 1'b0;
+    queue_taken  = 1'b0;
+    #1;
+    if (src_valid[1] && !src_grant[1]) fail("the log's event waits with no SA event");
+    if (src_grant[1]) grants[1]++;
+    @(posedge clk);
+    if (src_grant[1]) src_valid[1] = 1'b0;
+    @(negedge clk);
+    if (src_valid != '0) fail("an event is still waiting");
     src_valid = '0;
-    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid", grants[0], grants[1],
-             both);
-    if (both < 1000) fail("too few contended cycles");
+    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid, %0d of %0d log events waited",
+             grants[0], grants[1], both, log_waited, log_offered);
+    if (grants[1] != log_offered) fail("a log event was never granted");
+    if (both < 500) fail("too few contended cycles");
+    verdict();
+  endtask
+
+  // An SA limit event and a new uncorrectable address in the same cycle. The log's event comes
+  // out of the real log, and both must reach the queue, the SA event first.
+  task automatic test_merge_collision();
+    evt_t queued[$];
+    start_test("ecc_merge_collision");
+    // the bench's own stimulus stays quiet, and we drive just after it at each falling edge
+    ready_rate  = 0;
+    reset_dut();
+    queue_taken = 1'b0;
+
+    // a new address into the log, whose event is held until the merge grants it
+    @(negedge clk);
+    #1;
+    report_valid      = '0;
+    report_valid[0]   = 1'b1;
+    report_table[0]   = TABLE_SA_MASTER;
+    report_address[0] = 32'h0000_1234;
+    @(negedge clk);
+    #1;
+    report_valid = '0;
+    wait (evt_valid);
+    @(negedge clk);
+    #1;
+
+    // the SA event arrives in a cycle where the log's event is offered
+    for (int unsigned cycles = 0; cycles < 4; cycles++) begin
+      src_valid[0]       = cycles == 0;
+      src_evt[0]         = '0;
+      src_evt[0].kind    = EVENT_SA_HARD_LIMIT;
+      src_evt[0].data[0] = 32'h0000_0042;
+      src_valid[1]       = evt_valid;
+      src_evt[1]         = evt;
+      if (cycles == 0 && !(src_valid[0] && src_valid[1])) fail("the two events did not meet");
+      #1;
+      queue_taken = merged_valid;
+      evt_ready   = src_grant[1];
+      #1;
+      if (queue_taken) queued.push_back(merged);
+      @(negedge clk);
+      #1;
+      evt_ready = 1'b0;
+    end
+    src_valid   = '0;
+    queue_taken = 1'b0;
+
+    if (queued.size() != 2) begin
+      fail($sformatf("%0d events queued, not 2", queued.size()));
+    end else begin
+      if (queued[0].kind != EVENT_SA_HARD_LIMIT || queued[0].data[0] != 32'h42) begin
+        fail("the SA event was not queued first");
+      end
+      if (queued[1].kind != EVENT_ECC_UNCORRECTABLE || queued[1].data[0] != 32'(TABLE_SA_MASTER) ||
+          queued[1].data[1] != 32'h1234) begin
+        fail("the log's event was not queued second");
+      end
+    end
+    if (evt_valid) fail("the log still offers its event");
     verdict();
   endtask
 
@@ -446,7 +525,6 @@ module tb_ecc;
     clear          = 1'b0;
     read_index     = '0;
     src_valid      = '0;
-    src_valid_prev = '0;
     src_evt        = '0;
     queue_taken    = 1'b0;
     total_failed   = 0;
@@ -461,6 +539,7 @@ module tb_ecc;
     test_log_clear();
     test_log_saturate();
     test_merge();
+    test_merge_collision();
 
     if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
     $finish;
