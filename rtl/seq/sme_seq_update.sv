@@ -7,7 +7,8 @@
 // forwards from the op in the write stage and from the three that wrote in the cycles before.
 // Inbound rows are copied to the check replica in the write stage, and a commit is answered in
 // the same cycle. An op that leaves more than one event owed is followed by event ops on its row,
-// which take only cycles that nothing else uses.
+// which take the command slot when no command waits, every other one when a command waits, and
+// any cycle that nothing else uses.
 `include "sme_assert.svh"
 
 module sme_seq_update
@@ -131,14 +132,35 @@ module sme_seq_update
   logic    [SaRowWidth-1:0] event_row;
   upd_op_t                  issue_op;
 
+  logic                     command_slot;
+  logic                     event_in_command_slot;
+  logic                     event_turn_q;
+
+  // An event op takes the command slot when no command waits, and every other command slot when
+  // one does, so the further events of an op are bounded under a commit stream that never pauses.
   assign running = !init_write_i;
+  assign command_slot = running && !alloc_valid_i && slot == CommandSlot;
+  assign event_in_command_slot = command_slot && event_waiting &&
+                                 (!command_waiting_q || event_turn_q);
   assign issue_alloc = running && alloc_valid_i;
   assign issue_scrub = running && slot == ScrubSlot;
-  assign issue_command = running && !alloc_valid_i && slot == CommandSlot && command_waiting_q;
-  assign issue_commit = running && !alloc_valid_i && !issue_scrub && !issue_command &&
-                        commit_valid_i;
-  assign issue_event = running && !alloc_valid_i && !issue_scrub && !issue_command &&
+  assign issue_command = command_slot && command_waiting_q && !event_in_command_slot;
+  assign issue_commit = running && !alloc_valid_i && !issue_scrub && !command_slot &&
+                        commit_valid_i ||
+                        command_slot && !issue_command && !event_in_command_slot && commit_valid_i;
+  assign issue_event = event_in_command_slot ||
+                       running && !alloc_valid_i && !issue_scrub && !command_slot &&
                        !commit_valid_i && event_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_turn_q <= 1'b0;
+    end else if (issue_command) begin
+      event_turn_q <= 1'b1;
+    end else if (event_in_command_slot) begin
+      event_turn_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     issue_op       = '0;

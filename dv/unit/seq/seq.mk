@@ -17,6 +17,7 @@ SEQ_TESTS := \
   seq_exhaust \
   seq_limits \
   seq_events \
+  seq_event_bound \
   seq_sync \
   seq_delete \
   seq_reset \

@@ -1685,6 +1685,7 @@ module tb_seq;
       "seq_exhaust": test_exhaust();
       "seq_limits": test_limits();
       "seq_events": test_events();
+      "seq_event_bound": test_event_bound();
       "seq_sync": test_sync();
       "seq_delete": test_delete();
       "seq_reset": test_reset();

@@ -1612,3 +1612,80 @@
     foreach (ecc_reports[key]) $display("error reports for table/row %s: %0d", key, ecc_reports[key]);
     finish_checks();
   endtask
+
+  // -------------------------------------------------------------------------
+  // Further events of one op under a commit stream that never pauses
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned FurtherEventBound = 37;
+
+  // Waits for the soft and then the hard event of one SA and checks the gap between their takes
+  task automatic expect_event_gap(input int unsigned index, input string what);
+    longint unsigned soft_cycle = 0;
+    int unsigned     waited = 0;
+    while (takes_of(index, EVENT_SA_HARD_LIMIT) == 0) begin
+      step(1);
+      waited++;
+      if (soft_cycle == 0 && takes_of(index, EVENT_SA_SOFT_LIMIT) != 0) soft_cycle = cycle;
+      if (waited > 4 * FurtherEventBound + 200) begin
+        note_error($sformatf("%s: SA %0d took \"%s\" in %0d cycles, the hard event is missing",
+                             what, index, taken_text(index), waited));
+        return;
+      end
+    end
+    if (soft_cycle == 0) begin
+      note_error($sformatf("%s: SA %0d took its hard event before the soft one", what, index));
+    end else if (cycle - soft_cycle > FurtherEventBound) begin
+      note_error($sformatf("%s: the hard event came %0d cycles after the soft one, bound %0d",
+                           what, cycle - soft_cycle, FurtherEventBound));
+    end else begin
+      $display("%s: the hard event came %0d cycles after the soft one (bound %0d)", what,
+               cycle - soft_cycle, FurtherEventBound);
+    end
+  endtask
+
+  task automatic test_event_bound();
+    sa_handle_t handle;
+    sa_limits_t limits;
+    start_test();
+    sync_engine();
+    alloc_pool.delete();
+    commit_pool.delete();
+    for (int index = 0; index < 4; index++) begin
+      add_sa(index, 1'b0, 1'b1, no_limits(), handle);
+      alloc_pool.push_back(handle);
+    end
+    for (int index = 4; index < 6; index++) begin
+      add_sa(index, 1'b1, 1'b1, no_limits(), handle);
+      commit_pool.push_back(handle);
+    end
+
+    // allocations in every slot, commits always waiting
+    random_alloc_rate = 100;
+    random_commit_depth = 6;
+    commit_rate = 100;
+    commit_ready_rate = 100;
+    result_ready_rate = 100;
+    step(500);
+
+    for (int unsigned round = 0; round < 8; round++) begin
+      limits = '0;
+      limits.soft_packets = 2;
+      limits.hard_packets = 2;
+      add_sa(600 + round, 1'b0, 1'b0, limits, handle);
+      step(random_below(16));
+      alloc_burst(handle, 2);
+      expect_event_gap(600 + round, $sformatf("allocation at both limits, round %0d", round));
+
+      limits = '0;
+      limits.soft_packets = 1;
+      limits.hard_packets = 1;
+      add_sa(700 + round, 1'b1, 1'b0, limits, handle);
+      step(random_below(16));
+      commit_now(handle, 1);
+      expect_event_gap(700 + round, $sformatf("commit at both limits, round %0d", round));
+    end
+
+    stop_random();
+    finish_checks();
+  endtask
