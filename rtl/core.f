@@ -13,6 +13,7 @@ rtl/common/sme_rr_arb.sv
 rtl/common/sme_rst_sync.sv
 rtl/ecc/sme_ecc_log.sv
 rtl/ecc/sme_ecc_evt_merge.sv
+rtl/ecc/sme_ecc_report_merge.sv
 rtl/csr/sme_csr_axi.sv
 rtl/csr/sme_csr_regs.sv
 rtl/csr/sme_csr_cmdq.sv

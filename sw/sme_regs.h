@@ -30,6 +30,7 @@
 #define SME_ECC_LOG_LEVEL 0x100u
 #define SME_ECC_LOG_FULL 0x104u
 #define SME_ECC_LOG_CLEAR 0x108u
+#define SME_ECC_REPORT_DROPS 0x10Cu
 #define SME_ECC_LOG_INFO0 0x180u
 #define SME_ECC_LOG_INFO(n) (SME_ECC_LOG_INFO0 + 8u * (uint32_t)(n))
 #define SME_ECC_LOG_ADDR0 0x184u
@@ -42,6 +43,8 @@
 /* datapath events never take the last entry of the completion and event queue */
 #define SME_EVQ_EVENT_LIMIT 63u
 #define SME_ECC_LOG_ENTRIES 16u
+/* reports of tables 2 to 8 that each source of a unit holds before it drops one */
+#define SME_REPORT_QUEUE_DEPTH 4u
 
 /* ID */
 #define SME_ID_MAGIC_MASK 0xFFFF0000u
@@ -268,6 +271,17 @@
 
 /* SLOT_CLEAR */
 #define SME_ARG0_SLOT_STASH (1u << 0)
+#define SME_ARG0_SLOT_TABLE_MASK 0x00000006u
+#define SME_ARG0_SLOT_TABLE_SHIFT 1
+#define SME_SLOT_TABLE_CLASSIFIER 0u
+#define SME_SLOT_TABLE_ACTION 1u
+#define SME_SLOT_TABLE_COUNTER 2u
+#define SME_ARG_SLOT_POLICY 1u
+#define SME_ARG_SLOT_POLICY_MASK 0x00000FFFu
+/* generation of a rewritten action row, also ARG2 of POLICY_MODIFY and POLICY_DELETE
+   when the row is uncorrectable */
+#define SME_ARG_ROW_GEN 2u
+#define SME_ARG_ROW_GEN_MASK 0x000000FFu
 #define SME_ARG_SLOT_BANK 1u
 #define SME_ARG_SLOT_BANK_MASK 0x0000000Fu
 #define SME_ARG_SLOT_BANK_SHIFT 0

@@ -50,7 +50,8 @@ module sme_act
     // uncorrectable words found, for the error log
     output logic        err_valid_o,
     output table_e      err_table_o,
-    output logic [31:0] err_address_o
+    output logic [31:0] err_address_o,
+    output logic [ReportDropWidth-1:0] err_drop_count_o
 );
 
   localparam int unsigned RowWidth = $clog2(NumPolicies);
@@ -66,7 +67,7 @@ module sme_act
   localparam int unsigned FindAction = 0;
   localparam int unsigned FindCounter = 1;
   localparam int unsigned FindDescriptor = 2;
-  localparam table_e FinderTable[Finders] = '{TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR};
+  localparam table_e [Finders-1:0] FinderTable = {TABLE_DESCRIPTOR, TABLE_COUNTER, TABLE_ACTION};
 
   if (ActionReadStage != BestStage + 1 || ResultDelay < 1 || AllocStage != ResolveStage + 1 ||
       MergeIndex + 1 > ResultDelay - 1) begin : g_timing_check
@@ -166,11 +167,6 @@ module sme_act
   // error finds of the action, counter and descriptor tables
   logic        [     Finders-1:0]               find;
   logic        [     Finders-1:0][RowWidth-1:0] find_row;
-  logic        [     Finders-1:0]               held_q;
-  logic        [     Finders-1:0][RowWidth-1:0] held_row_q;
-  logic        [     Finders-1:0]               send;
-  logic        [    RowWidth-1:0]               send_row;
-  table_e                                       send_table;
   logic                                         revisit_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,48 +371,27 @@ module sme_act
   assign find_row[FindAction] = check_row_q;
   assign revisit_valid = check_loaded_q && check_bad && !check_poisoned && !check_scrub_q;
 
-  // One report held per table, sent in turn. A table that finds another word while its report
-  // still waits drops the new one, and the next read of that word reports it again.
-  sme_rr_arb #(
-      .N(Finders)
-  ) u_report_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (held_q),
-      .grant_o  (send),
-      .advance_i(1'b1)
+  // Reports go out one a cycle, each table through its own queue
+  logic [Finders-1:0][31:0] find_address;
+
+  for (genvar finder = 0; finder < Finders; finder++) begin : g_find_address
+    assign find_address[finder] = 32'(find_row[finder]);
+  end
+
+  sme_ecc_report_merge #(
+      .NumSources(Finders),
+      .Depth     (ReportQueueDepth)
+  ) u_report_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .src_valid_i  (find),
+      .src_table_i  (FinderTable),
+      .src_address_i(find_address),
+      .err_valid_o  (err_valid_o),
+      .err_table_o  (err_table_o),
+      .err_address_o(err_address_o),
+      .drop_count_o (err_drop_count_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= (held_q & ~send) | find;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned finder = 0; finder < Finders; finder++) begin
-      if (find[finder] && (!held_q[finder] || send[finder])) begin
-        held_row_q[finder] <= find_row[finder];
-      end
-    end
-  end
-
-  always_comb begin
-    send_row   = '0;
-    send_table = TABLE_ACTION;
-    for (int unsigned finder = 0; finder < Finders; finder++) begin
-      if (send[finder]) begin
-        send_row   = held_row_q[finder];
-        send_table = FinderTable[finder];
-      end
-    end
-  end
-
-  assign err_valid_o   = |held_q;
-  assign err_table_o   = send_table;
-  assign err_address_o = 32'(send_row);
 
   // ---------------------------------------------------------------------------
   // Result delay line and FIFOs
@@ -561,7 +536,6 @@ module sme_act
                             (ob_res_o))
   `SME_ASSERT(IbResultHeld, ib_res_valid_o && !ib_res_ready_i |=> ib_res_valid_o && $stable
                             (ib_res_o))
-  `SME_ASSERT(ReportOnePerCycle, $onehot0(send))
   `SME_ASSERT(ReportKnown, err_valid_o |-> !$isunknown({err_table_o, err_address_o}))
 
 endmodule

@@ -68,6 +68,7 @@ module sme_csr
     input  logic   [             15:0] log_read_count_i,
     input  logic   [LogLevelWidth-1:0] log_level_i,
     input  logic   [             31:0] log_full_i,
+    input  logic   [ReportingUnits-1:0][ReportDropWidth-1:0] report_drops_i,
 
     // status
     input logic init_done_i,
@@ -180,6 +181,7 @@ module sme_csr
       .log_read_count_i  (log_read_count_i),
       .log_level_i       (log_level_i),
       .log_full_i        (log_full_i),
+      .report_drops_i    (report_drops_i),
       .init_done_i       (init_done_i),
       .busy_i            (busy),
       .epoch_i           (epoch_i),

@@ -47,6 +47,9 @@ module sme_csr_regs
     input  logic   [LogLevelWidth-1:0] log_level_i,
     input  logic   [             31:0] log_full_i,
 
+    // reports dropped this cycle by each unit's report queues
+    input logic [ReportingUnits-1:0][ReportDropWidth-1:0] report_drops_i,
+
     // status
     input logic init_done_i,
     input logic busy_i,
@@ -73,6 +76,7 @@ module sme_csr_regs
   localparam logic [WordAddrWidth-1:0] AddrLogLevel = WordAddrWidth'('h100 >> 2);
   localparam logic [WordAddrWidth-1:0] AddrLogFull = WordAddrWidth'('h104 >> 2);
   localparam logic [WordAddrWidth-1:0] AddrLogClear = WordAddrWidth'('h108 >> 2);
+  localparam logic [WordAddrWidth-1:0] AddrReportDrops = WordAddrWidth'('h10C >> 2);
   localparam logic [WordAddrWidth-1:0] AddrLogInfo0 = WordAddrWidth'('h180 >> 2);
 
   localparam int unsigned EvqHeadWords = 6;
@@ -124,6 +128,9 @@ module sme_csr_regs
   logic [             31:0]       log_info_word;
   logic [             31:0]       log_address_word;
   logic                           log_clear_q;
+  logic [             31:0]       report_drops_q;
+  logic [             31:0]       report_drops_kept;
+  logic [             32:0]       report_drops_sum;
 
   logic [  CmdArgWords-1:0][31:0] arg_q;
   logic [             31:0]       scratch_q;
@@ -259,6 +266,25 @@ module sme_csr_regs
 
   assign log_clear_o = log_clear_q;
 
+  // Report drop counter
+  // It is zeroed with the log, and drops in the cycle of the clear count on top of the zero.
+  assign report_drops_kept = log_clear_q ? '0 : report_drops_q;
+
+  always_comb begin
+    report_drops_sum = 33'(report_drops_kept);
+    for (int unsigned unit = 0; unit < ReportingUnits; unit++) begin
+      report_drops_sum = report_drops_sum + 33'(report_drops_i[unit]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_drops_q <= '0;
+    end else begin
+      report_drops_q <= report_drops_sum[32] ? '1 : report_drops_sum[31:0];
+    end
+  end
+
   // Error log entry words
   // Bit 0 of the word address picks the info or the address word, the bits above it the entry.
   assign log_offset = reg_read_addr_i - AddrLogInfo0;
@@ -327,6 +353,7 @@ module sme_csr_regs
       AddrScratch:    read_data = scratch_q;
       AddrLogLevel:   read_data[LogLevelWidth-1:0] = log_level_i;
       AddrLogFull:    read_data = log_full_i;
+      AddrReportDrops: read_data = report_drops_q;
       default:        ;
     endcase
   end
@@ -340,5 +367,9 @@ module sme_csr_regs
   `SME_ASSERT(OverflowSticky, cmd_overflow |=> status_overflow_q && irq_overflow_q)
   `SME_ASSERT(DropsSaturate, $past(event_drops_q) == '1 && !$past(write_event_drops)
                              |-> event_drops_q == '1)
+  `SME_ASSERT_KNOWN(ReportDropsKnown, report_drops_i)
+  `SME_ASSERT(ReportDropsOnlyCountUp, !$past(log_clear_q) |-> report_drops_q >= $past(report_drops_q))
+  `SME_ASSERT(ReportDropsSaturate, $past(report_drops_q) == '1 && !$past(log_clear_q)
+                                   |-> report_drops_q == '1)
 
 endmodule

@@ -20,6 +20,12 @@ package sme_pkg;
   localparam int unsigned EvqDatapathLimit = EvqDepth - 1;
   localparam int unsigned ResultFifoDepth = 32;
 
+  // error reports of sme_act, sme_sad and sme_seq: three sources each, a queue of 4 per source
+  localparam int unsigned UnitReportSources = 3;
+  localparam int unsigned ReportQueueDepth = 4;
+  localparam int unsigned ReportDropWidth = $clog2(UnitReportSources + 1);
+  localparam int unsigned ReportingUnits = 3;
+
   // lookup timing, in cycles after the accepting clock edge
   localparam int unsigned LookupLatency = 24;
   localparam int unsigned TssLatency = 8;

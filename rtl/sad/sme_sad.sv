@@ -34,7 +34,8 @@ module sme_sad
     // uncorrectable words found, for the error log
     output logic        err_valid_o,
     output table_e      err_table_o,
-    output logic [31:0] err_address_o
+    output logic [31:0] err_address_o,
+    output logic [ReportDropWidth-1:0] err_drop_count_o
 );
 
   if (SadWays != 2) begin : g_ways_check
@@ -203,18 +204,20 @@ module sme_sad
 
   `SME_ASSERT(EngineIdleWhileScrubbing, scrub_busy |-> mnt_idle && mnt_req == '0)
 
-  // Error reports, one a cycle. The scrubber goes first and the engine before lookups. A report
-  // that loses is dropped, because the word stays uncorrectable and the scrubber reports it on
-  // its next visit.
-  always_comb begin
-    err_valid_o   = scrub_report_valid || mnt_report_valid || lookup_report_valid;
-    err_table_o   = TABLE_SAD;
-    err_address_o = lookup_report_address;
-    if (scrub_report_valid) begin
-      err_address_o = scrub_report_address;
-    end else if (mnt_report_valid) begin
-      err_address_o = mnt_report_address;
-    end
-  end
+  // Error reports, one a cycle, each source through its own queue
+  sme_ecc_report_merge #(
+      .NumSources(UnitReportSources),
+      .Depth     (ReportQueueDepth)
+  ) u_report_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .src_valid_i  ({scrub_report_valid, mnt_report_valid, lookup_report_valid}),
+      .src_table_i  ({TABLE_SAD, TABLE_SAD, TABLE_SAD}),
+      .src_address_i({scrub_report_address, mnt_report_address, lookup_report_address}),
+      .err_valid_o  (err_valid_o),
+      .err_table_o  (err_table_o),
+      .err_address_o(err_address_o),
+      .drop_count_o (err_drop_count_o)
+  );
 
 endmodule

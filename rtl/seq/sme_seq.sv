@@ -54,7 +54,8 @@ module sme_seq
     // uncorrectable words found, for the error log
     output logic        err_valid_o,
     output table_e      err_table_o,
-    output logic [31:0] err_address_o
+    output logic [31:0] err_address_o,
+    output logic [ReportDropWidth-1:0] err_drop_count_o
 );
 
   // ---------------------------------------------------------------------------
@@ -247,77 +248,20 @@ module sme_seq
   // Error reports
   // ---------------------------------------------------------------------------
 
-  // Each source can report in every cycle, so each waits in a short queue of its own and the
-  // queues take turns. A report that finds its queue full is dropped, and the log then counts
-  // one repeat fewer.
-  localparam int unsigned ReportSources = 3;
-  localparam int unsigned ReportDepth = 2;
-
-  logic   [ReportSources-1:0]                  report_push;
-  logic   [ReportSources-1:0][SaRowWidth-1:0] report_push_row;
-  logic   [ReportSources-1:0]                  unused_room;
-  logic   [ReportSources-1:0]                  report_waiting;
-  logic   [ReportSources-1:0][SaRowWidth-1:0] report_row;
-  logic   [ReportSources-1:0]                  report_grant;
-  table_e [ReportSources-1:0]                  report_table;
-  logic                                        err_valid_q;
-  table_e                                      err_table_q;
-  logic   [SaRowWidth-1:0]                     err_row_q;
-
-  assign report_push     = {limits_report, replica_report, master_report};
-  assign report_push_row = {limits_report_row, replica_report_row, master_report_row};
-  assign report_table    = {TABLE_SA_LIMIT, TABLE_SA_REPLICA, TABLE_SA_MASTER};
-
-  for (genvar source = 0; source < ReportSources; source++) begin : g_report
-    logic [$clog2(ReportDepth+1)-1:0] unused_count;
-
-    sme_fifo #(
-        .Width(SaRowWidth),
-        .Depth(ReportDepth)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(report_push[source]),
-        .push_ready_o(unused_room[source]),
-        .push_data_i (report_push_row[source]),
-        .pop_valid_o (report_waiting[source]),
-        .pop_ready_i (report_grant[source]),
-        .pop_data_o  (report_row[source]),
-        .count_o     (unused_count)
-    );
-  end
-
-  sme_rr_arb #(
-      .N(ReportSources)
-  ) u_report_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (report_waiting),
-      .grant_o  (report_grant),
-      .advance_i(1'b1)
+  sme_ecc_report_merge #(
+      .NumSources(UnitReportSources),
+      .Depth     (ReportQueueDepth)
+  ) u_report_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .src_valid_i  ({limits_report, replica_report, master_report}),
+      .src_table_i  ({TABLE_SA_LIMIT, TABLE_SA_REPLICA, TABLE_SA_MASTER}),
+      .src_address_i({32'(limits_report_row), 32'(replica_report_row), 32'(master_report_row)}),
+      .err_valid_o  (err_valid_o),
+      .err_table_o  (err_table_o),
+      .err_address_o(err_address_o),
+      .drop_count_o (err_drop_count_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= report_waiting != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned source = 0; source < ReportSources; source++) begin
-      if (report_grant[source]) begin
-        err_table_q <= report_table[source];
-        err_row_q   <= report_row[source];
-      end
-    end
-  end
-
-  // tables 6 to 8 give the SA index in the low bits of the address
-  assign err_valid_o   = err_valid_q;
-  assign err_table_o   = err_table_q;
-  assign err_address_o = 32'(err_row_q);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -132,6 +132,11 @@ module sme_top
   logic   [LogLevelWidth-1:0] log_level;
   logic   [             31:0] log_full;
 
+  // reports dropped by the report queues of sme_act, sme_sad and sme_seq
+  logic   [ReportDropWidth-1:0] act_report_drops;
+  logic   [ReportDropWidth-1:0] sad_report_drops;
+  logic   [ReportDropWidth-1:0] seq_report_drops;
+
   // outbound handle check
   logic       hcheck_valid;
   logic       hcheck_ready;
@@ -272,6 +277,7 @@ module sme_top
       .log_read_count_i  (log_read_count),
       .log_level_i       (log_level),
       .log_full_i        (log_full),
+      .report_drops_i    ({seq_report_drops, sad_report_drops, act_report_drops}),
       .init_done_i       (init_done),
       .epoch_i           (epoch),
       .batch_failed_i    (batch_failed),
@@ -421,7 +427,8 @@ module sme_top
       .act_rsp_o        (act_rsp),
       .err_valid_o      (act_error_valid),
       .err_table_o      (act_error_table),
-      .err_address_o    (act_error_address)
+      .err_address_o    (act_error_address),
+      .err_drop_count_o (act_report_drops)
   );
 
   // ---------------------------------------------------------------------------
@@ -446,7 +453,8 @@ module sme_top
       .sad_rsp_o      (sad_rsp),
       .err_valid_o    (sad_error_valid),
       .err_table_o    (sad_error_table),
-      .err_address_o  (sad_error_address)
+      .err_address_o  (sad_error_address),
+      .err_drop_count_o(sad_report_drops)
   );
 
   sme_seq u_seq (
@@ -481,7 +489,8 @@ module sme_top
       .evt_taken_i       (seq_evt_taken),
       .err_valid_o       (seq_error_valid),
       .err_table_o       (seq_error_table),
-      .err_address_o     (seq_error_address)
+      .err_address_o     (seq_error_address),
+      .err_drop_count_o  (seq_report_drops)
   );
 
   sme_seq_cmd u_seq_cmd (

@@ -8,6 +8,7 @@ rtl/common/sme_ram_1rw.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_rr_arb.sv
+rtl/ecc/sme_ecc_report_merge.sv
 rtl/act/sme_act_resolve.sv
 rtl/act/sme_act_counter.sv
 rtl/act/sme_act_maint.sv

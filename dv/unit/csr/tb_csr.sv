@@ -29,6 +29,7 @@ module tb_csr;
   localparam logic [11:0] AddrLogLevel = 12'h100;
   localparam logic [11:0] AddrLogFull = 12'h104;
   localparam logic [11:0] AddrLogClear = 12'h108;
+  localparam logic [11:0] AddrReportDrops = 12'h10C;
   localparam logic [11:0] AddrLogInfo0 = 12'h180;
   localparam logic [11:0] AddrLogAddr0 = 12'h184;
 
@@ -112,6 +113,7 @@ module tb_csr;
   logic   [15:0] log_read_count;
   logic   [ 4:0] log_level;
   logic   [31:0] log_full;
+  logic   [ReportingUnits-1:0][ReportDropWidth-1:0] report_drops;
 
   sme_csr u_dut (
       .clk_i             (clk),
@@ -157,6 +159,7 @@ module tb_csr;
       .log_read_count_i  (log_read_count),
       .log_level_i       (log_level),
       .log_full_i        (log_full),
+      .report_drops_i    (report_drops),
       .init_done_i       (init_done),
       .epoch_i           (epoch),
       .batch_failed_i    (batch_failed),
@@ -1082,6 +1085,7 @@ module tb_csr;
     expect_reg(AddrEvqPop, 0, {what, ", EVQ_POP"});
     expect_reg(AddrLogLevel, 0, {what, ", ECC_LOG_LEVEL"});
     expect_reg(AddrLogFull, 0, {what, ", ECC_LOG_FULL"});
+    expect_reg(AddrReportDrops, 0, {what, ", ECC_REPORT_DROPS"});
     expect_reg(AddrLogClear, 0, {what, ", ECC_LOG_CLEAR"});
     for (int unsigned entry = 0; entry < LogEntries; entry++) begin
       expect_reg(AddrLogInfo0 + 12'(8 * entry), 0, $sformatf("%s, ECC_LOG_INFO%0d", what, entry));
@@ -1645,7 +1649,7 @@ module tb_csr;
   // The log registers show the stand-in's entries through the read index, and every write to
   // ECC_LOG_CLEAR, whatever its strobes, gives exactly one clear before its response
   task automatic test_error_log();
-    logic [11:0] unmapped[5] = '{12'h10C, 12'h110, 12'h17C, 12'h200, 12'h204};
+    logic [11:0] unmapped[5] = '{12'h114, 12'h110, 12'h17C, 12'h200, 12'h204};
     logic [3:0] strb;
     int unsigned level;
     int unsigned clears;
@@ -1689,6 +1693,51 @@ module tb_csr;
     for (int unsigned u = 0; u < 5; u++) begin
       expect_reg(unmapped[u], 0, $sformatf("unmapped 0x%03x next to the log", unmapped[u]));
     end
+    end_test();
+  endtask
+
+  // ECC_REPORT_DROPS adds the drops of all three units in every cycle, saturates, ignores writes
+  // and is zeroed by ECC_LOG_CLEAR
+  task automatic drive_report_drops(input int unsigned cycles, inout longint unsigned expected);
+    for (int unsigned i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      for (int unsigned unit = 0; unit < ReportingUnits; unit++) begin
+        report_drops[unit] = ReportDropWidth'(below(UnitReportSources + 1));
+        expected += report_drops[unit];
+      end
+    end
+    @(negedge clk);
+    report_drops = '0;
+  endtask
+
+  task automatic test_report_drops();
+    longint unsigned expected;
+    start_test("report_drops");
+    report_drops = '0;
+    expected = 0;
+    expect_reg(AddrReportDrops, 0, "ECC_REPORT_DROPS at the start");
+
+    drive_report_drops(200, expected);
+    expect_reg(AddrReportDrops, 32'(expected), "ECC_REPORT_DROPS after random drops");
+    reg_write(AddrReportDrops, random_word());
+    expect_reg(AddrReportDrops, 32'(expected), "ECC_REPORT_DROPS after a write to it");
+    reg_write(AddrLogClear, random_word(), 4'(below(16)));
+    expect_reg(AddrReportDrops, 0, "ECC_REPORT_DROPS after ECC_LOG_CLEAR");
+
+    // saturation
+    @(negedge clk);
+    force u_dut.u_regs.report_drops_q = 32'hFFFF_FFF9;
+    @(negedge clk);
+    release u_dut.u_regs.report_drops_q;
+    expected = 32'hFFFF_FFF9;
+    drive_report_drops(4, expected);
+    expect_reg(AddrReportDrops, expected > 32'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(expected),
+               "ECC_REPORT_DROPS near saturation");
+    expected = 32'hFFFF_FFFF;
+    drive_report_drops(3, expected);
+    expect_reg(AddrReportDrops, 32'hFFFF_FFFF, "ECC_REPORT_DROPS saturated");
+    reg_write(AddrLogClear, 0);
+    expect_reg(AddrReportDrops, 0, "ECC_REPORT_DROPS cleared from saturation");
     end_test();
   endtask
 
@@ -1961,6 +2010,7 @@ module tb_csr;
     clear_expectations();
     evt_valid = 1'b0;
     evt = '0;
+    report_drops = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1981,6 +2031,7 @@ module tb_csr;
     test_interrupt();
     test_ecc();
     test_error_log();
+    test_report_drops();
     test_random(600);
     test_reset_traffic();
 

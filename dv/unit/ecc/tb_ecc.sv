@@ -1,4 +1,4 @@
-// Unit testbench of the error log and the event merge
+// Unit testbench of the error log, the event merge and the report merge
 `timescale 1ns / 1ps
 
 module tb_ecc;
@@ -78,6 +78,41 @@ module tb_ecc;
       .evt_valid_o(merged_valid),
       .evt_o      (merged),
       .evt_taken_i(queue_taken)
+  );
+
+  localparam int unsigned ReportSources = UnitReportSources;
+  localparam int unsigned ReportDepth = ReportQueueDepth;
+
+  logic   [ReportSources-1:0]       rm_valid;
+  logic   [ReportSources-1:0]       rm_valid_drive;
+  table_e [ReportSources-1:0]       rm_table;
+  logic   [ReportSources-1:0][31:0] rm_address;
+  logic                             rm_err_valid;
+  table_e                           rm_err_table;
+  logic   [             31:0]       rm_err_address;
+  logic   [ReportDropWidth-1:0]     rm_drops;
+  int                               rm_only_source;
+
+  // a test may let one source report alone
+  always_comb begin
+    for (int s = 0; s < ReportSources; s++) begin
+      rm_valid_drive[s] = rm_valid[s] && (rm_only_source < 0 || rm_only_source == s);
+    end
+  end
+
+  sme_ecc_report_merge #(
+      .NumSources(ReportSources),
+      .Depth     (ReportDepth)
+  ) u_report_merge (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .src_valid_i  (rm_valid_drive),
+      .src_table_i  (rm_table),
+      .src_address_i(rm_address),
+      .err_valid_o  (rm_err_valid),
+      .err_table_o  (rm_err_table),
+      .err_address_o(rm_err_address),
+      .drop_count_o (rm_drops)
   );
 
   // ---------------------------------------------------------------------------
@@ -507,6 +542,94 @@ module tb_ecc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Report merge test
+  // ---------------------------------------------------------------------------
+
+  // Each report's address carries its source in bits 31:30 and a running number below, so
+  // every report that comes out can be matched to its source's queue in the model.
+  task automatic run_report_merge(int unsigned cycles, int unsigned rate, bit burst,
+                                  output int unsigned accepted, output int unsigned dropped);
+    logic [29:0] number[ReportSources];
+    logic [31:0] model[ReportSources][$];
+    int unsigned source;
+    int unsigned drops;
+    accepted = 0;
+    dropped  = 0;
+    number   = '{default: '0};
+    for (int unsigned step = 0; step < cycles + 64; step++) begin
+      @(negedge clk);
+      for (int unsigned s = 0; s < ReportSources; s++) begin
+        rm_valid[s] = step < cycles && (burst ? step < ReportDepth : chance(rate));
+        rm_table[s] = s == 0 ? TABLE_SA_MASTER : s == 1 ? TABLE_SA_REPLICA : TABLE_SA_LIMIT;
+        rm_address[s] = {2'(s), number[s]};
+      end
+      #1;
+
+      // the report out now was granted a cycle ago, and that pop counts before this cycle's pushes
+      if (rm_err_valid) begin
+        source = int'(rm_err_address[31:30]);
+        if (source >= ReportSources || model[source].size() == 0) begin
+          fail($sformatf("report 0x%08x came out of no queue", rm_err_address));
+        end else begin
+          if (rm_err_address != model[source][0]) begin
+            fail($sformatf("source %0d sent 0x%08x, expected 0x%08x", source, rm_err_address,
+                           model[source][0]));
+          end
+          if (rm_err_table != rm_table[source]) fail("report came out with the wrong table");
+          void'(model[source].pop_front());
+        end
+      end
+
+      drops = 0;
+      for (int unsigned s = 0; s < ReportSources; s++) begin
+        if (rm_valid_drive[s]) begin
+          if (model[s].size() < ReportDepth) begin
+            model[s].push_back(rm_address[s]);
+            accepted++;
+          end else begin
+            drops++;
+          end
+          number[s]++;
+        end
+      end
+      if (rm_drops != drops) fail($sformatf("%0d drops counted, the model drops %0d", rm_drops,
+                                            drops));
+      dropped += drops;
+    end
+    for (int unsigned s = 0; s < ReportSources; s++) begin
+      if (model[s].size() != 0) fail($sformatf("%0d reports of source %0d never came out",
+                                               model[s].size(), s));
+    end
+  endtask
+
+  task automatic test_report_merge();
+    int unsigned accepted;
+    int unsigned dropped;
+    start_test("ecc_report_merge");
+    reset_dut();
+
+    // a burst of the queue depth from every source at once loses nothing
+    run_report_merge(ReportDepth, 100, 1'b1, accepted, dropped);
+    if (accepted != ReportSources * ReportDepth || dropped != 0) begin
+      fail($sformatf("burst of %0d per source: %0d accepted, %0d dropped", ReportDepth, accepted,
+                     dropped));
+    end
+
+    // one source reporting in every cycle alone is drained as fast
+    rm_only_source = 1;
+    run_report_merge(500, 100, 1'b0, accepted, dropped);
+    rm_only_source = -1;
+    if (dropped != 0) fail($sformatf("a single source dropped %0d of %0d", dropped, accepted));
+
+    // sustained reports from all three overflow, and every drop is counted
+    run_report_merge(3000, 60, 1'b0, accepted, dropped);
+    $display("ecc_report_merge: %0d reports accepted and %0d dropped at 60%% on every source",
+             accepted, dropped);
+    if (dropped == 0) fail("no drop under sustained load, so the count went untested");
+    verdict();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -527,6 +650,10 @@ module tb_ecc;
     src_valid      = '0;
     src_evt        = '0;
     queue_taken    = 1'b0;
+    rm_valid       = '0;
+    rm_table       = '{default: TABLE_BANK};
+    rm_address     = '0;
+    rm_only_source = -1;
     total_failed   = 0;
     pool           = 1;
     report_rate    = 0;
@@ -540,6 +667,7 @@ module tb_ecc;
     test_log_saturate();
     test_merge();
     test_merge_collision();
+    test_report_merge();
 
     if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
     $finish;

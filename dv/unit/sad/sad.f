@@ -6,6 +6,9 @@ rtl/ecc/sme_secded_enc.sv
 rtl/ecc/sme_secded_dec.sv
 rtl/common/sme_ram_1rw.sv
 rtl/common/sme_ram_pingpong.sv
+rtl/common/sme_fifo.sv
+rtl/common/sme_rr_arb.sv
+rtl/ecc/sme_ecc_report_merge.sv
 rtl/sad/sme_sad_pkg.sv
 rtl/sad/sme_sad_hash.sv
 rtl/sad/sme_sad_decode.sv

@@ -10,6 +10,7 @@ rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_fifo_ram.sv
 rtl/common/sme_rr_arb.sv
+rtl/ecc/sme_ecc_report_merge.sv
 rtl/seq/sme_seq_pkg.sv
 rtl/life/sme_life.sv
 rtl/seq/sme_seq_compute.sv
