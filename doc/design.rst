@@ -364,15 +364,24 @@ the next operation on the row or by the scrubber's next visit.
 The write stage can post one event a cycle, and its row is written in that same cycle. When
 an op owes more than one event, we post the first (soft before hard before exhausted) and,
 if the queue takes it, sme_life hands the row to an 8-entry FIFO in the update pipeline. The
-pipeline then issues an event op (``UPD_EVENT``) on that row in the next cycle that no
-allocation, command, scrub or commit wants. It reads the row like any other op, forwarding
-included, and owes whatever is still crossed and not reported, so it posts the next event
-and records it in its own write. An op that still owes more after that queues its row again.
-With free cycles, this puts the events of one op about 6 to 14 cycles apart.
+pipeline then issues an event op (``UPD_EVENT``) on that row. It reads the row like any other
+op, forwarding included, and owes whatever is still crossed and not reported, so it posts the
+next event and records it in its own write. An op that still owes more after that queues its
+row again.
+
+Event ops take any cycle that no allocation, command, scrub or commit wants, and they also
+take the command slot. We give them that slot when no command waits, and every other one when
+a command does (``event_turn_q`` remembers who had the last one), because under a commit
+stream that never pauses there is no free cycle at all. The command slot comes every 16
+cycles, so an event op issues within 32 cycles of its row being queued and posts its event
+five cycles later, which gives the bound of 37 cycles in the specification. Commits keep
+their two slots, and a command waits at most one extra round.
 
 For example, an outbound SA with soft and hard packet limits of 2 gets its second allocation
-answered in cycle t, with ``SA_SOFT_LIMIT`` posted and taken in t. The event op issues in
-t+1 or soon after and posts ``SA_HARD_LIMIT`` five cycles later.
+answered in cycle t, with ``SA_SOFT_LIMIT`` posted and taken in t. With the selector and
+commit channels busy, the event op issues in the next command slot, at most 16 cycles later,
+and posts ``SA_HARD_LIMIT`` five cycles after that. ``seq_event_bound`` in ``make test-seq``
+measured gaps of 6 to 21 cycles with allocations in every slot and commits always waiting.
 
 An event op changes nothing but the reported flags, so it never writes the check replica and
 skips the limits table. A row that is deleted or reused before its event op sees a fresh
@@ -430,13 +439,20 @@ the correction never needs a scrub slot of its own.
 Every uncorrectable word found goes to the error log as a report on ``err_*``, one a cycle
 per unit. sme_sad reports the first bad slot of every lookup (way 0 before way 1, lower slots
 first) and of every maintenance read, and the scrubber reports every bad slot of both copies.
-The scrubber's reports go first and the engine's before the lookups'. A report that loses is
-dropped, which costs the log a repeat count but never an address, because the slot stays bad
-and the next visit reports it again. sme_seq reports master rows met by any update op,
+The three sources (lookups, maintenance engine, scrubber) share the unit's report merge
+described below. sme_seq reports master rows met by any update op,
 scrub included, replica rows read by a check whose key was found, and limits words read by
-allocations, commits and scrubs. Each of these three sources waits in a two-entry queue and
-the queues take turns, so a burst from one cannot shut out the others. A report that finds
-its queue full is dropped.
+allocations, commits and scrubs.
+
+sme_act, sme_sad and sme_seq each pass their three report sources through one
+sme_ecc_report_merge. It gives every source a flop FIFO of 4 reports and takes the waiting
+sources in turn, one report a cycle, into a register that drives the unit's ``err_*`` port.
+A report that finds its FIFO full is dropped, and the merge puts the number dropped in that
+cycle on ``drop_count_o``, which sme_csr adds into ``ECC_REPORT_DROPS``. A burst of up to 4
+reports per source therefore always gets through, and a source that reports alone is drained
+as fast as it reports. Dropping is still harmless for the log's addresses, because the word
+stays bad and is reported again, but it is now counted, so software can tell how far off the
+repeat counts are.
 
 A slot that goes bad in one copy only shows up on half of the lookups of its buckets, and the
 address says which copy. Until the scrubber visits it, an insert or delete that reads the good
@@ -451,7 +467,9 @@ the shared codec in ``rtl/ecc``. A single-bit error is corrected inline. A looku
 reads an uncorrectable word anywhere in its 16 buckets or the stash returns discard with
 reason ``ECC``, because the bad word could have been the one that matched. The poison
 pattern is a code word that always decodes as uncorrectable. Maintenance never moves or
-re-encodes an uncorrectable entry, and only SLOT_CLEAR frees it.
+re-encodes an uncorrectable entry. Only SLOT_CLEAR frees a bank or stash slot, and only a
+write that does not read the word first (``WRITE_ROW``, a counter clear, a descriptor write)
+repairs a row of sme_act.
 
 Policy table scrubber
 ---------------------
@@ -501,11 +519,26 @@ row that maintenance has just rewritten. A row that was dropped is poisoned by t
      - DESC_READ, the scrubber
 
 Every table has one read port, so each finds at most one word a cycle, but two or three
-tables can find one in the same cycle. We hold one report per table and send the held
-reports to the error log in turn, one a cycle. A table that finds another word while its
-report still waits drops the new one. We chose this over a queue because a poisoned word is
-found again by the next read of it and by the next scrub pass, so its address still reaches
-the log and at most a repeat count is lost.
+tables can find one in the same cycle. Each table is one source of the unit's report merge
+(see Initialization and errors under The SA side), so a table can find up to 4 words while
+the others report and lose none.
+
+Repairing an action row
+-----------------------
+
+A poisoned action row would stay poisoned for good if every writer had to read it first, so
+sme_act_maint has one op that does not read: ``WRITE_ROW``. It writes the row whole, with the
+given copy in the requested epoch and an absent copy carrying the same generation in the
+other. A lookup that hits an absent copy fails closed with ``ECC``, so the committed epoch
+keeps discarding until the COMMIT's retire copies the new copy over it, and nothing is
+reported any more because the word is correct. The scrubber sees the write like any other
+maintenance write to its row and drops a write-back it may have pending.
+
+``WRITE_ROW`` is what POLICY_MODIFY and POLICY_DELETE of a policy with an uncorrectable action
+row and SLOT_CLEAR of an action row must send. sme_ins does not send it yet, so these commands
+still complete with ``ECC_ERROR`` on such a row (known issue). ``act_row_repair`` in
+``make test-act`` poisons a row under lookups, repairs it with ``WRITE_ROW`` and checks the
+results of both epochs.
 
 A step takes 5 cycles when no lookups arrive, so a pass over all 4,096 rows takes 20,481
 cycles. With lookups in three of every four cycles and maintenance ops back to back, a pass
@@ -522,6 +555,13 @@ command, checks its fields, runs it locally (NOP, codes decided by the field che
 sme_ins (policy commands) or in sme_seq_cmd (SA commands), and queues exactly one completion
 before it pops the next. Datapath events may use only 63 entries of the queue, so a
 completion always finds room. The interrupt is the OR of the enabled status bits.
+
+Limit events from sme_seq and ``ECC_UNCORRECTABLE`` events from the error log meet in
+sme_ecc_evt_merge in front of the event input. sme_seq writes a limit event's reported flag
+in the cycle it posts the event, so it cannot wait for a grant. The merge therefore gives the
+lowest source (sme_seq) every cycle it asks for, and the error log, which holds its event
+anyway, gets the cycles in between. A limit event is then always queued or dropped and
+counted in its own cycle.
 
 Memories
 ========

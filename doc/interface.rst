@@ -394,7 +394,7 @@ The response holds ``tag`` and ``status``, a code from the table below.
 Commits are taken into a 16-entry queue and applied in channel order by the SA update
 pipeline, which also serves outbound allocations, SA commands and the SA scrubber on a
 fixed 16-cycle schedule. Commits get at least 2 of every 16 cycles and every cycle that
-no allocation or command uses, so they are applied at 200 M a second or more while both
+no allocation, command or limit event (see Lifetime events) uses, so they are applied at 200 M a second or more while both
 selector channels run at full rate. Responses leave in request order through a 32-entry
 queue, and a commit is taken only while that queue has room for its response.
 
