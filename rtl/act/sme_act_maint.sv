@@ -3,7 +3,8 @@
 // We run one op at a time. Action rows are read and rewritten, and counter ops are issued, only
 // in cycles when no lookup is at the read stage, which the top tells us a cycle ahead. A
 // rewrite keeps the other epoch's copy from the row just read, and a row that read back
-// uncorrectable is never rewritten. The descriptor RAM belongs to this port alone. The scrubber
+// uncorrectable is never rewritten. WRITE_ROW is the one op that writes a row without reading it,
+// which is how commands repair an uncorrectable row. The descriptor RAM belongs to this port alone. The scrubber
 // takes the free slots that the op does not want and handles one row of all three tables at a
 // time: it reads, then writes back corrected words and poison unless the row was written since.
 `include "sme_assert.svh"
@@ -154,6 +155,17 @@ module sme_act_maint
   assign accept = act_req_valid_i && act_req_ready_o;
   assign act_req_ready_o = init_done_i && state_q == STATE_IDLE;
 
+  // Whole row of WRITE_ROW. The other epoch's copy is written absent with the same generation,
+  // so its lookups still fail closed until a retire copies the new copy over it.
+  action_row_t whole_row;
+
+  always_comb begin
+    whole_row                          = '0;
+    whole_row.copy[act_req_i.epoch]    = act_req_i.copy;
+    whole_row.copy[!act_req_i.epoch]   = '0;
+    whole_row.copy[!act_req_i.epoch].gen = act_req_i.copy.gen;
+  end
+
   // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch
   always_comb begin
     modified_row = action_rdata_i;
@@ -179,6 +191,7 @@ module sme_act_maint
             ACT_OP_READ, ACT_OP_WRITE_COPY, ACT_OP_RETIRE: state_d = STATE_ACTION_READ;
             ACT_OP_COUNTER_READ, ACT_OP_COUNTER_CLEAR: state_d = STATE_COUNTER_ISSUE;
             ACT_OP_DESC_READ, ACT_OP_DESC_WRITE: state_d = STATE_DESC_ISSUE;
+            ACT_OP_WRITE_ROW: state_d = STATE_ACTION_WRITE;
             default: state_d = STATE_RESPOND;
           endcase
         end
@@ -233,6 +246,9 @@ module sme_act_maint
     if (accept) begin
       req_q <= act_req_i;
       rsp_q <= '0;
+    end
+    if (accept && act_req_i.op == ACT_OP_WRITE_ROW) begin
+      write_row_q <= whole_row;
     end
     if (state_q == STATE_ACTION_WAIT && action_valid_i && !action_scrub_i) begin
       rsp_q.row           <= action_rdata_i;
@@ -492,11 +508,11 @@ module sme_act_maint
                                                                                              ))
   `SME_ASSERT(
       ReqOpDefined,
-      act_req_valid_i |-> act_req_i.op inside {ACT_OP_READ, ACT_OP_WRITE_COPY, ACT_OP_RETIRE, ACT_OP_COUNTER_READ, ACT_OP_COUNTER_CLEAR, ACT_OP_DESC_READ, ACT_OP_DESC_WRITE})
+      act_req_valid_i |-> act_req_i.op inside {ACT_OP_READ, ACT_OP_WRITE_COPY, ACT_OP_RETIRE, ACT_OP_COUNTER_READ, ACT_OP_COUNTER_CLEAR, ACT_OP_DESC_READ, ACT_OP_DESC_WRITE, ACT_OP_WRITE_ROW})
   `SME_ASSERT(ReqIdInRange, act_req_valid_i |-> 32'(act_req_i.id) < NumPolicies)
   `SME_ASSERT(
       CopyActionDefined,
-      act_req_valid_i && act_req_i.op == ACT_OP_WRITE_COPY && act_req_i.copy.present |-> act_req_i.copy.action inside {ACTION_BYPASS, ACTION_DISCARD, ACTION_PROTECT})
+      act_req_valid_i && act_req_i.op inside {ACT_OP_WRITE_COPY, ACT_OP_WRITE_ROW} && act_req_i.copy.present |-> act_req_i.copy.action inside {ACTION_BYPASS, ACTION_DISCARD, ACTION_PROTECT})
   `SME_ASSERT(RspPulse, act_rsp_valid_o |=> !act_rsp_valid_o)
   `SME_ASSERT(SlotOnlyWhenFree, action_read_o || action_write_o || counter_op_o |-> $past
                                 (slot_free_i))

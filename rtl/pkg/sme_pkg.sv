@@ -543,7 +543,8 @@ package sme_pkg;
     ACT_OP_COUNTER_READ  = 3'd3,
     ACT_OP_COUNTER_CLEAR = 3'd4,
     ACT_OP_DESC_READ     = 3'd5,
-    ACT_OP_DESC_WRITE    = 3'd6
+    ACT_OP_DESC_WRITE    = 3'd6,
+    ACT_OP_WRITE_ROW     = 3'd7
   } act_op_e;
 
   typedef struct packed {

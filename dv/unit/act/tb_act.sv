@@ -152,6 +152,7 @@ module tb_act;
   // when a bad counter or descriptor row was last rewritten
   longint unsigned counter_good_from[NumPolicies];
   longint unsigned desc_good_from   [NumPolicies];
+  longint unsigned action_good_from [NumPolicies];
 
   task automatic model_reset();
     for (int i = 0; i < NumPolicies; i++) begin
@@ -167,6 +168,7 @@ module tb_act;
       journal[i]      = 1'b0;
       counter_good_from[i] = 0;
       desc_good_from[i]    = 0;
+      action_good_from[i]  = 0;
     end
     epoch_model = 1'b0;
   endtask
@@ -581,6 +583,30 @@ module tb_act;
     journal[id] = 1'b1;
     if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
       fail($sformatf("WRITE_COPY %0d response %p, expected %p", id, rsp.row, row));
+    end
+  endtask
+
+  // WRITE_ROW writes the row without reading it: the given copy in one epoch and an absent copy
+  // with the same generation in the other
+  task automatic op_write_row(int unsigned id, logic epoch, action_copy_t c);
+    act_req_t    req;
+    act_rsp_t    rsp;
+    action_row_t row;
+    req       = '0;
+    req.op    = ACT_OP_WRITE_ROW;
+    req.id    = PolicyIdWidth'(id);
+    req.epoch = epoch;
+    req.copy  = c;
+    act_op(req, rsp);
+    row                  = '0;
+    row.copy[epoch]      = c;
+    row.copy[!epoch].gen = c.gen;
+    model_row[id]        = row;
+    model_row_bad[id]    = 1'b0;
+    action_good_from[id] = cycle;
+    journal[id]          = 1'b1;
+    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
+      fail($sformatf("WRITE_ROW %0d response %p, expected %p", id, rsp.row, row));
     end
   endtask
 
@@ -1293,7 +1319,7 @@ module tb_act;
 
   function automatic bit row_known_bad(int unsigned table_index, int unsigned row);
     case (table_index)
-      0: return model_row_bad[row];
+      0: return model_row_bad[row] || cycle <= action_good_from[row] + ReportSlack;
       1: return counter_bad[row] || cycle <= counter_good_from[row] + ReportSlack;
       default: return model_desc_bad[row] || cycle <= desc_good_from[row] + ReportSlack;
     endcase
@@ -1564,6 +1590,68 @@ module tb_act;
     op_counter(idle, 1'b0, 1'b1);
   endtask
 
+  // An action row poisoned under lookups is repaired by WRITE_ROW: its committed epoch still fails
+  // closed without reporting, and after the retire the lookups see the new action
+  task automatic test_row_repair();
+    int unsigned     hot;
+    int unsigned     gone;
+    longint unsigned start;
+    longint unsigned written;
+    int unsigned     ecc_before;
+    int unsigned     match_before;
+    clear_coverage();
+    hot  = 52;
+    gone = 53;
+    active_ids.delete();
+    active_ids.push_back(hot);
+    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_DISCARD, sa: '0, gen: 8'h7});
+    commit_staged();
+    ready_mode = '{1, 1};
+    set_traffic(100, 100, 0);
+    traffic_on = 1'b1;
+    repeat (100) @(posedge clk);
+    require(reason_seen[REASON_MATCH] > 20, "no matches before the error");
+
+    // Poison between lookups, since the model marks the row bad at the flip and a lookup in
+    // flight may have read it either way. Discard with ECC, reported and poisoned.
+    quiesce();
+    ecc_before = reason_seen[REASON_ECC];
+    start = cycle;
+    flip_double(0, hot);
+    traffic_on = 1'b1;
+    repeat (300) @(posedge clk);
+    require(reason_seen[REASON_ECC] - ecc_before > 50, "too few ECC results on the bad row");
+    require(reports_of(0, hot, start, cycle) > 0, "the bad action row was not reported");
+    require(raw_word(0, hot) === poison_word(0), "the bad action row was not poisoned");
+
+    // the repair, with lookups still running on the committed epoch
+    op_write_row(hot, !epoch_model, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h7});
+    written = cycle;
+    repeat (2) @(posedge clk);
+    require(raw_word(0, hot) !== poison_word(0), "WRITE_ROW left the poison");
+    ecc_before = reason_seen[REASON_ECC];
+    repeat (300) @(posedge clk);
+    require(reason_seen[REASON_ECC] - ecc_before > 50,
+            "the committed epoch of a repaired row did not fail closed");
+    require(reports_of(0, hot, written + ReportSlack, cycle) == 0,
+            "the repaired row was still reported");
+
+    // after the commit the new action
+    match_before = reason_seen[REASON_MATCH];
+    commit_staged();
+    repeat (300) @(posedge clk);
+    require(reason_seen[REASON_MATCH] - match_before > 50, "no matches after the repair");
+    quiesce();
+    op_read(hot);
+
+    // a row whose policy is gone is cleared with both copies absent
+    flip_double(0, gone);
+    op_read(gone);
+    op_write_row(gone, !epoch_model, '{present: 1'b0, action: ACTION_BYPASS, sa: '0, gen: 8'h2});
+    op_read(gone);
+    journal[gone] = 1'b0;
+  endtask
+
   // A scrub op that meets a flawed counter row while increments of the row are in flight. The
   // flip goes in just before the scrubber reads the row, so no increment has rewritten it yet.
   task automatic test_scrub_counter_race();
@@ -1748,6 +1836,9 @@ module tb_act;
 
     test_reports();
     verdict("act_reports");
+
+    test_row_repair();
+    verdict("act_row_repair");
 
     test_scrub_words();
     verdict("act_scrub_words");
