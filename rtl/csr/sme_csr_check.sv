@@ -26,11 +26,15 @@ module sme_csr_check
   localparam int unsigned ArgDstHigh = 18;
   localparam int unsigned ArgSlotRow = 2;
   localparam int unsigned ArgSlotIndex = 3;
+  localparam int unsigned ArgSlotPolicy = 1;
   localparam int unsigned AddrWords = 4;
   localparam int unsigned SaBitDir = 16;
   localparam int unsigned ArgSaKey = 2;
   localparam int unsigned SaBitFamily = 16;
   localparam int unsigned SaHandleIndex = 8;
+  localparam logic [1:0] SlotTableAction = 2'd1;
+  localparam logic [1:0] SlotTableCounter = 2'd2;
+  localparam logic [1:0] SlotTableReserved = 2'd3;
 
   logic [CmdArgWords-1:0][31:0] args;
   logic [PolicyIdWidth-1:0] policy_id;
@@ -64,6 +68,9 @@ module sme_csr_check
   logic [4:0] dst_port_len;
 
   logic slot_stash;
+  logic [1:0] slot_table;
+  logic bad_slot_table;
+  logic slot_row_clear;
   logic [31:0] slot_row;
   logic [31:0] slot_index;
 
@@ -116,6 +123,14 @@ module sme_csr_check
   assign bad_slot = slot_stash ? slot_index >= StashSlots
                                : slot_row >= BankRows || slot_index >= BucketSlots;
 
+  // Clears of action and counter rows are refused with NOT_BUILT while the inserter cannot run
+  // them, so that none reaches it as a bank slot clear.
+  assign slot_table = args[ArgFlags][2:1];
+  assign slot_row_clear = slot_table == SlotTableAction || slot_table == SlotTableCounter;
+  assign bad_slot_table = slot_table == SlotTableReserved ||
+                          slot_row_clear &&
+                          32'(args[ArgSlotPolicy][PolicyIdWidth-1:0]) >= NumPolicies;
+
   // SA fields
   // Only an inbound SA has an outer family.
   assign bad_sa_index = 32'(args[ArgFlags][SaIndexWidth-1:0]) >= NumSas;
@@ -159,7 +174,8 @@ module sme_csr_check
         code_o = bad_id ? CODE_BAD_ID : CODE_OK;
       end
       OP_SLOT_CLEAR: begin
-        code_o = bad_slot ? CODE_BAD_FIELD : CODE_OK;
+        code_o = bad_slot_table || !slot_row_clear && bad_slot ? CODE_BAD_FIELD :
+                 slot_row_clear ? CODE_NOT_BUILT : CODE_OK;
       end
       OP_SA_ADD: begin
         code_o = bad_sa_index ? CODE_BAD_ID : bad_sa_family ? CODE_BAD_FIELD : CODE_OK;

@@ -282,7 +282,9 @@ module tb_csr;
         else forward = 1'b1;
       end
       8'h09: begin
-        if (a[0][0] ? a[3] > 32'd63 : (a[2] >= BankRows || a[3] > 32'd3)) code = 8'h02;
+        if (a[0][2:1] == 2'd3) code = 8'h02;
+        else if (a[0][2:1] != 2'd0) code = 32'(a[1][11:0]) >= NumPolicies ? 8'h02 : 8'h0B;
+        else if (a[0][0] ? a[3] > 32'd63 : (a[2] >= BankRows || a[3] > 32'd3)) code = 8'h02;
         else forward = 1'b1;
       end
       8'h10: begin
@@ -1322,6 +1324,11 @@ module tb_csr;
     directed_command(8'h09, 0, 1, 3, 64);
     directed_command(8'h09, 0, 1, 2, 32'hFFFF_FFFF);
     directed_command(8'h09, 0, 1, 3, 32'h8000_0000);
+    directed_command(8'h09, 0, 32'h2, 1, 5);
+    directed_command(8'h09, 0, 32'h4, 1, 32'(NumPolicies - 1));
+    directed_command(8'h09, 0, 32'h2, 1, 32'(NumPolicies));
+    directed_command(8'h09, 0, 32'h6, 1, 0);
+    directed_command(8'h09, 0, 32'h7, 1, 5);
 
     // every forwarded command, with answers picked by ARG23
     for (int unsigned pick = 0; pick < 16; pick++) begin
@@ -1798,6 +1805,12 @@ module tb_csr;
     if (opcode == 8'h09 && below(2) == 0) begin
       command.args[2] = near(BankRows);
       command.args[3] = command.args[0][0] ? near(64) : near(4);
+    end
+    if (opcode == 8'h09 && below(4) != 0) begin
+      command.args[0][2:1] = 2'd0;
+    end
+    if (opcode == 8'h09 && command.args[0][2:1] != 2'd0 && below(2) == 0) begin
+      command.args[1] = near(NumPolicies);
     end
     return command;
   endfunction
