@@ -59,6 +59,10 @@ Draws
      - m043 to m046
      - seq life
 
+Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the table, because its
+line went when the report queues of sme_seq, sme_sad and sme_act moved into
+``rtl/ecc/sme_ecc_report_merge.sv``.
+
 Mutants
 -------
 
@@ -108,7 +112,7 @@ Mutants
      - killed
    * - m005
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:153``
+     - ``rtl/csr/sme_csr_regs.sv:160``
      - control
      - ``for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write``
      - ``for (genvar a = 0; a <= CmdArgWords; a++) begin : g_arg_write``
@@ -132,7 +136,7 @@ Mutants
      - killed
    * - m008
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:210``
+     - ``rtl/csr/sme_csr_regs.sv:217``
      - control
      - ``status_overflow_q <= 1'b1;``
      - ``status_overflow_q <= 1'b0;``
@@ -148,7 +152,7 @@ Mutants
      - killed
    * - m010
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:178``
+     - ``rtl/csr/sme_csr_regs.sv:185``
      - control
      - ``if (write_arg[a]) begin``
      - ``if (write_arg[a-1]) begin``
@@ -156,7 +160,7 @@ Mutants
      - killed
    * - m011
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:177``
+     - ``rtl/csr/sme_csr_regs.sv:184``
      - control
      - ``for (int unsigned a = 0; a < CmdArgWords; a++) begin``
      - ``for (int unsigned a = 0; a <= CmdArgWords; a++) begin``
@@ -180,7 +184,7 @@ Mutants
      - killed
    * - m014
      - act
-     - ``rtl/act/sme_act_maint.sv:225``
+     - ``rtl/act/sme_act_maint.sv:238``
      - control
      - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
      - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
@@ -188,7 +192,7 @@ Mutants
      - killed
    * - m015
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:165``
+     - ``rtl/csr/sme_csr_regs.sv:172``
      - control
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] & write_mask[7:0]);``
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
@@ -220,7 +224,7 @@ Mutants
      - killed
    * - m019
      - csr
-     - ``rtl/csr/sme_csr_check.sv:83``
+     - ``rtl/csr/sme_csr_check.sv:90``
      - data
      - ``assign family = args[ArgFlags][21];``
      - ``assign family = args[ArgFlags-1][21];``
@@ -300,7 +304,7 @@ Mutants
      - killed
    * - m029
      - csr
-     - ``rtl/csr/sme_csr_check.sv:115``
+     - ``rtl/csr/sme_csr_check.sv:122``
      - data
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``
@@ -324,7 +328,7 @@ Mutants
      - killed
    * - m032
      - sad
-     - ``rtl/sad/sme_sad.sv:92``
+     - ``rtl/sad/sme_sad.sv:93``
      - control
      - ``odd_q <= !odd_q;``
      - ``odd_q <= odd_q;``
@@ -356,7 +360,7 @@ Mutants
      - killed
    * - m036
      - sad
-     - ``rtl/sad/sme_sad.sv:90``
+     - ``rtl/sad/sme_sad.sv:91``
      - data
      - ``odd_q <= 1'b0;``
      - ``odd_q <= 1'b1;``
@@ -420,7 +424,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:69``
+     - ``rtl/seq/sme_seq.sv:70``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``
@@ -432,13 +436,5 @@ Mutants
      - data
      - ``synced_q <= 1'b0;``
      - ``synced_q <= 1'b1;``
-     - ``test-seq``
-     - killed
-   * - m046
-     - seq
-     - ``rtl/seq/sme_seq.sv:311``
-     - data
-     - ``err_table_q <= report_table[source];``
-     - ``err_table_q <= report_table[source-1];``
      - ``test-seq``
      - killed

@@ -160,9 +160,9 @@ module sme_act_maint
   action_row_t whole_row;
 
   always_comb begin
-    whole_row                          = '0;
-    whole_row.copy[act_req_i.epoch]    = act_req_i.copy;
-    whole_row.copy[!act_req_i.epoch]   = '0;
+    whole_row                            = '0;
+    whole_row.copy[act_req_i.epoch]      = act_req_i.copy;
+    whole_row.copy[!act_req_i.epoch]     = '0;
     whole_row.copy[!act_req_i.epoch].gen = act_req_i.copy.gen;
   end
 

@@ -60,14 +60,14 @@ module sme_csr
     output logic evt_taken_o,
 
     // error log
-    output logic                       log_clear_o,
-    output logic   [LogIndexWidth-1:0] log_read_index_o,
-    input  logic                       log_read_valid_i,
-    input  table_e                     log_read_table_i,
-    input  logic   [             31:0] log_read_address_i,
-    input  logic   [             15:0] log_read_count_i,
-    input  logic   [LogLevelWidth-1:0] log_level_i,
-    input  logic   [             31:0] log_full_i,
+    output logic                                             log_clear_o,
+    output logic   [ LogIndexWidth-1:0]                      log_read_index_o,
+    input  logic                                             log_read_valid_i,
+    input  table_e                                           log_read_table_i,
+    input  logic   [              31:0]                      log_read_address_i,
+    input  logic   [              15:0]                      log_read_count_i,
+    input  logic   [ LogLevelWidth-1:0]                      log_level_i,
+    input  logic   [              31:0]                      log_full_i,
     input  logic   [ReportingUnits-1:0][ReportDropWidth-1:0] report_drops_i,
 
     // status

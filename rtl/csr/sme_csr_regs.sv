@@ -336,8 +336,8 @@ module sme_csr_regs
       read_data = log_offset[0] ? log_address_word : log_info_word;
     end
     unique case (reg_read_addr_i)
-      AddrId:         read_data = IdValue;
-      AddrConfig:     read_data = ConfigValue;
+      AddrId:          read_data = IdValue;
+      AddrConfig:      read_data = ConfigValue;
       AddrStatus: begin
         read_data[StatusInitDone]    = init_done_i;
         read_data[StatusBusy]        = busy_i;
@@ -345,16 +345,16 @@ module sme_csr_regs
         read_data[StatusEpoch]       = epoch_i;
         read_data[StatusBatchFailed] = batch_failed_i;
       end
-      AddrIrqStatus:  read_data[IrqBits-1:0] = irq_status;
-      AddrIrqEnable:  read_data[IrqBits-1:0] = irq_enable_q;
-      AddrCmdqLevel:  read_data[CmdCountWidth-1:0] = cmdq_count_i;
-      AddrEvqLevel:   read_data[EvqCountWidth-1:0] = evq_count_i;
-      AddrEventDrops: read_data = event_drops_q;
-      AddrScratch:    read_data = scratch_q;
-      AddrLogLevel:   read_data[LogLevelWidth-1:0] = log_level_i;
-      AddrLogFull:    read_data = log_full_i;
+      AddrIrqStatus:   read_data[IrqBits-1:0] = irq_status;
+      AddrIrqEnable:   read_data[IrqBits-1:0] = irq_enable_q;
+      AddrCmdqLevel:   read_data[CmdCountWidth-1:0] = cmdq_count_i;
+      AddrEvqLevel:    read_data[EvqCountWidth-1:0] = evq_count_i;
+      AddrEventDrops:  read_data = event_drops_q;
+      AddrScratch:     read_data = scratch_q;
+      AddrLogLevel:    read_data[LogLevelWidth-1:0] = log_level_i;
+      AddrLogFull:     read_data = log_full_i;
       AddrReportDrops: read_data = report_drops_q;
-      default:        ;
+      default:         ;
     endcase
   end
 
@@ -368,7 +368,8 @@ module sme_csr_regs
   `SME_ASSERT(DropsSaturate, $past(event_drops_q) == '1 && !$past(write_event_drops)
                              |-> event_drops_q == '1)
   `SME_ASSERT_KNOWN(ReportDropsKnown, report_drops_i)
-  `SME_ASSERT(ReportDropsOnlyCountUp, !$past(log_clear_q) |-> report_drops_q >= $past(report_drops_q))
+  `SME_ASSERT(ReportDropsOnlyCountUp, !$past(log_clear_q) |-> report_drops_q >= $past
+                                      (report_drops_q))
   `SME_ASSERT(ReportDropsSaturate, $past(report_drops_q) == '1 && !$past(log_clear_q)
                                    |-> report_drops_q == '1)
 

@@ -23,9 +23,9 @@ module sme_ecc_report_merge
     input logic   [NumSources-1:0][AddressWidth-1:0] src_address_i,
 
     // to the error log
-    output logic                    err_valid_o,
-    output table_e                  err_table_o,
-    output logic [AddressWidth-1:0] err_address_o,
+    output logic                      err_valid_o,
+    output table_e                    err_table_o,
+    output logic   [AddressWidth-1:0] err_address_o,
 
     // reports dropped this cycle
     output logic [DropWidth-1:0] drop_count_o
@@ -53,8 +53,8 @@ module sme_ecc_report_merge
 
   // Source queues
   for (genvar source = 0; source < NumSources; source++) begin : g_source
-    logic [$clog2(Depth+1)-1:0] unused_count;
-    report_t                    pushed;
+    logic    [$clog2(Depth+1)-1:0] unused_count;
+    report_t                       pushed;
 
     assign pushed = '{table_id: src_table_i[source], address: src_address_i[source]};
 
