@@ -1644,6 +1644,32 @@
     end
   endtask
 
+  localparam int unsigned ReaderRow = 10;
+
+  bit          reader_on;
+  bit          reader_busy;
+  int unsigned reads_done;
+
+  task automatic start_reader();
+    reader_on   = 1'b1;
+    reader_busy = 1'b1;
+    fork
+      begin
+        sa_op_rsp_t response;
+        while (reader_on) begin
+          read_row(ReaderRow, response);
+          reads_done++;
+        end
+        reader_busy = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic stop_reader();
+    reader_on = 1'b0;
+    while (reader_busy) step(1);
+  endtask
+
   task automatic test_event_bound();
     sa_handle_t handle;
     sa_limits_t limits;
@@ -1659,6 +1685,11 @@
       add_sa(index, 1'b1, 1'b1, no_limits(), handle);
       commit_pool.push_back(handle);
     end
+    add_sa(ReaderRow, 1'b0, 1'b0, no_limits(), handle);
+
+    reader_on   = 1'b0;
+    reader_busy = 1'b0;
+    reads_done  = 0;
 
     // allocations in every slot, commits always waiting
     random_alloc_rate = 100;
@@ -1668,23 +1699,33 @@
     result_ready_rate = 100;
     step(500);
 
-    for (int unsigned round = 0; round < 8; round++) begin
+    // From round 8 on, SA_OP_READ commands follow each other without a gap, so that a command
+    // waits at every command slot.
+    for (int unsigned round = 0; round < 16; round++) begin
       limits = '0;
       limits.soft_packets = 2;
       limits.hard_packets = 2;
       add_sa(600 + round, 1'b0, 1'b0, limits, handle);
+      if (round >= 8) start_reader();
       step(random_below(16));
       alloc_burst(handle, 2);
-      expect_event_gap(600 + round, $sformatf("allocation at both limits, round %0d", round));
+      expect_event_gap(600 + round, $sformatf("allocation at both limits, round %0d%s", round,
+                                              round >= 8 ? " with commands" : ""));
+      stop_reader();
 
       limits = '0;
       limits.soft_packets = 1;
       limits.hard_packets = 1;
       add_sa(700 + round, 1'b1, 1'b0, limits, handle);
+      if (round >= 8) start_reader();
       step(random_below(16));
       commit_now(handle, 1);
-      expect_event_gap(700 + round, $sformatf("commit at both limits, round %0d", round));
+      expect_event_gap(700 + round, $sformatf("commit at both limits, round %0d%s", round,
+                                              round >= 8 ? " with commands" : ""));
+      stop_reader();
     end
+    $display("seq_event_bound: %0d reads ran beside the events", reads_done);
+    if (reads_done < 16) note_error("too few commands ran beside the events");
 
     stop_random();
     finish_checks();
