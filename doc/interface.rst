@@ -394,8 +394,8 @@ The response holds ``tag`` and ``status``, a code from the table below.
 Commits are taken into a 16-entry queue and applied in channel order by the SA update
 pipeline, which also serves outbound allocations, SA commands and the SA scrubber on a
 fixed 16-cycle schedule. Commits get at least 2 of every 16 cycles and every cycle that
-no allocation, command or limit event (see Lifetime events) uses, so they are applied at 200 M a second or more while both
-selector channels run at full rate. Responses leave in request order through a 32-entry
+no allocation, command or limit event (see Lifetime events) uses, so they are applied at
+200 M a second or more while both selector channels run at full rate. Responses leave in request order through a 32-entry
 queue, and a commit is taken only while that queue has room for its response.
 
 SA hash
@@ -600,7 +600,8 @@ A command whose queue entry is uncorrectable is not executed. It completes with
 ``ECC_ERROR`` and result data 0 to 3 zero, in its place in command order. Its opcode and tag
 fields are those read from the entry and can be wrong, so software matches the completion
 to its command by order. Because the command may have been a staging one, the batch is
-marked as failed (see COMMIT and ABORT). Software pushes ABORT, then the batch again.
+marked as failed (see COMMIT and ABORT) and ``STATUS.BATCH_FAILED`` is set. Software pushes
+ABORT, which clears the mark, and then the lost command and the rest of its batch again.
 
 A completion queue entry that is uncorrectable when it reaches the head reads as an event
 in place of the stored entry: ``EVQ_HEAD0`` is 0xC000_0001 (valid, event,
@@ -626,9 +627,10 @@ The action, counter and descriptor tables (sme_act), the SA hash (sme_sad) and t
 state, check replica and limits tables (sme_seq) send their reports to the log through a
 report queue in each of these three units. Each unit has three report sources, and each
 source has a queue of 4 reports. A unit passes one report a cycle to the log and takes its
-waiting sources in turn. A burst in which no source of a unit finds more than 4
-uncorrectable words, starting with that unit's queues empty, therefore loses no report,
-however close together the words are found. A report that finds its source's queue full is
+waiting sources in turn. A burst in which no source of a unit makes more than 4 reports,
+starting with that unit's queues empty, therefore loses no report, however close together
+the reports come. A source that reports while the unit's other sources are quiet loses
+nothing either, since its queue is drained as fast as it fills. A report that finds its source's queue full is
 dropped and counted in ``ECC_REPORT_DROPS``. Its word is poisoned, so its next read or scrub
 visit reports it again and the address still reaches the log, but the repeat count is low by
 the number dropped. The classifier's lookups and bank scrubber (tables 0 and 1) report
@@ -645,8 +647,9 @@ event, and its log entry stays. When all 16 entries are in use, a new address is
 logged nor posted, and ``ECC_LOG_FULL`` counts it.
 
 Software reads the entries and then writes ``ECC_LOG_CLEAR``, which empties the log and
-zeroes ``ECC_LOG_FULL`` and ``ECC_REPORT_DROPS``. An address found again after the clear gets a new entry and a new
-event. Reports that arrive in the same cycle as the clear go into the emptied log. An entry
+zeroes ``ECC_LOG_FULL`` and ``ECC_REPORT_DROPS``. An address found again after the clear
+gets a new entry and a new event. Reports that arrive in the same cycle as the clear go into
+the emptied log, and drops in that cycle are counted after the zeroing. An entry
 made in the last few cycles before the clear may still be waiting to post its event, and
 that event is then not posted.
 
@@ -1435,8 +1438,8 @@ every stash entry. Table maintenance never re-encodes an uncorrectable word: it 
 as it is or poisoned, so it stays detected until a command writes the word whole. Those
 commands are SLOT_CLEAR, POLICY_MODIFY and POLICY_DELETE of a policy whose action row is
 uncorrectable (see Repairing an uncorrectable action row), and the counter clears of
-COUNTER_READ and POLICY_ADD. A command whose own word is
-uncorrectable completes with ``ECC_ERROR``.
+COUNTER_READ and POLICY_ADD. Otherwise a command whose own word is uncorrectable completes
+with ``ECC_ERROR``.
 
 Reset and initialization
 ========================
