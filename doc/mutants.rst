@@ -62,6 +62,10 @@ Draws
      - m047 to m050
      - life
 
+Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the table, because its
+line went when the report queues of sme_seq, sme_sad and sme_act moved into
+``rtl/ecc/sme_ecc_report_merge.sv``.
+
 Mutants
 -------
 
@@ -111,7 +115,7 @@ Mutants
      - killed
    * - m005
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:153``
+     - ``rtl/csr/sme_csr_regs.sv:160``
      - control
      - ``for (genvar a = 0; a < CmdArgWords; a++) begin : g_arg_write``
      - ``for (genvar a = 0; a <= CmdArgWords; a++) begin : g_arg_write``
@@ -135,7 +139,7 @@ Mutants
      - killed
    * - m008
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:210``
+     - ``rtl/csr/sme_csr_regs.sv:217``
      - control
      - ``status_overflow_q <= 1'b1;``
      - ``status_overflow_q <= 1'b0;``
@@ -151,7 +155,7 @@ Mutants
      - killed
    * - m010
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:178``
+     - ``rtl/csr/sme_csr_regs.sv:185``
      - control
      - ``if (write_arg[a]) begin``
      - ``if (write_arg[a-1]) begin``
@@ -159,7 +163,7 @@ Mutants
      - killed
    * - m011
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:177``
+     - ``rtl/csr/sme_csr_regs.sv:184``
      - control
      - ``for (int unsigned a = 0; a < CmdArgWords; a++) begin``
      - ``for (int unsigned a = 0; a <= CmdArgWords; a++) begin``
@@ -183,7 +187,7 @@ Mutants
      - killed
    * - m014
      - act
-     - ``rtl/act/sme_act_maint.sv:225``
+     - ``rtl/act/sme_act_maint.sv:238``
      - control
      - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
      - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
@@ -191,7 +195,7 @@ Mutants
      - killed
    * - m015
      - csr
-     - ``rtl/csr/sme_csr_regs.sv:165``
+     - ``rtl/csr/sme_csr_regs.sv:172``
      - control
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] & write_mask[7:0]);``
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
@@ -215,7 +219,7 @@ Mutants
      - killed
    * - m019
      - csr
-     - ``rtl/csr/sme_csr_check.sv:83``
+     - ``rtl/csr/sme_csr_check.sv:90``
      - data
      - ``assign family = args[ArgFlags][21];``
      - ``assign family = args[ArgFlags-1][21];``
@@ -287,7 +291,7 @@ Mutants
      - killed
    * - m029
      - csr
-     - ``rtl/csr/sme_csr_check.sv:115``
+     - ``rtl/csr/sme_csr_check.sv:122``
      - data
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``
@@ -311,7 +315,7 @@ Mutants
      - killed
    * - m032
      - sad
-     - ``rtl/sad/sme_sad.sv:92``
+     - ``rtl/sad/sme_sad.sv:93``
      - control
      - ``odd_q <= !odd_q;``
      - ``odd_q <= odd_q;``
@@ -343,7 +347,7 @@ Mutants
      - killed
    * - m036
      - sad
-     - ``rtl/sad/sme_sad.sv:90``
+     - ``rtl/sad/sme_sad.sv:91``
      - data
      - ``odd_q <= 1'b0;``
      - ``odd_q <= 1'b1;``
@@ -407,7 +411,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:69``
+     - ``rtl/seq/sme_seq.sv:70``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``
@@ -419,14 +423,6 @@ Mutants
      - data
      - ``synced_q <= 1'b0;``
      - ``synced_q <= 1'b1;``
-     - ``test-seq``
-     - killed
-   * - m046
-     - seq
-     - ``rtl/seq/sme_seq.sv:311``
-     - data
-     - ``err_table_q <= report_table[source];``
-     - ``err_table_q <= report_table[source-1];``
      - ``test-seq``
      - killed
    * - m047
