@@ -16,7 +16,13 @@ FILELIST_gw46q := rtl/gw46q.f
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+# Every Verilator testbench build counts line, branch and user coverage, and each run writes
+# its own file for make coverage. The configuration file holds the exclusions.
+COVERAGE_CONFIG := dv/coverage/coverage.vlt
+COVERAGE_FLAGS := --coverage-line --coverage-user $(COVERAGE_CONFIG)
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 $(COVERAGE_FLAGS)
 
 include tools/tools.mk
 
@@ -112,7 +118,9 @@ endef
 
 define vl_test
 	@mkdir -p $(LOG_DIR)
-	@timeout $(RUN_TIMEOUT) $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 $(5) > $(LOG_DIR)/$(1).log 2>&1 \
+	@mkdir -p $(COVERAGE_DIR)/runs
+	@timeout $(RUN_TIMEOUT) $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/runs/$(1).dat $(5) > $(LOG_DIR)/$(1).log 2>&1 \
 	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
