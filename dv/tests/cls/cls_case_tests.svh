@@ -4,18 +4,7 @@
 // Bucket hash
 // -----------------------------------------------------------------------------
 
-localparam int unsigned HashWidth = (($bits(key_t) + 3) / 4) * 4;
-typedef logic [HashWidth-1:0] hash_state_t;
-
-// PRESENT S-box, entry x in bits 4x+3:4x
-localparam logic [63:0] HashSbox = 64'h2174_8fe3_da09_b65c;
-
-typedef struct packed {
-  hash_state_t first;
-  hash_state_t second;
-} round_keys_t;
-
-function automatic logic [SeedWidth-1:0] reset_seed(input int unsigned bank);
+static function automatic logic [SeedWidth-1:0] reset_seed(input int unsigned bank);
   case (bank)
     0: return 64'h243f_6a88_85a3_08d3;
     1: return 64'h1319_8a2e_0370_7344;
@@ -36,7 +25,7 @@ function automatic logic [SeedWidth-1:0] reset_seed(input int unsigned bank);
   endcase
 endfunction
 
-function automatic hash_state_t hash_substitute(input hash_state_t state);
+static function automatic hash_state_t hash_substitute(input hash_state_t state);
   hash_state_t result;
   for (int unsigned nibble = 0; nibble < HashWidth / 4; nibble++) begin
     result[4*nibble+:4] = HashSbox[4*state[4*nibble+:4]+:4];
@@ -45,16 +34,16 @@ function automatic hash_state_t hash_substitute(input hash_state_t state);
 endfunction
 
 // bit i of the result is bit (i + distance) mod HashWidth of the state
-function automatic hash_state_t hash_rotate(input hash_state_t state, input int unsigned distance);
+static function automatic hash_state_t hash_rotate(input hash_state_t state, input int unsigned distance);
   return (state >> distance) | (state << (HashWidth - distance));
 endfunction
 
-function automatic hash_state_t hash_diffuse(input hash_state_t state);
+static function automatic hash_state_t hash_diffuse(input hash_state_t state);
   return state ^ hash_rotate(state, 11) ^ hash_rotate(state, 22) ^ hash_rotate(state, 47) ^
       hash_rotate(state, 55);
 endfunction
 
-function automatic round_keys_t round_keys(input logic [SeedWidth-1:0] seed);
+static function automatic round_keys_t round_keys(input logic [SeedWidth-1:0] seed);
   round_keys_t keys;
   for (int unsigned i = 0; i < HashWidth; i++) begin
     keys.first[i]  = seed[i%SeedWidth];
@@ -63,33 +52,33 @@ function automatic round_keys_t round_keys(input logic [SeedWidth-1:0] seed);
   return keys;
 endfunction
 
-function automatic logic [BankRowWidth-1:0] hash_fold(input hash_state_t state);
+static function automatic logic [BankRowWidth-1:0] hash_fold(input hash_state_t state);
   logic [BankRowWidth-1:0] row = '0;
   for (int unsigned i = 0; i < HashWidth; i++) row[i%BankRowWidth] ^= state[i];
   return row;
 endfunction
 
-function automatic logic [BankRowWidth-1:0] bucket_row(input key_t masked, input round_keys_t keys);
+static function automatic logic [BankRowWidth-1:0] bucket_row(input key_t masked, input round_keys_t keys);
   hash_state_t state = HashWidth'(masked);
   state = hash_substitute(state ^ keys.first);
   state = hash_substitute(hash_diffuse(state) ^ keys.second);
   return hash_fold(hash_substitute(hash_diffuse(state)));
 endfunction
 
-function automatic logic [AddrWidth-1:0] address_top(input logic [AddrWidth-1:0] value,
-                                                     input int unsigned length);
+static function automatic logic [AddrWidth-1:0] address_top(input logic [AddrWidth-1:0] value,
+                                                            input int unsigned length);
   logic [AddrWidth-1:0] mask = '1;
   return length == 0 ? '0 : value & ~(mask >> length);
 endfunction
 
-function automatic logic [PortWidth-1:0] port_top(input logic [PortWidth-1:0] value,
-                                                  input int unsigned length);
+static function automatic logic [PortWidth-1:0] port_top(input logic [PortWidth-1:0] value,
+                                                         input int unsigned length);
   logic [PortWidth-1:0] mask = '1;
   return length == 0 ? '0 : value & ~(mask >> length);
 endfunction
 
 // the key as a tuple masks it, per Bucket hash
-function automatic key_t tuple_mask(input key_t key, input lens_t lens);
+static function automatic key_t tuple_mask(input key_t key, input lens_t lens);
   key_t masked = '0;
   masked.dir = key.dir;
   masked.vrf = key.vrf;
@@ -104,8 +93,8 @@ endfunction
 
 // the testbench hash of a key under the reset tuples and seeds, against the rows
 // that the specification gives for it
-task automatic check_hash_rows(input key_t key, input logic [NumBanks-1:0][7:0] expected,
-                               input string what);
+static task automatic check_hash_rows(input key_t key, input logic [NumBanks-1:0][7:0] expected,
+                                      input string what);
   logic [BankRowWidth-1:0] row;
   for (int unsigned bank = 0; bank < NumBanks; bank++) begin
     row = bucket_row(tuple_mask(key, ref_model::ref_reset_tuple(bank / 2)), round_keys(reset_seed(bank)));
@@ -120,7 +109,7 @@ endtask
 
 // The examples of the specification, keys under the reset tuples and seeds. They are
 // given for gw4 and gw46, and the quarter-size builds check nothing here.
-task automatic check_hash_example();
+static task automatic check_hash_example();
   localparam logic [NumBanks-1:0][7:0] ExpectedGw4 = {
     8'hcb, 8'hea, 8'h45, 8'h52, 8'hf8, 8'h33, 8'h64, 8'h1f,
     8'h96, 8'h4b, 8'h8b, 8'hd1, 8'h5a, 8'h82, 8'h51, 8'h33
@@ -169,38 +158,7 @@ endtask
 // model_path_revisit
 // -----------------------------------------------------------------------------
 
-// Tuple 0 holds a /16 source, tuple 1 a /8 source with a /16 destination, and the
-// others exact 5-tuples. An entry with a /16 source and any destination then fits
-// tuple 0 only, one with a /16 destination as well fits tuples 0 and 1, and one with
-// a shorter source fits none and can only go to the stash.
-localparam lens_t RevisitT0 = '{
-    src_len: 16, dst_len: 0, proto_exact: 0, src_port_len: 0, dst_port_len: 0
-};
-localparam lens_t RevisitT1 = '{
-    src_len: 8, dst_len: 16, proto_exact: 0, src_port_len: 0, dst_port_len: 0
-};
-localparam lens_t RevisitExact = '{
-    src_len: 32, dst_len: 32, proto_exact: 1, src_port_len: 16, dst_port_len: 16
-};
-
-localparam logic [31:0] RevisitDst = 32'h0b01_0000;
-localparam int unsigned RevisitFillerId = 16;
-localparam int unsigned RevisitStashId = 64;
-localparam int unsigned RevisitStashVrf = 3000;
-
-// The keys of the case: k0 and k1 share both tuple 0 buckets, k2 shares the bank 0
-// bucket with them. Each key is a VRF and a /16 source prefix, whose next /16 must
-// hold B (k2) or the stash-only /15 of E and G.
-typedef struct packed {
-  logic [VrfWidth-1:0] vrf;
-  logic [15:0]         prefix;
-} revisit_key_t;
-
-revisit_key_t revisit_k0;
-revisit_key_t revisit_k1;
-revisit_key_t revisit_k2;
-
-function automatic key_t revisit_key(input revisit_key_t key);
+static function automatic key_t revisit_key(input revisit_key_t key);
   key_t full = '0;
   full.dir = DIR_OUT;
   full.vrf = key.vrf;
@@ -209,16 +167,16 @@ function automatic key_t revisit_key(input revisit_key_t key);
   return full;
 endfunction
 
-function automatic logic [2*BankRowWidth-1:0] revisit_rows(input revisit_key_t key,
-                                                          input round_keys_t bank0,
-                                                          input round_keys_t bank1);
+static function automatic logic [2*BankRowWidth-1:0] revisit_rows(input revisit_key_t key,
+                                                                 input round_keys_t bank0,
+                                                                 input round_keys_t bank1);
   key_t masked = tuple_mask(revisit_key(key), RevisitT0);
   return {bucket_row(masked, bank0), bucket_row(masked, bank1)};
 endfunction
 
 // Searches the keys from the hash of tuple 0 with its reset seeds. The prefixes are
 // odd so that the next /16 starts a /15.
-function automatic bit find_revisit_keys();
+static function automatic bit find_revisit_keys();
   round_keys_t bank0 = round_keys(reset_seed(0));
   round_keys_t bank1 = round_keys(reset_seed(1));
   logic [2*BankRowWidth-1:0] rows0;
@@ -250,21 +208,21 @@ function automatic bit find_revisit_keys();
   return found;
 endfunction
 
-function automatic logic [AddrWidth-1:0] prefix_base(input revisit_key_t key);
+static function automatic logic [AddrWidth-1:0] prefix_base(input revisit_key_t key);
   return v4({key.prefix, 16'h0});
 endfunction
 
 // a high bound span addresses above the key's /16
-function automatic logic [AddrWidth-1:0] prefix_top(input revisit_key_t key,
-                                                    input logic [31:0] span);
+static function automatic logic [AddrWidth-1:0] prefix_top(input revisit_key_t key,
+                                                           input logic [31:0] span);
   return v4_top({key.prefix, 16'h0} + span);
 endfunction
 
 // a policy on its own key's VRF with the given source range and any destination
-function automatic ref_policy_t revisit_policy(input int unsigned id, input revisit_key_t key,
-                                               input logic [AddrWidth-1:0] src_lo,
-                                               input logic [AddrWidth-1:0] src_hi,
-                                               input int unsigned prio);
+static function automatic ref_policy_t revisit_policy(input int unsigned id, input revisit_key_t key,
+                                                      input logic [AddrWidth-1:0] src_lo,
+                                                      input logic [AddrWidth-1:0] src_hi,
+                                                      input int unsigned prio);
   ref_policy_t policy = wide_policy(id, DIR_OUT, key.vrf, ACTION_BYPASS, prio);
   policy.action = id % 2 == 0 ? ACTION_BYPASS : ACTION_DISCARD;
   policy.selector.src_lo = src_lo;
@@ -272,7 +230,7 @@ function automatic ref_policy_t revisit_policy(input int unsigned id, input revi
   return policy;
 endfunction
 
-function automatic args_t tuple_seed_args(input int unsigned tuple, input lens_t lens);
+static function automatic args_t tuple_seed_args(input int unsigned tuple, input lens_t lens);
   args_t args = '0;
   logic [SeedWidth-1:0] seed0 = reset_seed(2 * tuple);
   logic [SeedWidth-1:0] seed1 = reset_seed(2 * tuple + 1);
@@ -295,8 +253,8 @@ endfunction
 
 // Adds a policy in a batch of its own, so a refusal costs only this policy, and
 // returns how many of its entries went to the stash.
-task automatic revisit_add(input ref_policy_t policy, input string what,
-                           output int unsigned stashed);
+static task automatic revisit_add(input ref_policy_t policy, input string what,
+                                  output int unsigned stashed);
   cpl_t cpl;
   add_run(policy, cpl);
   stashed = 0;
@@ -310,15 +268,15 @@ task automatic revisit_add(input ref_policy_t policy, input string what,
   end
 endtask
 
-task automatic revisit_expect(input revisit_key_t key, input logic [15:0] offset,
-                              input logic [31:0] dst, input reason_e reason,
-                              input int unsigned id, input string what);
+static task automatic revisit_expect(input revisit_key_t key, input logic [15:0] offset,
+                                     input logic [31:0] dst, input reason_e reason,
+                                     input int unsigned id, input string what);
   sel_req_t req = base_request(key.vrf, {key.prefix, offset}, dst, 6, 1000, 2000);
   expect_lookup(ChannelOut, req, reason, id, what);
 endtask
 
 // the entries A to E of the case, by the policies the case expects to match them
-task automatic revisit_lookups(input int unsigned d_owner, input string what);
+static task automatic revisit_lookups(input int unsigned d_owner, input string what);
   revisit_key_t next_k1 = '{vrf: revisit_k1.vrf, prefix: revisit_k1.prefix + 16'd1};
   revisit_key_t past_k2 = '{vrf: revisit_k2.vrf, prefix: revisit_k2.prefix + 16'd1};
   revisit_expect(revisit_k0, 16'h1234, 32'h0c00_0001, REASON_MATCH, 0, {what, ", A"});
@@ -331,7 +289,7 @@ endtask
 
 // One round: fillers on the two shared buckets, then the policies of the case in
 // its order, with the stash one short of full before policy 1.
-task automatic revisit_round(input int unsigned fillers);
+static task automatic revisit_round(input int unsigned fillers);
   ref_policy_t policy;
   int unsigned stashed;
   int unsigned stash_held = 0;
@@ -433,7 +391,7 @@ task automatic revisit_round(input int unsigned fillers);
   $display("round with %0d fillers done in cycle %0d", fillers, cycle);
 endtask
 
-task automatic test_path_revisit();
+static task automatic test_path_revisit();
   check_hash_example();
   $display("hash example checked in cycle %0d", cycle);
   if (!find_revisit_keys()) fail_now("no keys with the bucket collisions of the case");

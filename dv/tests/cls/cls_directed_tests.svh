@@ -1,7 +1,7 @@
 // Directed classifier tests: ranges, order, keys, owner rules, batches and tuples
 
 // background lookups on both channels, stopped by the caller
-task automatic start_feeders(input int unsigned depth = 4);
+static task automatic start_feeders(input int unsigned depth = 4);
   feed_stop = 1'b0;
   fork
     feed(ChannelOut, depth);
@@ -9,13 +9,13 @@ task automatic start_feeders(input int unsigned depth = 4);
   join_none
 endtask
 
-task automatic stop_feeders(input string what);
+static task automatic stop_feeders(input string what);
   feed_stop = 1'b1;
   @(posedge clk);
   drain(what);
 endtask
 
-task automatic random_lookups(input int unsigned count, input string what);
+static task automatic random_lookups(input int unsigned count, input string what);
   fork
     send_random_lookups(ChannelOut, count);
     send_random_lookups(ChannelIn, count);
@@ -23,21 +23,21 @@ task automatic random_lookups(input int unsigned count, input string what);
   drain(what);
 endtask
 
-task automatic expect_add(input ref_policy_t policy, input int unsigned entries, input string what);
+static task automatic expect_add(input ref_policy_t policy, input int unsigned entries, input string what);
   cpl_t cpl;
   add_expect(policy, CODE_OK, what, cpl);
   check(cpl.data[1] == entries, $sformatf(
         "%s: %0d entries, expected %0d", what, cpl.data[1], entries));
 endtask
 
-task automatic expect_too_many(input ref_policy_t policy, input string what);
+static task automatic expect_too_many(input ref_policy_t policy, input string what);
   cpl_t cpl;
   add_expect(policy, CODE_TOO_MANY_ENTRIES, what, cpl);
   check(cpl.data[0] == MaxExpansion + 1, $sformatf(
         "%s: count %0d, expected %0d", what, cpl.data[0], MaxExpansion + 1));
 endtask
 
-task automatic expect_status_bits(input bit epoch, input bit batch_failed, input string what);
+static task automatic expect_status_bits(input bit epoch, input bit batch_failed, input string what);
   logic [31:0] status;
   read_status(status);
   check(status[StatusEpoch] == epoch && status[StatusBatchFailed] == batch_failed, $sformatf(
@@ -49,7 +49,7 @@ endtask
 // Ranges
 // -----------------------------------------------------------------------------
 
-task automatic test_port_ranges();
+static task automatic test_port_ranges();
   ref_policy_t policy;
   sel_req_t req;
   int unsigned inside_ports[6] = '{1, 2, 32767, 32768, 65533, 65534};
@@ -117,7 +117,7 @@ task automatic test_port_ranges();
   random_lookups(400, "random port lookups");
 endtask
 
-task automatic test_addr_range();
+static task automatic test_addr_range();
   ref_policy_t policy;
   sel_req_t req;
   logic [31:0] inside_addresses[6] = '{
@@ -182,7 +182,7 @@ task automatic test_addr_range();
   random_lookups(400, "random address lookups");
 endtask
 
-task automatic test_cross_product();
+static task automatic test_cross_product();
   ref_policy_t policy;
   logic [63:0] low;
   logic [63:0] high;
@@ -281,7 +281,7 @@ endtask
 // Order and keys
 // -----------------------------------------------------------------------------
 
-task automatic test_equal_priority();
+static task automatic test_equal_priority();
   ref_policy_t policy;
   sel_req_t req = base_request(0, 32'h0a00_0001, 32'h0b00_0001, 6, 1000, 80);
   int unsigned ids[4] = '{7, 12, 3, 5};
@@ -337,7 +337,7 @@ task automatic test_equal_priority();
   random_lookups(300, "random lookups on equal priorities");
 endtask
 
-task automatic test_apart();
+static task automatic test_apart();
   ref_policy_t policy;
   cpl_t cpl;
   sel_req_t req = base_request(1, 32'h0a00_0001, 32'h0b00_0001, 6, 1000, 80);
@@ -378,7 +378,7 @@ task automatic test_apart();
   random_lookups(300, "random VRF lookups");
 endtask
 
-task automatic test_ib_rules();
+static task automatic test_ib_rules();
   ref_policy_t policy;
   sel_req_t req;
   sel_res_t res;
@@ -478,7 +478,7 @@ endtask
 // Batches
 // -----------------------------------------------------------------------------
 
-task automatic test_batch_failed();
+static task automatic test_batch_failed();
   ref_policy_t narrow;
   sel_req_t req = base_request(0, 32'h0a00_0001, 32'h0b00_0007, 6, 1000, 80);
   logic [63:0] low;
@@ -555,7 +555,7 @@ task automatic test_batch_failed();
   read_back_policies(6);
 endtask
 
-task automatic test_empty_commit();
+static task automatic test_empty_commit();
   cpl_t cpl;
   logic [31:0] status;
   int unsigned id;
@@ -608,7 +608,7 @@ endtask
 // Tuples
 // -----------------------------------------------------------------------------
 
-function automatic args_t tuple_args(
+static function automatic args_t tuple_args(
     input int unsigned tuple, input int unsigned src_len, input int unsigned dst_len,
     input bit proto_exact, input int unsigned src_port_len, input int unsigned dst_port_len);
   args_t args = '0;
@@ -621,7 +621,7 @@ function automatic args_t tuple_args(
   return args;
 endfunction
 
-task automatic test_tuple_set();
+static task automatic test_tuple_set();
   ref_policy_t policy;
   cpl_t cpl;
   sel_req_t req;
@@ -701,7 +701,7 @@ endtask
 // Counters
 // -----------------------------------------------------------------------------
 
-task automatic test_counters();
+static task automatic test_counters();
   cpl_t cpl;
   int unsigned id;
   longint unsigned matched_before;

@@ -1,22 +1,40 @@
 // Classifier tests of tb_top
 
 if (1) begin : cls_area
-  `include "cls/cls_lib.svh"
-  `include "cls/cls_directed_tests.svh"
-  `include "cls/cls_load_tests.svh"
-  `include "cls/cls_case_tests.svh"
-  `include "cls/cls_renumber_tests.svh"
-  `include "cls/cls_family_tests.svh"
-  `include "cls/cls_v6_tests.svh"
+  `include "cls/cls_state.svh"
 
-  // The model scoreboard follows every classifier test from time 0.
-  function automatic void start_classifier_test();
-    model_users++;
-    trace_commands = $test$plusargs("trace");
-    void'($value$plusargs("command_timeout=%d", command_timeout));
-  endfunction
+  class cls_tests;
+    `include "cls/cls_lib.svh"
+    `include "cls/cls_directed_tests.svh"
+    `include "cls/cls_load_tests.svh"
+    `include "cls/cls_case_tests.svh"
+    `include "cls/cls_renumber_tests.svh"
+    `include "cls/cls_family_tests.svh"
+    `include "cls/cls_v6_tests.svh"
 
-`define CLS_TEST(NAME, CALL) `TB_TOP_TEST(NAME, begin start_classifier_test(); CALL; end)
+    // The model scoreboard follows every classifier test from time 0.
+    static function automatic void start_classifier_test();
+      model_users++;
+      trace_commands = $test$plusargs("trace");
+      void'($value$plusargs("command_timeout=%d", command_timeout));
+    endfunction
+  endclass
+
+  // servers
+  initial begin : bus_server
+    cls_tests::bus_serve();
+  end
+
+  initial begin : reset_server
+    cls_tests::reset_serve();
+  end
+
+  initial begin : lookup_server
+    cls_tests::lookup_serve();
+  end
+
+`define CLS_TEST(NAME, CALL) \
+  `TB_TOP_TEST(NAME, begin cls_tests::start_classifier_test(); cls_tests::CALL; end)
 
   `CLS_TEST("cls_port_ranges", test_port_ranges())
   `CLS_TEST("cls_addr_range", test_addr_range())

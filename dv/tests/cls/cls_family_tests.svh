@@ -1,17 +1,6 @@
 // Rule-set families, tuple choice, placement order and fill by family
 
-typedef enum int {
-  FamilyHost,
-  FamilySubnet,
-  FamilyRange
-} rule_family_e;
-
-localparam int unsigned FamilySites = 256;
-localparam int unsigned RuleSetEntries = (ExpandedEntries * 110) / 100;
-
-logic [AddrWidth-1:0] family_sites[FamilySites];
-
-function automatic string family_name(input rule_family_e family);
+static function automatic string family_name(input rule_family_e family);
   case (family)
     FamilyHost: return "host";
     FamilySubnet: return "subnet";
@@ -19,17 +8,17 @@ function automatic string family_name(input rule_family_e family);
   endcase
 endfunction
 
-function automatic logic [AddrWidth-1:0] prefix_low(input logic [AddrWidth-1:0] address,
-                                                    input int unsigned length);
+static function automatic logic [AddrWidth-1:0] prefix_low(input logic [AddrWidth-1:0] address,
+                                                           input int unsigned length);
   return address & addr_mask(AddrLenWidth'(length));
 endfunction
 
-function automatic logic [AddrWidth-1:0] prefix_high(input logic [AddrWidth-1:0] address,
-                                                     input int unsigned length);
+static function automatic logic [AddrWidth-1:0] prefix_high(input logic [AddrWidth-1:0] address,
+                                                            input int unsigned length);
   return address | ~addr_mask(AddrLenWidth'(length));
 endfunction
 
-function automatic ref_policy_t family_base(input int unsigned id, input int unsigned vrfs);
+static function automatic ref_policy_t family_base(input int unsigned id, input int unsigned vrfs);
   ref_policy_t policy = '0;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -47,7 +36,7 @@ endfunction
 
 // Host and service policies: a host or any source to a server host, TCP or UDP
 // mostly, on one service port or a port range of 1 to 15 prefixes.
-function automatic ref_policy_t host_policy(input int unsigned id);
+static function automatic ref_policy_t host_policy(input int unsigned id);
   ref_policy_t policy = family_base(id, 64);
   logic [AddrWidth-1:0] address;
   logic [63:0] low;
@@ -79,7 +68,7 @@ function automatic ref_policy_t host_policy(input int unsigned id);
 endfunction
 
 // prefix lengths of site subnets, most between /8 and /32 with many /16 and /24
-function automatic int unsigned subnet_length();
+static function automatic int unsigned subnet_length();
   int unsigned pick = random_below(100);
   if (pick < 1) return 0;
   if (pick < 5) return 8;
@@ -93,7 +82,7 @@ endfunction
 
 // Site-to-site subnet pairs between sites drawn from a pool of /16 blocks, any
 // protocol or an exact one, ports any or one destination port.
-function automatic ref_policy_t subnet_policy(input int unsigned id);
+static function automatic ref_policy_t subnet_policy(input int unsigned id);
   ref_policy_t policy = family_base(id, 16);
   logic [AddrWidth-1:0] address;
   int unsigned length;
@@ -124,7 +113,7 @@ endfunction
 // port range to one service port, wildcard addresses with an ephemeral source range
 // and a destination port range, and a source or destination address range that is
 // not a prefix between hosts.
-function automatic ref_policy_t range_policy(input int unsigned id);
+static function automatic ref_policy_t range_policy(input int unsigned id);
   ref_policy_t policy;
   logic [AddrWidth-1:0] address;
   logic [PortWidth-1:0] port;
@@ -178,7 +167,7 @@ function automatic ref_policy_t range_policy(input int unsigned id);
   return policy;
 endfunction
 
-function automatic ref_policy_t family_policy(input rule_family_e family, input int unsigned id);
+static function automatic ref_policy_t family_policy(input rule_family_e family, input int unsigned id);
   case (family)
     FamilyHost: return host_policy(id);
     FamilySubnet: return subnet_policy(id);
@@ -187,8 +176,8 @@ function automatic ref_policy_t family_policy(input rule_family_e family, input 
 endfunction
 
 // Policies on ids 0 up until they hold 110 % of the bank entries or the ids run out.
-function automatic void family_rule_set(input rule_family_e family, output ref_policy_t policies[$],
-                                        output int unsigned entries);
+static function automatic void family_rule_set(input rule_family_e family, output ref_policy_t policies[$],
+                                               output int unsigned entries);
   foreach (family_sites[k]) begin
     family_sites[k] = v4({8'(1 + random_below(223)), 8'(random_word()), 16'h0});
   end
@@ -204,9 +193,9 @@ endfunction
 // Tuple sets
 // -----------------------------------------------------------------------------
 
-function automatic args_t tuple_set_args(input int unsigned tuple, input lens_t lens,
-                                         input logic [SeedWidth-1:0] seed0,
-                                         input logic [SeedWidth-1:0] seed1);
+static function automatic args_t tuple_set_args(input int unsigned tuple, input lens_t lens,
+                                                input logic [SeedWidth-1:0] seed0,
+                                                input logic [SeedWidth-1:0] seed1);
   args_t args = '0;
   args[0] = 32'(tuple);
   args[1] = {
@@ -223,12 +212,12 @@ function automatic args_t tuple_set_args(input int unsigned tuple, input lens_t 
   return args;
 endfunction
 
-function automatic string lens_text(input lens_t lens);
+static function automatic string lens_text(input lens_t lens);
   return $sformatf("(%0d, %0d, %s, %0d, %0d)", lens.src_len, lens.dst_len,
                    lens.proto_exact ? "exact" : "any", lens.src_port_len, lens.dst_port_len);
 endfunction
 
-function automatic string selector_text(input selector_t sel);
+static function automatic string selector_text(input selector_t sel);
   return $sformatf(
       "dir %0d vrf %0d proto %s src %0h-%0h dst %0h-%0h ports %0d-%0d %0d-%0d",
       sel.dir, sel.vrf, sel.proto_any ? "any" : $sformatf("%0d", sel.proto), sel.src_lo, sel.src_hi,
@@ -236,9 +225,9 @@ function automatic string selector_text(input selector_t sel);
 endfunction
 
 // chooses the tuples for the rule set and programs them on the empty tables
-task automatic apply_tuple_set(input ref_policy_t policies[$],
-                               output cls_tuple_pkg::tuple_set_t set);
-  cls_tuple_pkg::choose_tuples(policies, {random_word(), random_word()}, set);
+static task automatic apply_tuple_set(input ref_policy_t policies[$],
+                                      output cls_tuple_pkg::tuple_set_t set);
+  cls_tuple_pkg::tuple_choice::choose_tuples(policies, {random_word(), random_word()}, set);
   foreach (set.lens[t]) begin
     $display("tuple %0d %s specificity %0d seeds %016x %016x", t, lens_text(set.lens[t]),
              ref_model::ref_specificity(set.lens[t]), set.seed[t][0], set.seed[t][1]);
@@ -255,18 +244,7 @@ endtask
 // tuples and without bucket limits. The stash count of each add is laid first to
 // entries that fit no tuple, then to entries whose every group is full in the
 // shadow, and the rest to full buckets or the move bound.
-typedef enum int {
-  StashNoTuple,
-  StashGroupFull,
-  StashBuckets
-} stash_cause_e;
-
-int unsigned shadow_groups[cls_tuple_pkg::group_t];
-cls_tuple_pkg::group_t batch_groups[$];
-int unsigned stash_committed[3] = '{0, 0, 0};
-int unsigned stash_batch[3] = '{0, 0, 0};
-
-function automatic void shadow_add(input ref_policy_t policy, input int unsigned stashed);
+static function automatic void shadow_add(input ref_policy_t policy, input int unsigned stashed);
   prefix_entry_t entries[$];
   lens_t tuples[$];
   int unsigned order[$];
@@ -278,7 +256,7 @@ function automatic void shadow_add(input ref_policy_t policy, input int unsigned
   bit placed;
 
   for (int unsigned t = 0; t < NumTuples; t++) tuples.push_back(ref_model::ref_tuple(t));
-  cls_tuple_pkg::try_order(tuples, order);
+  cls_tuple_pkg::tuple_choice::try_order(tuples, order);
   ref_model::ref_expand(policy.selector, entries);
   foreach (entries[k]) begin
     fits   = 1'b0;
@@ -305,7 +283,7 @@ function automatic void shadow_add(input ref_policy_t policy, input int unsigned
   stash_batch[StashBuckets] += stashed - share;
 endfunction
 
-function automatic void shadow_close(input bit committed);
+static function automatic void shadow_close(input bit committed);
   foreach (stash_batch[cause]) begin
     if (committed) stash_committed[cause] += stash_batch[cause];
     stash_batch[cause] = 0;
@@ -314,7 +292,7 @@ function automatic void shadow_close(input bit committed);
   batch_groups.delete();
 endfunction
 
-function automatic int unsigned stash_total();
+static function automatic int unsigned stash_total();
   return stash_committed[StashNoTuple] + stash_committed[StashGroupFull] +
       stash_committed[StashBuckets];
 endfunction
@@ -326,8 +304,8 @@ endfunction
 // Adds the rule set in batches until the first TABLE_FULL, and on to 85 % of the
 // bank entries if that came earlier. A batch with a refusal is aborted and added
 // again without the refused policies. With +fill_stop=P the adds stop at P percent.
-task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
-                             input int unsigned rule_set_entries);
+static task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
+                                    input int unsigned rule_set_entries);
   int unsigned batch = 32;
   int unsigned stop_percent = 0;
   int unsigned stop_entries;
@@ -454,7 +432,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
   random_lookups(300, "lookups on a full table");
 endtask
 
-task automatic test_fill_family(input rule_family_e family);
+static task automatic test_fill_family(input rule_family_e family);
   ref_policy_t policies[$];
   cls_tuple_pkg::tuple_set_t set;
   int unsigned entries;
@@ -470,7 +448,7 @@ endtask
 // Cross product under the chosen tuples
 // -----------------------------------------------------------------------------
 
-task automatic test_cross_product_tuples();
+static task automatic test_cross_product_tuples();
   ref_policy_t policies[$];
   ref_policy_t policy;
   cls_tuple_pkg::tuple_set_t set;
@@ -551,9 +529,9 @@ endtask
 // of the entries. Nine policies share one masked key in x and differ in y, then a
 // last one fits x only. It goes to the stash exactly when x is tried before y,
 // because the nine then fill x's group.
-task automatic probe_try_order(input string what, input lens_t x, input lens_t y,
-                               input bit x_second, input ref_policy_t nine[9],
-                               input ref_policy_t last, input bit x_first_expected);
+static task automatic probe_try_order(input string what, input lens_t x, input lens_t y,
+                                      input bit x_second, input ref_policy_t nine[9],
+                                      input ref_policy_t last, input bit x_first_expected);
   cpl_t cpl;
   lens_t host = '{src_len: AddrWidth, dst_len: AddrWidth, proto_exact: 1'b1,
                   src_port_len: PortWidth, dst_port_len: PortWidth};
@@ -577,15 +555,15 @@ task automatic probe_try_order(input string what, input lens_t x, input lens_t y
   abort(what);
 endtask
 
-function automatic lens_t lens_of(input int unsigned src_len, input int unsigned dst_len,
-                                  input bit proto_exact, input int unsigned src_port_len,
-                                  input int unsigned dst_port_len);
+static function automatic lens_t lens_of(input int unsigned src_len, input int unsigned dst_len,
+                                         input bit proto_exact, input int unsigned src_port_len,
+                                         input int unsigned dst_port_len);
   return '{src_len: AddrLenWidth'(src_len), dst_len: AddrLenWidth'(dst_len),
            proto_exact: proto_exact, src_port_len: PortLenWidth'(src_port_len),
            dst_port_len: PortLenWidth'(dst_port_len)};
 endfunction
 
-task automatic test_tuple_order();
+static task automatic test_tuple_order();
   ref_policy_t nine[9];
   ref_policy_t last;
   lens_t any_key = lens_of(0, 0, 0, 0, 0);

@@ -1,35 +1,15 @@
 // Register map, commands, lookups and stimulus shared by the classifier tests
 
-localparam logic [11:0] AddrStatus = 12'h008;
-localparam logic [11:0] AddrEvqLevel = 12'h01c;
-localparam logic [11:0] AddrCmdArg0 = 12'h040;
-localparam logic [11:0] AddrCmdPush = 12'h0a0;
-localparam logic [11:0] AddrEvqHead0 = 12'h0c0;
-localparam logic [11:0] AddrEvqPop = 12'h0e0;
-
-localparam int unsigned StatusInitDone = 0;
-localparam int unsigned StatusBusy = 1;
-localparam int unsigned StatusEpoch = 3;
-localparam int unsigned StatusBatchFailed = 4;
-
-// Commands wait for the sweep and for a retire, and the sweep is at most as long as
-// the SA table, so allow for that plus a margin.
-localparam int unsigned SweepLimit = NumSas + 1024;
-int unsigned command_timeout = SweepLimit + 4096;
-localparam int unsigned LookupTimeout = 4000;
-
-typedef logic [CmdArgWords-1:0][31:0] args_t;
-
 // -----------------------------------------------------------------------------
 // Randomness
 // -----------------------------------------------------------------------------
 
-function automatic bit chance(input int unsigned percent);
+static function automatic bit chance(input int unsigned percent);
   return random_below(100) < percent;
 endfunction
 
 // a value in [low, high], often one of the bounds
-function automatic logic [63:0] random_between(input logic [63:0] low, input logic [63:0] high);
+static function automatic logic [63:0] random_between(input logic [63:0] low, input logic [63:0] high);
   logic [63:0] span = high - low;
   case (random_below(
       6
@@ -43,8 +23,8 @@ function automatic logic [63:0] random_between(input logic [63:0] low, input log
 endfunction
 
 // a value of an address field in [low, high], often one of the bounds
-function automatic logic [AddrWidth-1:0] wide_between(input logic [AddrWidth-1:0] low,
-                                                    input logic [AddrWidth-1:0] high);
+static function automatic logic [AddrWidth-1:0] wide_between(input logic [AddrWidth-1:0] low,
+                                                           input logic [AddrWidth-1:0] high);
   logic [AddrWidth-1:0] span = high - low;
   logic [AddrWidth-1:0] draw = '0;
   if (AddrWidth <= 64) return AddrWidth'(random_between(64'(low), 64'(high)));
@@ -66,70 +46,48 @@ endfunction
 // Addresses
 // -----------------------------------------------------------------------------
 
-// IPv4 addresses sit in the top 32 bits of the field. A low bound carries zeros below
-// them and a high bound ones, so an IPv4 range expands to the same prefixes in every
-// build and matches whatever a lookup carries below the 32 bits.
-localparam int unsigned Ipv4Width = 32;
-localparam int unsigned Ipv4Pad = AddrWidth - Ipv4Width;
-
-function automatic logic [AddrWidth-1:0] v4(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] v4(input logic [31:0] address);
   return AddrWidth'(address) << Ipv4Pad;
 endfunction
 
-function automatic logic [AddrWidth-1:0] v4_top(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] v4_top(input logic [31:0] address);
   return v4(address) | ~(AddrWidth'('1) << Ipv4Pad);
 endfunction
 
-function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
+static function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
   return 32'(address >> Ipv4Pad);
 endfunction
 
 // random bits below an IPv4 address, none in gw4
-function automatic logic [AddrWidth-1:0] v4_noise();
+static function automatic logic [AddrWidth-1:0] v4_noise();
   logic [AddrWidth-1:0] noise = '0;
   for (int unsigned word = 0; word < Ipv4Pad / 32; word++) noise[32*word+:32] = random_word();
   return noise;
 endfunction
 
-function automatic int unsigned family_width(input family_e family);
+static function automatic int unsigned family_width(input family_e family);
   return family == FAMILY_IPV6 ? AddrWidth : Ipv4Width;
 endfunction
 
 // an address of the family in [low, high], IPv4 ones with zeros below
-function automatic logic [AddrWidth-1:0] address_between(
+static function automatic logic [AddrWidth-1:0] address_between(
     input family_e family, input logic [AddrWidth-1:0] low, input logic [AddrWidth-1:0] high);
   if (family == FAMILY_IPV6) return wide_between(low, high);
   return v4(32'(random_between(64'(v4_of(low)), 64'(v4_of(high)))));
 endfunction
 
 // the address one step past an address of the family
-function automatic logic [AddrWidth-1:0] address_step(input family_e family,
-                                                      input logic [AddrWidth-1:0] address,
-                                                      input int step);
+static function automatic logic [AddrWidth-1:0] address_step(input family_e family,
+                                                             input logic [AddrWidth-1:0] address,
+                                                             input int step);
   if (family == FAMILY_IPV6) return address + AddrWidth'(step);
   return v4(v4_of(address) + 32'(step));
 endfunction
 
 // A test that needs IPv6 policies fails outright on a single-stack build.
-task automatic require_dual_stack();
+static task automatic require_dual_stack();
   if (!DualStack) fail_now("needs a dual-stack build, this one takes IPv4 only");
 endtask
-
-// -----------------------------------------------------------------------------
-// Command bookkeeping
-// -----------------------------------------------------------------------------
-
-logic [CmdArgWords-1:0][31:0] staged_words = '0;
-
-typedef struct packed {
-  cmd_t               cmd;
-  ref_counter_bound_t bound;
-} issued_t;
-
-issued_t commands[$];
-logic [15:0] next_command_tag = 16'h1000;
-bit allow_table_full = 1'b0;
-bit trace_commands = 1'b0;
 
 // -----------------------------------------------------------------------------
 // Bus server
@@ -138,48 +96,14 @@ bit trace_commands = 1'b0;
 // Every register access and command goes through one server process, so the host
 // model's tasks have a single call site. Verilator inlines a task into every caller,
 // and with the calls spread over the tests the testbench grew past 100 MB of C++.
-typedef enum int {
-  BusRead,
-  BusWrite,
-  BusPush,
-  BusCollect,
-  BusRun
-} bus_op_e;
-
-// A run pushes and collects one command. It encodes policy first when encode is set,
-// after drawing it with random_policy when random is set, and checks the completion
-// code when check_code is set.
-typedef struct {
-  bus_op_e     op;
-  int unsigned ticket;
-  logic [11:0] addr;
-  logic [31:0] data;
-  logic [7:0]  opcode;
-  args_t       args;
-  bit          encode;
-  bit          random;
-  int unsigned budget;
-  bit          spread;
-  ref_policy_t policy;
-  bit          check_code;
-  code_e       code;
-  string       what;
-} bus_request_t;
-
-bus_request_t bus_requests[$];
-int unsigned bus_tickets = 0;
-int unsigned bus_served = 0;
-logic [31:0] bus_read_data[int unsigned];
-cpl_t bus_completions[int unsigned];
-
-task automatic bus_call(input bus_request_t request, output int unsigned ticket);
+static task automatic bus_call(input bus_request_t request, output int unsigned ticket);
   ticket = ++bus_tickets;
   request.ticket = ticket;
   bus_requests.push_back(request);
   wait (bus_served >= ticket);
 endtask
 
-task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   bus_request_t request;
   int unsigned  ticket;
   request.op   = BusRead;
@@ -189,7 +113,7 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   bus_read_data.delete(ticket);
 endtask
 
-task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+static task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
   bus_request_t request;
   int unsigned  ticket;
   request.op   = BusWrite;
@@ -198,7 +122,7 @@ task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
   bus_call(request, ticket);
 endtask
 
-task automatic cmd_push(input logic [7:0] opcode, input args_t args);
+static task automatic cmd_push(input logic [7:0] opcode, input args_t args);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusPush;
@@ -208,7 +132,7 @@ task automatic cmd_push(input logic [7:0] opcode, input args_t args);
 endtask
 
 // takes the oldest completion, checked against the model and popped
-task automatic cmd_collect(output cpl_t cpl);
+static task automatic cmd_collect(output cpl_t cpl);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusCollect;
@@ -217,7 +141,7 @@ task automatic cmd_collect(output cpl_t cpl);
   bus_completions.delete(ticket);
 endtask
 
-task automatic bus_run(input bus_request_t request, output cpl_t cpl);
+static task automatic bus_run(input bus_request_t request, output cpl_t cpl);
   int unsigned ticket;
   request.op = BusRun;
   bus_call(request, ticket);
@@ -225,13 +149,13 @@ task automatic bus_run(input bus_request_t request, output cpl_t cpl);
   bus_completions.delete(ticket);
 endtask
 
-task automatic serve_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic serve_read(input logic [11:0] addr, output logic [31:0] data);
   logic [1:0] resp;
   host.read(addr, data, resp);
   if (resp !== RespOkay) note_error($sformatf("read of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic serve_write(input logic [11:0] addr, input logic [31:0] data);
+static task automatic serve_write(input logic [11:0] addr, input logic [31:0] data);
   logic [1:0] resp;
   host.write(addr, data, 4'hf, resp);
   if (resp !== RespOkay) note_error($sformatf("write of 0x%03x answered %b", addr, resp));
@@ -243,7 +167,7 @@ endtask
 
 // Only the words that differ from the last ones written go over the bus, because
 // the staging words keep their values after a push.
-task automatic stage_args(input args_t args);
+static task automatic stage_args(input args_t args);
   for (int unsigned word = 0; word < CmdArgWords; word++) begin
     if (args[word] !== staged_words[word]) begin
       serve_write(AddrCmdArg0 + 12'(4 * word), args[word]);
@@ -252,7 +176,7 @@ task automatic stage_args(input args_t args);
   end
 endtask
 
-task automatic serve_push(input logic [7:0] opcode, input args_t args);
+static task automatic serve_push(input logic [7:0] opcode, input args_t args);
   issued_t issued;
 
   stage_args(args);
@@ -268,7 +192,7 @@ task automatic serve_push(input logic [7:0] opcode, input args_t args);
 endtask
 
 // Lookups accepted after the completion was read must have used the new list.
-function automatic void tighten_versions(input longint unsigned seen_cycle);
+static function automatic void tighten_versions(input longint unsigned seen_cycle);
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
       if (in_flight[channel][k].accept_cycle > seen_cycle)
@@ -282,7 +206,7 @@ function automatic void tighten_versions(input longint unsigned seen_cycle);
   end
 endfunction
 
-task automatic serve_collect(output cpl_t cpl);
+static task automatic serve_collect(output cpl_t cpl);
   logic [5:0][31:0] entry;
   longint unsigned deadline = cycle + command_timeout;
   longint unsigned seen_cycle;
@@ -343,7 +267,7 @@ task automatic serve_collect(output cpl_t cpl);
   end
 endtask
 
-initial begin : bus_server
+static task automatic bus_serve();
   bus_request_t request;
   logic [31:0] data;
   cpl_t cpl;
@@ -384,13 +308,13 @@ initial begin : bus_server
     endcase
     bus_served = request.ticket;
   end
-end
+endtask
 
 // -----------------------------------------------------------------------------
 // Reset and command helpers
 // -----------------------------------------------------------------------------
 
-task automatic wait_init_done();
+static task automatic wait_init_done();
   logic [31:0] status;
   longint unsigned deadline = cycle + SweepLimit;
   longint unsigned started;
@@ -405,11 +329,7 @@ endtask
 
 // The reset is applied by one process, like the bus, so its bookkeeping is not
 // repeated in every test.
-int unsigned reset_cycles = 8;
-int unsigned resets_requested = 0;
-int unsigned resets_done = 0;
-
-task automatic reset_dut(input int unsigned cycles = 8);
+static task automatic reset_dut(input int unsigned cycles = 8);
   reset_cycles = cycles;
   resets_requested++;
   wait (resets_done == resets_requested);
@@ -417,7 +337,7 @@ endtask
 
 // Asserts the reset between clock edges, because it is asynchronous, and clears
 // everything the testbench keeps about the block.
-initial begin : reset_server
+static task automatic reset_serve();
   forever begin
     wait (resets_done != resets_requested);
     @(posedge clk);
@@ -431,19 +351,19 @@ initial begin : reset_server
     @(posedge clk);
     resets_done = resets_requested;
   end
-end
+endtask
 
-task automatic start_dut();
+static task automatic start_dut();
   reset_dut();
   wait_init_done();
   add_outbound_sas();
 endtask
 
-task automatic read_status(output logic [31:0] status);
+static task automatic read_status(output logic [31:0] status);
   reg_read(AddrStatus, status);
 endtask
 
-task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t cpl);
+static task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t cpl);
   bus_request_t request;
   request.opcode = opcode;
   request.args   = args;
@@ -451,8 +371,8 @@ task automatic cmd_run(input logic [7:0] opcode, input args_t args, output cpl_t
 endtask
 
 // the model checks everything, the test states the code it means to reach
-task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
-                               input string what, output cpl_t cpl);
+static task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
+                                      input string what, output cpl_t cpl);
   bus_request_t request;
   request.opcode = opcode;
   request.args = args;
@@ -462,15 +382,15 @@ task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, inpu
   bus_run(request, cpl);
 endtask
 
-task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
-                          input string what);
+static task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
+                                 input string what);
   cpl_t cpl;
   cmd_expect_data(opcode, args, code, what, cpl);
 endtask
 
 // POLICY_ADD of a policy, encoded by the server
-task automatic add_expect(input ref_policy_t policy, input code_e code, input string what,
-                          output cpl_t cpl);
+static task automatic add_expect(input ref_policy_t policy, input code_e code, input string what,
+                                 output cpl_t cpl);
   bus_request_t request;
   request.opcode = OP_POLICY_ADD;
   request.encode = 1'b1;
@@ -481,15 +401,15 @@ task automatic add_expect(input ref_policy_t policy, input code_e code, input st
   bus_run(request, cpl);
 endtask
 
-function automatic args_t id_args(input int unsigned id, input logic [31:0] upper = 0);
+static function automatic args_t id_args(input int unsigned id, input logic [31:0] upper = 0);
   args_t args = '0;
   args[0] = upper | 32'(id);
   return args;
 endfunction
 
-function automatic args_t modify_args(input int unsigned id, input bit set_action,
-                                      input action_e action, input bit set_sa, input sa_handle_t sa,
-                                      input bit set_prio, input int unsigned prio);
+static function automatic args_t modify_args(input int unsigned id, input bit set_action,
+                                             input action_e action, input bit set_sa, input sa_handle_t sa,
+                                             input bit set_prio, input int unsigned prio);
   args_t args = '0;
   args[0] = {1'b0, set_prio, set_sa, set_action, 10'h0, action, 4'h0, 12'(id)};
   args[1] = 32'(prio);
@@ -497,7 +417,7 @@ function automatic args_t modify_args(input int unsigned id, input bit set_actio
   return args;
 endfunction
 
-task automatic add_run(input ref_policy_t policy, output cpl_t cpl);
+static task automatic add_run(input ref_policy_t policy, output cpl_t cpl);
   bus_request_t request;
   request.opcode = OP_POLICY_ADD;
   request.encode = 1'b1;
@@ -506,8 +426,8 @@ task automatic add_run(input ref_policy_t policy, output cpl_t cpl);
 endtask
 
 // POLICY_ADD of a random policy, drawn by the server
-task automatic add_random(input int unsigned id, input int unsigned budget, input bit spread,
-                          output cpl_t cpl, input bit expect_ok = 1'b1);
+static task automatic add_random(input int unsigned id, input int unsigned budget, input bit spread,
+                                 output cpl_t cpl, input bit expect_ok = 1'b1);
   bus_request_t request;
   request.opcode = OP_POLICY_ADD;
   request.encode = 1'b1;
@@ -521,7 +441,7 @@ task automatic add_random(input int unsigned id, input int unsigned budget, inpu
   bus_run(request, cpl);
 endtask
 
-task automatic push_random(input int unsigned id, input int unsigned budget);
+static task automatic push_random(input int unsigned id, input int unsigned budget);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusPush;
@@ -535,21 +455,21 @@ task automatic push_random(input int unsigned id, input int unsigned budget);
 endtask
 
 // ids 0 to count-1, each expected to be added
-task automatic add_random_policies(input int unsigned count, input int unsigned budget);
+static task automatic add_random_policies(input int unsigned count, input int unsigned budget);
   cpl_t cpl;
   for (int unsigned id = 0; id < count; id++) add_random(id, budget, 1'b1, cpl);
 endtask
 
-task automatic add_policy(input ref_policy_t policy, input string what);
+static task automatic add_policy(input ref_policy_t policy, input string what);
   cpl_t cpl;
   add_expect(policy, CODE_OK, what, cpl);
 endtask
 
-task automatic commit(input string what);
+static task automatic commit(input string what);
   cmd_expect(OP_COMMIT, '0, CODE_OK, what);
 endtask
 
-task automatic abort(input string what);
+static task automatic abort(input string what);
   cmd_expect(OP_ABORT, '0, CODE_OK, what);
 endtask
 
@@ -557,20 +477,15 @@ endtask
 // Outbound SAs
 // -----------------------------------------------------------------------------
 
-// Outbound protect policies name one of these SAs, so their results carry numbers.
-// The SAs have no limits and are added again after every reset.
-localparam int unsigned OutboundSas = 32;
-localparam int unsigned FirstOutboundSa = 1;
-
 // the handle the model holds for SA number pick of the set
-function automatic sa_handle_t outbound_sa(input int unsigned pick);
+static function automatic sa_handle_t outbound_sa(input int unsigned pick);
   sa_handle_t handle = '0;
   handle.index = SaIndexWidth'(FirstOutboundSa + pick % OutboundSas);
   handle.gen = ref_model::ref_sa_state(handle).gen;
   return handle;
 endfunction
 
-task automatic add_outbound_sas();
+static task automatic add_outbound_sas();
   args_t args = '0;
   cmd_expect(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
   for (int unsigned k = 0; k < OutboundSas; k++) begin
@@ -584,9 +499,9 @@ endtask
 // -----------------------------------------------------------------------------
 
 // a policy that matches every IPv4 packet of its direction and VRF
-function automatic ref_policy_t wide_policy(input int unsigned id, input dir_e dir,
-                                            input int unsigned vrf, input action_e action,
-                                            input int unsigned prio);
+static function automatic ref_policy_t wide_policy(input int unsigned id, input dir_e dir,
+                                                   input int unsigned vrf, input action_e action,
+                                                   input int unsigned prio);
   ref_policy_t policy = '0;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -605,8 +520,8 @@ endfunction
 
 // A range of exactly count prefixes, [2^(w-1) - x, 2^(w-1) + y] with popcount(x) and
 // popcount(y + 1) adding up to count, or one value for a count of 1.
-function automatic void range_of(input int unsigned width, input int unsigned count,
-                                 output logic [63:0] low, output logic [63:0] high);
+static function automatic void range_of(input int unsigned width, input int unsigned count,
+                                        output logic [63:0] low, output logic [63:0] high);
   logic [63:0] middle = 64'(1) << (width - 1);
   int unsigned below;
   if (count <= 1) begin
@@ -629,7 +544,7 @@ endfunction
 // policy has at most 8 entries. Without it, wildcards and short prefixes are common,
 // and such entries of one VRF and direction share a key in every tuple that can hold
 // them.
-function automatic logic [15:0] popular_port();
+static function automatic logic [15:0] popular_port();
   case (random_below(
       5
   ))
@@ -644,9 +559,9 @@ endfunction
 // A base address of the family from a pool below a top byte (10 for sources and 11
 // for destinations), in a /16 of its own for each pool value. IPv6 bases add 0x20 to
 // the top byte and draw every bit below the pool byte.
-function automatic logic [AddrWidth-1:0] pool_address(input family_e family,
-                                                      input logic [7:0] top,
-                                                      input int unsigned pool);
+static function automatic logic [AddrWidth-1:0] pool_address(input family_e family,
+                                                             input logic [7:0] top,
+                                                             input int unsigned pool);
   logic [AddrWidth-1:0] address;
   if (family == FAMILY_IPV4) return v4({top, 8'(random_below(pool)), 16'(random_word())});
   for (int unsigned word = 0; word < AddrWidth / 32; word++) address[32*word+:32] = random_word();
@@ -656,10 +571,10 @@ endfunction
 
 // the high bound of a range of span addresses from low, kept inside the /16 of low
 // (the last 16 bits for IPv6) when keep_block is set
-function automatic logic [AddrWidth-1:0] range_top(input family_e family,
-                                                   input logic [AddrWidth-1:0] low,
-                                                   input int unsigned span,
-                                                   input bit keep_block);
+static function automatic logic [AddrWidth-1:0] range_top(input family_e family,
+                                                          input logic [AddrWidth-1:0] low,
+                                                          input int unsigned span,
+                                                          input bit keep_block);
   logic [31:0] low_v4 = v4_of(low);
   logic [31:0] high_v4;
   logic [AddrWidth-1:0] high;
@@ -673,8 +588,8 @@ function automatic logic [AddrWidth-1:0] range_top(input family_e family,
   return high;
 endfunction
 
-function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
-                                              input bit spread = 1'b1);
+static function automatic ref_policy_t random_policy(input int unsigned id, input int unsigned budget,
+                                                     input bit spread = 1'b1);
   ref_policy_t policy = '0;
   logic [63:0] low;
   logic [63:0] high;
@@ -815,7 +730,7 @@ function automatic ref_policy_t random_policy(input int unsigned id, input int u
 endfunction
 
 // a free id, or NumPolicies when none was found quickly
-function automatic int unsigned random_free_id(input int unsigned limit = NumPolicies);
+static function automatic int unsigned random_free_id(input int unsigned limit = NumPolicies);
   int unsigned id;
   for (int attempt = 0; attempt < 64; attempt++) begin
     id = random_below(limit);
@@ -828,11 +743,9 @@ endfunction
 // Lookups
 // -----------------------------------------------------------------------------
 
-logic [TagWidth-1:0] next_lookup_tag[2] = '{16'h0000, 16'h8000};
-
-function automatic sel_req_t base_request(input int unsigned vrf, input logic [31:0] src,
-                                          input logic [31:0] dst, input int unsigned proto,
-                                          input int unsigned src_port, input int unsigned dst_port);
+static function automatic sel_req_t base_request(input int unsigned vrf, input logic [31:0] src,
+                                                 input logic [31:0] dst, input int unsigned proto,
+                                                 input int unsigned src_port, input int unsigned dst_port);
   sel_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.family = FAMILY_IPV4;
@@ -847,7 +760,7 @@ endfunction
 
 // A lookup aimed at a live policy, often on its bounds and sometimes just outside,
 // or a random one.
-function automatic sel_req_t random_request(input int unsigned channel);
+static function automatic sel_req_t random_request(input int unsigned channel);
   sel_req_t req = '0;
   ref_policy_t policy;
   selector_t sel;
@@ -902,36 +815,21 @@ function automatic sel_req_t random_request(input int unsigned channel);
   return req;
 endfunction
 
-task automatic send_lookup(input int unsigned channel, input sel_req_t req,
-                           output logic [TagWidth-1:0] tag);
+static task automatic send_lookup(input int unsigned channel, input sel_req_t req,
+                                  output logic [TagWidth-1:0] tag);
   tag = next_lookup_tag[channel]++;
   req.tag = tag;
   if (channel == ChannelOut) ob_driver.send(req);
   else ib_driver.send(req);
 endtask
 
-function automatic int unsigned backlog(input int unsigned channel);
+static function automatic int unsigned backlog(input int unsigned channel);
   return channel == ChannelOut ? ob_driver.backlog() : ib_driver.backlog();
 endfunction
 
 // Directed lookups are served by one process, like the bus, to keep the checking
 // code in one place.
-typedef struct {
-  int unsigned channel;
-  int unsigned ticket;
-  sel_req_t    req;
-  bit          check_outcome;
-  reason_e     reason;
-  int unsigned id;
-  string       what;
-} lookup_request_t;
-
-lookup_request_t lookup_requests[$];
-int unsigned lookup_tickets = 0;
-int unsigned lookup_served = 0;
-sel_res_t lookup_results[int unsigned];
-
-task automatic lookup_call(input lookup_request_t request, output sel_res_t res);
+static task automatic lookup_call(input lookup_request_t request, output sel_res_t res);
   int unsigned ticket = ++lookup_tickets;
   request.ticket = ticket;
   lookup_requests.push_back(request);
@@ -941,7 +839,7 @@ task automatic lookup_call(input lookup_request_t request, output sel_res_t res)
 endtask
 
 // one lookup and its checked result
-task automatic lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
+static task automatic lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
   lookup_request_t request;
   request.channel = channel;
   request.req = req;
@@ -949,8 +847,8 @@ task automatic lookup(input int unsigned channel, input sel_req_t req, output se
 endtask
 
 // a lookup whose outcome the test states itself, on top of the model's check
-task automatic expect_lookup(input int unsigned channel, input sel_req_t req, input reason_e reason,
-                             input int unsigned id, input string what);
+static task automatic expect_lookup(input int unsigned channel, input sel_req_t req, input reason_e reason,
+                                    input int unsigned id, input string what);
   lookup_request_t request;
   sel_res_t res;
   request.channel = channel;
@@ -962,7 +860,7 @@ task automatic expect_lookup(input int unsigned channel, input sel_req_t req, in
   lookup_call(request, res);
 endtask
 
-task automatic serve_lookup(input lookup_request_t request, output sel_res_t res);
+static task automatic serve_lookup(input lookup_request_t request, output sel_res_t res);
   logic [TagWidth-1:0] tag;
   longint unsigned deadline = cycle + LookupTimeout;
   int unsigned channel = request.channel;
@@ -1002,7 +900,7 @@ task automatic serve_lookup(input lookup_request_t request, output sel_res_t res
   end
 endtask
 
-initial begin : lookup_server
+static task automatic lookup_serve();
   lookup_request_t request;
   sel_res_t res;
   forever begin
@@ -1012,14 +910,10 @@ initial begin : lookup_server
     lookup_results[request.ticket] = res;
     lookup_served = request.ticket;
   end
-end
-
-// background lookups and commands, each stopped by its flag
-bit feed_stop = 1'b0;
-bit commands_stop = 1'b0;
+endtask
 
 // keeps a channel fed with random lookups until feed_stop is set
-task automatic feed(input int unsigned channel, input int unsigned depth = 4);
+static task automatic feed(input int unsigned channel, input int unsigned depth = 4);
   logic [TagWidth-1:0] tag;
   while (!feed_stop) begin
     if (backlog(channel) < depth) send_lookup(channel, random_request(channel), tag);
@@ -1027,7 +921,7 @@ task automatic feed(input int unsigned channel, input int unsigned depth = 4);
   end
 endtask
 
-task automatic send_random_lookups(input int unsigned channel, input int unsigned count);
+static task automatic send_random_lookups(input int unsigned channel, input int unsigned count);
   logic [TagWidth-1:0] tag;
   for (int unsigned index = 0; index < count; index++) begin
     while (backlog(channel) >= 4) @(posedge clk);
@@ -1036,7 +930,7 @@ task automatic send_random_lookups(input int unsigned channel, input int unsigne
 endtask
 
 // waits until every lookup sent has a checked result
-task automatic drain(input string what);
+static task automatic drain(input string what);
   longint unsigned deadline = cycle + 20000;
   while (backlog(
       ChannelOut
@@ -1064,8 +958,8 @@ task automatic drain(input string what);
   end
 endtask
 
-function automatic void set_traffic(input int unsigned valid_percent,
-                                    input int unsigned ready_percent);
+static function automatic void set_traffic(input int unsigned valid_percent,
+                                           input int unsigned ready_percent);
   ob_driver.valid_percent = valid_percent;
   ib_driver.valid_percent = valid_percent;
   ob_sink.ready_percent   = ready_percent;
@@ -1073,13 +967,13 @@ function automatic void set_traffic(input int unsigned valid_percent,
 endfunction
 
 // POLICY_READ of every id that was used, checked by the model
-task automatic read_back_policies(input int unsigned limit);
+static task automatic read_back_policies(input int unsigned limit);
   cpl_t cpl;
   for (int unsigned id = 0; id < limit; id++) cmd_run(OP_POLICY_READ, id_args(id), cpl);
 endtask
 
 // counters of every id once traffic stopped, so the model must match exactly
-task automatic read_back_counters(input int unsigned limit, input bit clear = 1'b0);
+static task automatic read_back_counters(input int unsigned limit, input bit clear = 1'b0);
   cpl_t cpl;
   for (int unsigned id = 0; id < limit; id++) begin
     cmd_run(OP_COUNTER_READ, id_args(id, clear ? 32'h8000_0000 : 0), cpl);

@@ -1,10 +1,6 @@
 // Random, load, reset, performance and fill tests
 
-// Ids added in the open batch. Random commands never delete them before the commit,
-// because the generation such an id then gets is not defined.
-bit added_in_batch[int unsigned];
-
-function automatic void close_batch_on(input cmd_t cmd, input cpl_t cpl);
+static function automatic void close_batch_on(input cmd_t cmd, input cpl_t cpl);
   if (cmd.opcode == OP_ABORT || (cmd.opcode == OP_COMMIT && cpl.code == CODE_OK)) begin
     added_in_batch.delete();
   end
@@ -15,8 +11,8 @@ endfunction
 
 // One random command, mostly valid, with refused ones mixed in. Ids stay below limit
 // so that the final read-back is short.
-function automatic void random_command(input int unsigned limit, output logic [7:0] opcode,
-                                       output args_t args);
+static function automatic void random_command(input int unsigned limit, output logic [7:0] opcode,
+                                              output args_t args);
   int unsigned id;
   int unsigned pick = random_below(100);
   ref_policy_t policy;
@@ -85,7 +81,7 @@ function automatic void random_command(input int unsigned limit, output logic [7
 endfunction
 
 // runs count random commands, sometimes two back to back
-task automatic random_commands(input int unsigned count, input int unsigned limit);
+static task automatic random_commands(input int unsigned count, input int unsigned limit);
   logic [7:0] opcode;
   args_t args;
   cpl_t cpl;
@@ -116,7 +112,7 @@ endtask
 
 // Random policies and lookups. The spread mix keeps every entry placeable with the
 // reset tuples, the wildcard mix does not (see random_policy).
-task automatic random_policies_and_lookups(input bit spread);
+static task automatic random_policies_and_lookups(input bit spread);
   int unsigned policies = 150;
   int unsigned lookups = 3000;
   int unsigned id;
@@ -147,16 +143,16 @@ task automatic random_policies_and_lookups(input bit spread);
   foreach (ref_live_ids[k]) cmd_run(OP_COUNTER_READ, id_args(ref_live_ids[k]), cpl);
 endtask
 
-task automatic test_random();
+static task automatic test_random();
   random_policies_and_lookups(1'b1);
 endtask
 
-task automatic test_random_wildcard();
+static task automatic test_random_wildcard();
   random_policies_and_lookups(1'b0);
 endtask
 
 // commands of every kind under full lookup load with random result backpressure
-task automatic test_churn();
+static task automatic test_churn();
   int unsigned count = 300;
   int unsigned limit = 192;
 
@@ -183,7 +179,7 @@ endtask
 // Reset
 // -----------------------------------------------------------------------------
 
-task automatic test_reset_traffic();
+static task automatic test_reset_traffic();
   ref_policy_t old_policies[$];
   logic [31:0] data;
   sel_req_t req;
@@ -249,7 +245,7 @@ endtask
 // Throughput and latency
 // -----------------------------------------------------------------------------
 
-task automatic test_throughput();
+static task automatic test_throughput();
   int unsigned window = 20000;
   longint unsigned accepted_before;
   longint unsigned accepted_in_window;
@@ -309,7 +305,7 @@ endtask
 
 // A stalled result channel stops its own requests only, and the other channel then
 // gets every lookup slot of the wheel.
-task automatic test_stall();
+static task automatic test_stall();
   int unsigned window = 2000;
   longint unsigned outbound_before;
   longint unsigned inbound_before;
@@ -342,7 +338,7 @@ task automatic test_stall();
   stop_feeders("stall traffic");
 endtask
 
-task automatic test_latency();
+static task automatic test_latency();
   int unsigned count = 600;
 
   void'($value$plusargs("lookups=%d", count));
@@ -378,10 +374,8 @@ endtask
 // Fill
 // -----------------------------------------------------------------------------
 
-localparam int unsigned ExpandedEntries = NumBanks * BankRows * BucketSlots;
-
 // a random host address of the family, IPv4 ones with zeros below
-function automatic logic [AddrWidth-1:0] random_host(input family_e family);
+static function automatic logic [AddrWidth-1:0] random_host(input family_e family);
   logic [AddrWidth-1:0] address = '0;
   if (family == FAMILY_IPV4) return v4(random_word());
   for (int unsigned word = 0; word < AddrWidth / 32; word++) address[32*word+:32] = random_word();
@@ -390,8 +384,8 @@ endfunction
 
 // Policies with spread-out keys and a few entries each, like a large site-to-site
 // configuration.
-function automatic ref_policy_t fill_policy(input int unsigned id,
-                                            input family_e family = FAMILY_IPV4);
+static function automatic ref_policy_t fill_policy(input int unsigned id,
+                                                   input family_e family = FAMILY_IPV4);
   ref_policy_t policy = '0;
   logic [63:0] low;
   logic [63:0] high;
@@ -438,7 +432,7 @@ endfunction
 // fill if that came earlier, so both the fill at the first refusal and the refusal
 // rate below the target are measured. With +fill_stop=P the adds stop at P percent
 // of the bank entries instead, which checks only that nothing is refused below P.
-task automatic test_fill(input string name = "cls_fill", input family_e family = FAMILY_IPV4);
+static task automatic test_fill(input string name = "cls_fill", input family_e family = FAMILY_IPV4);
   int unsigned batch = 32;
   int unsigned stop_percent = 0;
   int unsigned stop_entries;

@@ -1,22 +1,10 @@
 // Priority renumbering of a large batch at high fill, under full lookup load
 
-// Priorities before and after the renumbering. Each renumbered policy has a twin
-// with the same fields but a /24 source, whose priority lies between the policy's
-// old and new ones, so lookups on the policy match it in the old list and the twin
-// in the new one.
-localparam logic [PrioWidth-1:0] RenumberOldBase = PrioWidth'(24'h10_0000);
-localparam logic [PrioWidth-1:0] RenumberFillBase = PrioWidth'(24'h20_0000);
-localparam logic [PrioWidth-1:0] RenumberTwinBase = PrioWidth'(24'h40_0000);
-localparam logic [PrioWidth-1:0] RenumberNewBase = PrioWidth'(24'h80_0000);
-localparam int unsigned RenumberGap = 16;
-localparam int unsigned RenumberTwinId = 1024;
-localparam int unsigned RenumberFillId = 2048;
-
-function automatic logic [PrioWidth-1:0] renumbered_prio(input int unsigned id);
+static function automatic logic [PrioWidth-1:0] renumbered_prio(input int unsigned id);
   return RenumberNewBase + PrioWidth'(RenumberGap * id);
 endfunction
 
-function automatic ref_policy_t renumber_twin(input ref_policy_t policy);
+static function automatic ref_policy_t renumber_twin(input ref_policy_t policy);
   ref_policy_t twin = policy;
   twin.id = PolicyIdWidth'(RenumberTwinId + policy.id);
   twin.prio = RenumberTwinBase + PrioWidth'(policy.id);
@@ -27,7 +15,7 @@ function automatic ref_policy_t renumber_twin(input ref_policy_t policy);
 endfunction
 
 // a lookup on the first entry of a renumbered policy
-function automatic sel_req_t renumber_request(input ref_policy_t policy);
+static function automatic sel_req_t renumber_request(input ref_policy_t policy);
   sel_req_t req = base_request(policy.selector.vrf, v4_of(policy.selector.src_lo),
                                v4_of(policy.selector.dst_lo), policy.selector.proto, 1234,
                                policy.selector.dst_port_lo);
@@ -36,7 +24,7 @@ endfunction
 
 // Adds the policies in batches of 32. A batch with a TABLE_FULL is aborted and added
 // again without the refused policies. Returns the entries committed.
-task automatic renumber_fill(ref ref_policy_t policies[$], inout int unsigned held);
+static task automatic renumber_fill(ref ref_policy_t policies[$], inout int unsigned held);
   ref_policy_t pending[$];
   ref_policy_t placed[$];
   int unsigned batch_entries;
@@ -70,7 +58,7 @@ task automatic renumber_fill(ref ref_policy_t policies[$], inout int unsigned he
   end
 endtask
 
-task automatic test_renumber();
+static task automatic test_renumber();
   int unsigned fill_percent = 80;
   // 512 policies and their twins hold about half of the 16,384 gw4 entries, and
   // other builds renumber the same share of their own.

@@ -1,16 +1,16 @@
 // IPv6 and dual-stack classifier tests, for builds with DualStack set
 
-function automatic ref_policy_t v6_policy(input int unsigned id, input dir_e dir,
-                                          input int unsigned vrf, input action_e action,
-                                          input int unsigned prio);
+static function automatic ref_policy_t v6_policy(input int unsigned id, input dir_e dir,
+                                                 input int unsigned vrf, input action_e action,
+                                                 input int unsigned prio);
   ref_policy_t policy = wide_policy(id, dir, vrf, action, prio);
   policy.selector.family = FAMILY_IPV6;
   return policy;
 endfunction
 
-function automatic sel_req_t v6_request(input int unsigned vrf, input logic [AddrWidth-1:0] src,
-                                        input logic [AddrWidth-1:0] dst, input int unsigned proto,
-                                        input int unsigned src_port, input int unsigned dst_port);
+static function automatic sel_req_t v6_request(input int unsigned vrf, input logic [AddrWidth-1:0] src,
+                                               input logic [AddrWidth-1:0] dst, input int unsigned proto,
+                                               input int unsigned src_port, input int unsigned dst_port);
   sel_req_t req = base_request(vrf, 0, 0, proto, src_port, dst_port);
   req.family = FAMILY_IPV6;
   req.src_addr = src;
@@ -19,7 +19,7 @@ function automatic sel_req_t v6_request(input int unsigned vrf, input logic [Add
 endfunction
 
 // bit 0 is the least significant bit of the address
-function automatic logic [AddrWidth-1:0] bit_address(input int unsigned position);
+static function automatic logic [AddrWidth-1:0] bit_address(input int unsigned position);
   return AddrWidth'(1) << position;
 endfunction
 
@@ -33,7 +33,7 @@ endfunction
 // the range and the one entry of length s there, so all eight tuples and the stash
 // hold at most 208 of the 254 entries. The model takes TABLE_FULL for it only with
 // more than 64 entries crowded.
-task automatic v6_widest_range();
+static task automatic v6_widest_range();
   ref_policy_t policy;
   cpl_t cpl;
   sel_req_t req;
@@ -87,7 +87,7 @@ endtask
 
 // Ranges of a few prefixes around the 32-bit word edges of the field, each on a VRF
 // of its own, as source outbound and as destination inbound.
-task automatic test_v6_ranges();
+static task automatic test_v6_ranges();
   ref_policy_t policy;
   sel_req_t req;
   logic [AddrWidth-1:0] edges[5];
@@ -153,7 +153,7 @@ endtask
 
 // IPv4 and IPv6 policies on the same address bits, which must each answer only
 // lookups of their own family, and masked-key groups that the family keeps apart.
-task automatic test_v6_apart();
+static task automatic test_v6_apart();
   ref_policy_t policy;
   cpl_t cpl;
   sel_req_t req;
@@ -260,7 +260,7 @@ endtask
 // whose bits below the tuple's length the tuple does not mask in. Each policy has a
 // VRF of its own so that no two share a group. A lookup with the last bit of the
 // prefix flipped must miss, one with the first bit past it flipped must match.
-task automatic test_v6_long_prefix();
+static task automatic test_v6_long_prefix();
   int unsigned lengths[10] = '{33, 40, 63, 64, 65, 95, 97, 100, 127, 128};
   logic [AddrWidth-1:0] base = {16'h2a01, 112'hb2c3_d4e5_f607_1829_3a4b_5c6d_7e8f};
   logic [AddrWidth-1:0] address;
