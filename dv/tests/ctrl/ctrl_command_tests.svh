@@ -1,10 +1,7 @@
 // Opcode decoding, field checks and the batch-failed rule
 
-localparam logic [31:0] StatusIdle = 32'h1 << StatusInitDone;
-localparam logic [31:0] StatusFailed = (32'h1 << StatusInitDone) | (32'h1 << StatusBatchFailed);
-
-function automatic cmd_args_t modify_args(input logic [11:0] id, input logic [1:0] action,
-                                          input logic [2:0] change);
+static function automatic cmd_args_t modify_args(input logic [11:0] id, input logic [1:0] action,
+                                                 input logic [2:0] change);
   cmd_args_t args = '0;
   args[0] = 32'(id) | (32'(action) << 16) | (32'(change) << 28);
   args[1] = 32'h0000_0040;
@@ -12,11 +9,7 @@ function automatic cmd_args_t modify_args(input logic [11:0] id, input logic [1:
   return args;
 endfunction
 
-localparam logic [2:0] ChangeAction = 3'b001;
-localparam logic [2:0] ChangeSa = 3'b010;
-localparam logic [2:0] ChangePriority = 3'b100;
-
-function automatic cmd_args_t tuple_args(
+static function automatic cmd_args_t tuple_args(
     input logic [2:0] tuple, input int unsigned src_len, input int unsigned dst_len,
     input int unsigned src_port_len, input int unsigned dst_port_len, input bit proto_exact);
   cmd_args_t args = '0;
@@ -28,8 +21,8 @@ function automatic cmd_args_t tuple_args(
   return args;
 endfunction
 
-function automatic cmd_args_t slot_args(input bit stash, input logic [31:0] bank,
-                                        input logic [31:0] row, input logic [31:0] slot);
+static function automatic cmd_args_t slot_args(input bit stash, input logic [31:0] bank,
+                                               input logic [31:0] row, input logic [31:0] slot);
   cmd_args_t args = '0;
   args[0] = 32'(stash);
   args[1] = bank;
@@ -38,7 +31,7 @@ function automatic cmd_args_t slot_args(input bit stash, input logic [31:0] bank
   return args;
 endfunction
 
-task automatic test_bad_opcode();
+static task automatic test_bad_opcode();
   logic [7:0] opcodes[$];
   evq_words_t entry;
 
@@ -62,7 +55,7 @@ endtask
 
 // The SA opcodes are built, so they are refused by their own field checks. An SA
 // index has 14 bits and both gw4 and gw46 have 16,384 SAs, so BAD_ID cannot be reached.
-task automatic test_not_built();
+static task automatic test_not_built();
   logic [7:0] sa_opcodes[4] = '{OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_SA_MODIFY};
   cmd_args_t  args;
   evq_words_t entry;
@@ -132,7 +125,7 @@ endtask
 
 // The policy id field is 12 bits and gw4 has 4,096 policies, so BAD_ID cannot be
 // reached there. The bits above the id are set in some cases to show they are ignored.
-task automatic test_check_policy_add();
+static task automatic test_check_policy_add();
   localparam logic [11:0] Id = 12'd7;
   cmd_args_t  base;
   cmd_args_t  args;
@@ -272,7 +265,7 @@ task automatic test_check_policy_add();
   expect_status(StatusIdle, "STATUS after ABORT");
 endtask
 
-task automatic test_check_policy_modify();
+static task automatic test_check_policy_modify();
   localparam logic [11:0] Id = 12'd9;
   cmd_args_t  args;
   evq_words_t entry;
@@ -344,7 +337,7 @@ task automatic test_check_policy_modify();
   expect_status(StatusIdle, "STATUS after ABORT");
 endtask
 
-task automatic test_check_tuple_set();
+static task automatic test_check_tuple_set();
   cmd_args_t  args;
   evq_words_t entry;
 
@@ -399,7 +392,7 @@ task automatic test_check_tuple_set();
 endtask
 
 // the tables are empty after the sweep, so every in-range slot holds a good word
-task automatic test_check_slot_clear();
+static task automatic test_check_slot_clear();
   evq_words_t entry;
   cmd_args_t  args;
 
@@ -434,7 +427,7 @@ task automatic test_check_slot_clear();
   expect_status(StatusIdle, "STATUS after SLOT_CLEAR");
 endtask
 
-task automatic test_batch_failed();
+static task automatic test_batch_failed();
   cmd_args_t  args;
   evq_words_t entry;
 

@@ -1,113 +1,13 @@
-// Register map, checks and command helpers shared by the control tests
-
-// register map
-localparam logic [11:0] AddrId = 12'h000;
-localparam logic [11:0] AddrConfig = 12'h004;
-localparam logic [11:0] AddrStatus = 12'h008;
-localparam logic [11:0] AddrIrqStatus = 12'h010;
-localparam logic [11:0] AddrIrqEnable = 12'h014;
-localparam logic [11:0] AddrCmdqLevel = 12'h018;
-localparam logic [11:0] AddrEvqLevel = 12'h01c;
-localparam logic [11:0] AddrEventDrops = 12'h020;
-localparam logic [11:0] AddrScratch = 12'h024;
-localparam logic [11:0] AddrCmdArg0 = 12'h040;
-localparam logic [11:0] AddrCmdPush = 12'h0a0;
-localparam logic [11:0] AddrEvqHead0 = 12'h0c0;
-localparam logic [11:0] AddrEvqPop = 12'h0e0;
-
-localparam int unsigned NumArgs = 24;
-localparam int unsigned NumHeadWords = 6;
-
-// STATUS and IRQ_STATUS bits
-localparam int unsigned StatusInitDone = 0;
-localparam int unsigned StatusBusy = 1;
-localparam int unsigned StatusCmdOverflow = 2;
-localparam int unsigned StatusEpoch = 3;
-localparam int unsigned StatusBatchFailed = 4;
-localparam int unsigned IrqEvqNonempty = 0;
-localparam int unsigned IrqCmdOverflow = 1;
-localparam int unsigned IrqEventDropped = 2;
-
-localparam logic [31:0] ExpectedId = {16'h5350, 8'h01, 7'h00, DualStack};
-localparam logic [31:0] ExpectedConfig = {
-  15'h0, DualStack, 4'h0, 4'($clog2(NumSas)), 4'($clog2(NumPolicies)), 4'($clog2(BankRows))
-};
-
-// Commands wait for the sweep and for a retire, and the sweep is at most as long as
-// the SA table, so allow for that plus a margin.
-localparam longint unsigned SweepLimit = 64'(NumSas) + 1024;
-localparam longint unsigned CommandTimeout = SweepLimit + 4096;
-
-typedef logic [NumArgs-1:0][31:0] cmd_args_t;
-typedef logic [NumHeadWords-1:0][31:0] evq_words_t;
+// Checks and command helpers shared by the control tests
 
 // -----------------------------------------------------------------------------
 // Bus access
 // -----------------------------------------------------------------------------
 
-// A task that waits is inlined at every call site in the Verilator build, and one
-// that touches module state cannot be kept out of line. Calling the host model
-// from hundreds of places made that build take hours, so the host tasks are
-// called in two server processes, one for writes and one for reads, and the
-// tests hand their requests to these.
-typedef enum {
-  WritePlain,
-  WritePush,
-  WritePushCommand,
-  WritePop
-} write_op_e;
-
-write_op_e write_op;
-logic [11:0] write_addr;
-logic [31:0] write_data;
-logic [3:0] write_strb;
-logic [7:0] write_opcode;
-logic [15:0] write_tag;
-cmd_args_t write_args;
-logic [1:0] write_resp;
-int unsigned writes_issued = 0;
-int unsigned writes_done = 0;
-
-bit read_for_completion;
-logic [11:0] read_addr;
-int unsigned read_timeout;
-evq_words_t read_words;
-logic [1:0] read_resp;
-int unsigned reads_issued = 0;
-int unsigned reads_done = 0;
-
-initial begin
-  forever begin
-    wait (writes_issued != writes_done);
-    case (write_op)
-      WritePlain: host.write(write_addr, write_data, write_strb, write_resp);
-      WritePush: host.push(write_opcode, write_tag, write_resp);
-      WritePushCommand: host.push_command(write_opcode, write_tag, write_args, write_resp);
-      default: begin
-        host.pop();
-        write_resp = RespOkay;
-      end
-    endcase
-    writes_done++;
-  end
-end
-
-initial begin
-  forever begin
-    wait (reads_issued != reads_done);
-    if (read_for_completion) begin
-      host.wait_completion(read_words, read_timeout);
-      read_resp = RespOkay;
-    end else begin
-      host.read(read_addr, read_words[0], read_resp);
-    end
-    reads_done++;
-  end
-end
-
 // These return at the same edge the host model does.
-task automatic bus_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                         output logic [1:0] resp);
+static task automatic bus_write(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb,
+                                output logic [1:0] resp);
   wait (writes_issued == writes_done);
   write_op   = WritePlain;
   write_addr = addr;
@@ -118,7 +18,8 @@ task automatic bus_write(input logic [11:0] addr, input logic [31:0] data, input
   resp = write_resp;
 endtask
 
-task automatic bus_push(input logic [7:0] opcode, input logic [15:0] tag, output logic [1:0] resp);
+static task automatic bus_push(input logic [7:0] opcode, input logic [15:0] tag,
+                               output logic [1:0] resp);
   wait (writes_issued == writes_done);
   write_op = WritePush;
   write_opcode = opcode;
@@ -128,8 +29,8 @@ task automatic bus_push(input logic [7:0] opcode, input logic [15:0] tag, output
   resp = write_resp;
 endtask
 
-task automatic bus_push_command(input logic [7:0] opcode, input logic [15:0] tag,
-                                input cmd_args_t args, output logic [1:0] resp);
+static task automatic bus_push_command(input logic [7:0] opcode, input logic [15:0] tag,
+                                       input cmd_args_t args, output logic [1:0] resp);
   wait (writes_issued == writes_done);
   write_op = WritePushCommand;
   write_opcode = opcode;
@@ -140,14 +41,15 @@ task automatic bus_push_command(input logic [7:0] opcode, input logic [15:0] tag
   resp = write_resp;
 endtask
 
-task automatic bus_pop();
+static task automatic bus_pop();
   wait (writes_issued == writes_done);
   write_op = WritePop;
   writes_issued++;
   wait (writes_issued == writes_done);
 endtask
 
-task automatic bus_read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+static task automatic bus_read(input logic [11:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
   wait (reads_issued == reads_done);
   read_for_completion = 1'b0;
   read_addr = addr;
@@ -157,7 +59,7 @@ task automatic bus_read(input logic [11:0] addr, output logic [31:0] data, outpu
   resp = read_resp;
 endtask
 
-task automatic bus_wait_completion(output evq_words_t entry, input int unsigned timeout);
+static task automatic bus_wait_completion(output evq_words_t entry, input int unsigned timeout);
   wait (reads_issued == reads_done);
   read_for_completion = 1'b1;
   read_timeout = timeout;
@@ -171,14 +73,14 @@ endtask
 // -----------------------------------------------------------------------------
 
 // holds the reset for some cycles and returns at the edge that releases it
-task automatic reset_dut(input int unsigned cycles = 8);
+static task automatic reset_dut(input int unsigned cycles = 8);
   @(posedge clk);
   rst_n <= 1'b0;
   repeat (cycles) @(posedge clk);
   rst_n <= 1'b1;
 endtask
 
-task automatic wait_init_done(output longint unsigned done_cycle);
+static task automatic wait_init_done(output longint unsigned done_cycle);
   logic [31:0] status;
   longint unsigned deadline = cycle + SweepLimit;
   forever begin
@@ -189,7 +91,7 @@ task automatic wait_init_done(output longint unsigned done_cycle);
   done_cycle = cycle;
 endtask
 
-task automatic start_dut();
+static task automatic start_dut();
   longint unsigned done_cycle;
   reset_dut();
   wait_init_done(done_cycle);
@@ -199,21 +101,22 @@ endtask
 // Register access
 // -----------------------------------------------------------------------------
 
-task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   logic [1:0] resp;
   bus_read(addr, data, resp);
   if (resp !== RespOkay) note_error($sformatf("read of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
-                         input logic [3:0] strb = 4'hf);
+static task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb = 4'hf);
   logic [1:0] resp;
   bus_write(addr, data, strb, resp);
   if (resp !== RespOkay) note_error($sformatf("write of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected, input string what,
-                          input logic [31:0] mask = '1);
+static task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
+                                 input string what,
+                                 input logic [31:0] mask = '1);
   logic [31:0] data;
   reg_read(addr, data);
   if ((data & mask) !== (expected & mask)) begin
@@ -225,9 +128,9 @@ task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected, 
 endtask
 
 // waits until a register reads the expected value, for settling after a command
-task automatic await_reg(input logic [11:0] addr, input logic [31:0] expected,
-                         input logic [31:0] mask, input longint unsigned timeout,
-                         input string what);
+static task automatic await_reg(input logic [11:0] addr, input logic [31:0] expected,
+                                input logic [31:0] mask, input longint unsigned timeout,
+                                input string what);
   logic [31:0] data;
   longint unsigned deadline = cycle + timeout;
   forever begin
@@ -248,7 +151,7 @@ task automatic await_reg(input logic [11:0] addr, input logic [31:0] expected,
 endtask
 
 // STATUS once BUSY has dropped
-task automatic idle_status(output logic [31:0] status);
+static task automatic idle_status(output logic [31:0] status);
   longint unsigned deadline = cycle + CommandTimeout;
   forever begin
     reg_read(AddrStatus, status);
@@ -257,7 +160,7 @@ task automatic idle_status(output logic [31:0] status);
   end
 endtask
 
-task automatic expect_status(input logic [31:0] expected, input string what);
+static task automatic expect_status(input logic [31:0] expected, input string what);
   logic [31:0] status;
   idle_status(status);
   if (status !== expected) begin
@@ -265,20 +168,20 @@ task automatic expect_status(input logic [31:0] expected, input string what);
   end
 endtask
 
-function automatic logic [11:0] arg_addr(input int unsigned word);
+static function automatic logic [11:0] arg_addr(input int unsigned word);
   return AddrCmdArg0 + 12'(4 * word);
 endfunction
 
-function automatic logic [11:0] head_addr(input int unsigned word);
+static function automatic logic [11:0] head_addr(input int unsigned word);
   return AddrEvqHead0 + 12'(4 * word);
 endfunction
 
-function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+static function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
   return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
 endfunction
 
 // irq_o is sampled a few cycles after the register change that sets it
-task automatic expect_irq(input logic expected, input string what);
+static task automatic expect_irq(input logic expected, input string what);
   repeat (3) @(posedge clk);
   @(negedge clk);
   if (irq !== expected) note_error($sformatf("%s: irq_o is %b, expected %b", what, irq, expected));
@@ -289,18 +192,19 @@ endtask
 // Commands and completions
 // -----------------------------------------------------------------------------
 
-function automatic logic [31:0] completion_head(input logic [7:0] opcode, input logic [7:0] code);
+static function automatic logic [31:0] completion_head(input logic [7:0] opcode,
+                                                       input logic [7:0] code);
   return {1'b1, 1'b0, 6'h00, code, 8'h00, opcode};
 endfunction
 
-function automatic string code_name(input logic [7:0] code);
+static function automatic string code_name(input logic [7:0] code);
   code_e named;
   named = code_e'(code);
   return named.name() == "" ? $sformatf("0x%02x", code) : named.name();
 endfunction
 
-task automatic push_expect(input logic [7:0] opcode, input logic [15:0] tag,
-                           input logic [1:0] expected_resp = RespOkay);
+static task automatic push_expect(input logic [7:0] opcode, input logic [15:0] tag,
+                                  input logic [1:0] expected_resp = RespOkay);
   logic [1:0] resp;
   bus_push(opcode, tag, resp);
   if (resp !== expected_resp) begin
@@ -314,7 +218,8 @@ task automatic push_expect(input logic [7:0] opcode, input logic [15:0] tag,
   end
 endtask
 
-task automatic push_args(input logic [7:0] opcode, input logic [15:0] tag, input cmd_args_t args);
+static task automatic push_args(input logic [7:0] opcode, input logic [15:0] tag,
+                                input cmd_args_t args);
   logic [1:0] resp;
   bus_push_command(opcode, tag, args, resp);
   if (resp !== RespOkay) begin
@@ -323,9 +228,9 @@ task automatic push_args(input logic [7:0] opcode, input logic [15:0] tag, input
 endtask
 
 // Waits for the head entry, checks it against a completion and pops it.
-task automatic expect_completion(input logic [7:0] opcode, input logic [15:0] tag,
-                                 input logic [7:0] code, input string what,
-                                 output evq_words_t entry);
+static task automatic expect_completion(input logic [7:0] opcode, input logic [15:0] tag,
+                                        input logic [7:0] code, input string what,
+                                        output evq_words_t entry);
   bus_wait_completion(entry, 32'(CommandTimeout));
   if (!entry[0][31]) fail_now($sformatf("%s: no completion in %0d cycles", what, CommandTimeout));
   if (entry[0] !== completion_head(opcode, code) || entry[1] !== {16'h0, tag}) begin
@@ -350,13 +255,15 @@ task automatic expect_completion(input logic [7:0] opcode, input logic [15:0] ta
   bus_pop();
 endtask
 
-task automatic run_command(input logic [7:0] opcode, input logic [15:0] tag, input cmd_args_t args,
-                           input logic [7:0] code, input string what, output evq_words_t entry);
+static task automatic run_command(input logic [7:0] opcode, input logic [15:0] tag,
+                                  input cmd_args_t args,
+                                  input logic [7:0] code, input string what,
+                                  output evq_words_t entry);
   push_args(opcode, tag, args);
   expect_completion(opcode, tag, code, what, entry);
 endtask
 
-task automatic expect_evq_empty(input string what);
+static task automatic expect_evq_empty(input string what);
   expect_reg(AddrEvqLevel, 0, {what, ", EVQ_LEVEL"});
   for (int unsigned word = 0; word < NumHeadWords; word++) begin
     expect_reg(head_addr(word), 0, $sformatf("%s, EVQ_HEAD%0d", what, word));
@@ -367,13 +274,9 @@ endtask
 // Command arguments
 // -----------------------------------------------------------------------------
 
-// Outbound protect policies name this SA, added by add_policy_sa. Generations
-// restart at 0 with the sweep, so the handle is the same after every reset.
-localparam logic [SaIndexWidth-1:0] PolicySaIndex = SaIndexWidth'(12'h123);
-localparam sa_handle_t PolicySa = '{index: PolicySaIndex, gen: '0};
-
 // SA_ADD of an SA with no limits; an inbound one gets a fixed key
-function automatic cmd_args_t sa_add_args(input logic [SaIndexWidth-1:0] index, input bit inbound);
+static function automatic cmd_args_t sa_add_args(input logic [SaIndexWidth-1:0] index,
+                                                 input bit inbound);
   cmd_args_t args = '0;
   args[0] = 32'(index) | (32'(inbound) << 16);
   if (inbound) begin
@@ -386,7 +289,8 @@ endfunction
 
 // Completion of an SA command while no SA is in use, in the order of its checks.
 // SA_ADD reaches the SA hash only once ENGINE_SYNC ran, which these tests never do.
-function automatic logic [7:0] sa_code_unused(input logic [7:0] opcode, input cmd_args_t args);
+static function automatic logic [7:0] sa_code_unused(input logic [7:0] opcode,
+                                                     input cmd_args_t args);
   case (opcode)
     OP_SA_ADD: begin
       if (args[0][13:0] >= NumSas) return CODE_BAD_ID;
@@ -399,7 +303,7 @@ function automatic logic [7:0] sa_code_unused(input logic [7:0] opcode, input cm
 endfunction
 
 // ENGINE_SYNC and the SA of policy_args, from tag onwards
-task automatic add_policy_sa(input logic [15:0] tag);
+static task automatic add_policy_sa(input logic [15:0] tag);
   evq_words_t entry;
   run_command(OP_ENGINE_SYNC, tag, '0, CODE_OK, "ENGINE_SYNC", entry);
   run_command(OP_SA_ADD, tag + 1, sa_add_args(PolicySaIndex, 1'b0), CODE_OK, "SA_ADD of the policies' SA",
@@ -409,14 +313,14 @@ task automatic add_policy_sa(input logic [15:0] tag);
 endtask
 
 // An IPv4 address sits in the top 32 bits of the address field.
-function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
   return AddrWidth'(address) << (AddrWidth - 32);
 endfunction
 
 // A protect policy matching one IPv4 host pair and one port pair. In gw4 the second
 // word of each address field is filled with a value that would put low above high,
 // because gw4 must ignore it. In gw46 it is part of the address and stays 0.
-function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:0] action);
+static function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:0] action);
   cmd_args_t args = '0;
   args[0]  = 32'(id) | (32'(action) << 16);
   args[1]  = 32'h0000_0100;
@@ -435,14 +339,14 @@ function automatic cmd_args_t policy_args(input logic [11:0] id, input logic [1:
   return args;
 endfunction
 
-function automatic cmd_args_t id_args(input logic [11:0] id);
+static function automatic cmd_args_t id_args(input logic [11:0] id);
   cmd_args_t args = '0;
   args[0] = {20'h0, id};
   return args;
 endfunction
 
 // policy present in neither epoch, read with POLICY_READ
-task automatic expect_policy_absent(input logic [11:0] id, input string what);
+static task automatic expect_policy_absent(input logic [11:0] id, input string what);
   evq_words_t entry;
   run_command(OP_POLICY_READ, 16'h7e00 | 16'(id), id_args(id), CODE_OK, {what, ", POLICY_READ"},
               entry);

@@ -2,19 +2,19 @@
 
 // expected completion of an opcode that leaves every table alone, with the
 // argument words it was pushed with
-function automatic logic [7:0] simple_code(input logic [7:0] opcode, input cmd_args_t args);
+static function automatic logic [7:0] simple_code(input logic [7:0] opcode, input cmd_args_t args);
   if (opcode == OP_NOP) return CODE_OK;
   if (opcode inside {[OP_SA_ADD : OP_SA_MODIFY]}) return sa_code_unused(opcode, args);
   return CODE_BAD_OPCODE;
 endfunction
 
-function automatic bit opcode_defined(input logic [7:0] opcode);
+static function automatic bit opcode_defined(input logic [7:0] opcode);
   return opcode <= OP_SLOT_CLEAR || opcode inside {[OP_SA_ADD : OP_SA_MODIFY]};
 endfunction
 
 // NOP, an SA opcode other than ENGINE_SYNC or an undefined one. Without ENGINE_SYNC
 // no SA is ever added, so every SA command is refused and changes nothing.
-function automatic logic [7:0] random_simple_opcode();
+static function automatic logic [7:0] random_simple_opcode();
   logic [7:0] opcode;
   logic [7:0] sa_opcodes[4] = '{OP_SA_ADD, OP_SA_DELETE, OP_SA_READ, OP_SA_MODIFY};
   case (random_below(
@@ -29,7 +29,7 @@ function automatic logic [7:0] random_simple_opcode();
   endcase
 endfunction
 
-task automatic test_nop_order();
+static task automatic test_nop_order();
   logic [15:0] tags[$];
   evq_words_t entry;
   cmd_args_t args;
@@ -56,7 +56,7 @@ task automatic test_nop_order();
   expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL after the NOPs");
 endtask
 
-task automatic test_cmdq_overflow();
+static task automatic test_cmdq_overflow();
   int unsigned accepted = 0;
   logic [31:0] cmdq_level;
   logic [31:0] evq_level;
@@ -139,7 +139,7 @@ task automatic test_cmdq_overflow();
   expect_completion(OP_NOP, 16'h0bad, CODE_OK, "NOP after the overflow", entry);
 endtask
 
-task automatic test_evq_order();
+static task automatic test_evq_order();
   localparam int unsigned Total = 300;
   logic [31:0] expected[$];  // opcode, code, tag
   int unsigned pushed = 0;
@@ -179,7 +179,7 @@ task automatic test_evq_order();
   expect_evq_empty("after all completions");
 endtask
 
-task automatic test_evq_full();
+static task automatic test_evq_full();
   localparam int unsigned Total = 100;
   logic [31:0] cmdq_level;
   logic [31:0] status;
@@ -212,7 +212,7 @@ task automatic test_evq_full();
   expect_evq_empty("after the full queue drained");
 endtask
 
-task automatic test_evq_empty();
+static task automatic test_evq_empty();
   cmd_args_t  args;
   evq_words_t entry;
 
@@ -232,7 +232,7 @@ task automatic test_evq_empty();
   expect_evq_empty("after ABORT");
 endtask
 
-task automatic test_evq_pop_empty();
+static task automatic test_evq_pop_empty();
   evq_words_t entry;
 
   start_dut();
@@ -267,7 +267,7 @@ task automatic test_evq_pop_empty();
   expect_evq_empty("at the end");
 endtask
 
-task automatic test_irq();
+static task automatic test_irq();
   evq_words_t entry;
   longint unsigned deadline;
 

@@ -1,15 +1,6 @@
 // Random register accesses and simple commands against a register model
 
-// Commands run on their own, so the model only knows bounds on the queue levels.
-// model_known_present entries are surely in the completion queue (seen and not
-// popped), and model_expected holds every pushed command not yet popped.
-logic [31:0] model_scratch;
-logic [2:0] model_irq_enable;
-logic [NumArgs-1:0][31:0] model_args;
-logic [31:0] model_expected[$];  // opcode, code, tag
-int unsigned model_known_present;
-
-function automatic logic [11:0] random_rw_addr();
+static function automatic logic [11:0] random_rw_addr();
   case (random_below(
       4
   ))
@@ -19,31 +10,31 @@ function automatic logic [11:0] random_rw_addr();
   endcase
 endfunction
 
-function automatic logic [31:0] model_value(input logic [11:0] addr);
+static function automatic logic [31:0] model_value(input logic [11:0] addr);
   if (addr == AddrScratch) return model_scratch;
   if (addr == AddrIrqEnable) return 32'(model_irq_enable);
   return model_args[(addr-AddrCmdArg0)/4];
 endfunction
 
-function automatic void model_write(input logic [11:0] addr, input logic [31:0] data,
-                                    input logic [3:0] strb);
+static function automatic void model_write(input logic [11:0] addr, input logic [31:0] data,
+                                           input logic [3:0] strb);
   logic [31:0] merged = (data & strobe_mask(strb)) | (model_value(addr) & ~strobe_mask(strb));
   if (addr == AddrScratch) model_scratch = merged;
   else if (addr == AddrIrqEnable) model_irq_enable = merged[2:0];
   else model_args[(addr-AddrCmdArg0)/4] = merged;
 endfunction
 
-function automatic logic [11:0] random_unmapped_addr();
+static function automatic logic [11:0] random_unmapped_addr();
   logic [11:0] addr;
   do addr = 12'(random_below(1024) * 4); while (is_mapped(addr));
   return addr;
 endfunction
 
-function automatic logic [3:0] random_strobe();
+static function automatic logic [3:0] random_strobe();
   return random_below(2) == 0 ? 4'hf : 4'(random_word());
 endfunction
 
-task automatic random_rw_write();
+static task automatic random_rw_write();
   logic [11:0] addr = random_rw_addr();
   logic [31:0] data = random_word();
   logic [ 3:0] strb = random_strobe();
@@ -51,13 +42,13 @@ task automatic random_rw_write();
   model_write(addr, data, strb);
 endtask
 
-task automatic random_rw_read();
+static task automatic random_rw_read();
   logic [11:0] addr = random_rw_addr();
   expect_reg(addr, model_value(addr), "random read of a read-write register");
 endtask
 
 // a write and a read on different registers at once
-task automatic random_concurrent();
+static task automatic random_concurrent();
   logic [11:0] target = random_rw_addr();
   logic [11:0] source;
   logic [31:0] value = random_word();
@@ -83,7 +74,7 @@ task automatic random_concurrent();
   model_write(target, value, strb);
 endtask
 
-task automatic random_push();
+static task automatic random_push();
   logic [ 7:0] opcode = random_simple_opcode();
   logic [15:0] tag = 16'(random_word());
   if (model_expected.size() >= EvqDepth - 4) return;
@@ -97,7 +88,7 @@ task automatic random_push();
   model_expected.push_back({opcode, simple_code(opcode, model_args), tag});
 endtask
 
-task automatic random_levels();
+static task automatic random_levels();
   logic [31:0] evq_level;
   logic [31:0] cmdq_level;
   int unsigned open = model_expected.size();
@@ -116,7 +107,7 @@ task automatic random_levels();
         ));
 endtask
 
-task automatic random_status();
+static task automatic random_status();
   logic [31:0] status;
   logic [31:0] irq_status;
   reg_read(AddrStatus, status);
@@ -136,7 +127,7 @@ endtask
 
 // Looks at the head and sometimes pops it. A pop is only sent for an entry seen at
 // the head, or on a queue that no command can fill, so the model never races it.
-task automatic random_head();
+static task automatic random_head();
   logic [31:0] head;
   logic [31:0] tag_word;
   logic [31:0] next;
@@ -173,7 +164,7 @@ task automatic random_head();
   end
 endtask
 
-task automatic test_random();
+static task automatic test_random();
   localparam int unsigned Operations = 3000;
   logic [31:0] data;
   evq_words_t entry;

@@ -1,6 +1,6 @@
 // Register reset values, access types, strobes and unmapped addresses
 
-function automatic bit is_mapped(input logic [11:0] addr);
+static function automatic bit is_mapped(input logic [11:0] addr);
   if (addr inside {AddrId, AddrConfig, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrCmdqLevel,
                    AddrEvqLevel, AddrEventDrops, AddrScratch, AddrCmdPush, AddrEvqPop}) begin
     return 1'b1;
@@ -11,7 +11,7 @@ function automatic bit is_mapped(input logic [11:0] addr);
 endfunction
 
 // every register but STATUS at its reset value
-task automatic check_reset_values(input string what);
+static task automatic check_reset_values(input string what);
   logic [31:0] data;
   expect_reg(AddrId, ExpectedId, {what, ", ID"});
   expect_reg(AddrConfig, ExpectedConfig, {what, ", CONFIG"});
@@ -31,7 +31,7 @@ task automatic check_reset_values(input string what);
   check(irq === 1'b0, {what, ", irq_o set"});
 endtask
 
-task automatic test_reg_reset();
+static task automatic test_reg_reset();
   longint unsigned release_cycle;
   longint unsigned done_cycle;
 
@@ -53,7 +53,7 @@ endtask
 
 // The values are also compared with the variant table of the specification, so that a
 // configuration package with the wrong sizes cannot pass on its own.
-task automatic test_id_config();
+static task automatic test_id_config();
   logic [31:0] table_id;
   logic [31:0] table_config;
 
@@ -77,7 +77,7 @@ task automatic test_id_config();
   expect_reg(AddrConfig, table_config, "CONFIG");
 endtask
 
-task automatic test_reg_access();
+static task automatic test_reg_access();
   logic [31:0] patterns[5];
   evq_words_t entry;
   logic [31:0] data;
@@ -142,7 +142,7 @@ task automatic test_reg_access();
   expect_reg(AddrCmdqLevel, 0, "CMDQ_LEVEL at the end");
 endtask
 
-task automatic test_reg_strobe();
+static task automatic test_reg_strobe();
   logic [11:0] targets[4];
   logic [31:0] widths [4];
 
@@ -173,7 +173,7 @@ task automatic test_reg_strobe();
   reg_write(AddrIrqEnable, 0);
 endtask
 
-task automatic test_reg_unmapped();
+static task automatic test_reg_unmapped();
   logic [31:0] data;
   int unsigned unmapped = 0;
 

@@ -1,6 +1,6 @@
 // Reset in mid-traffic, the first cycle after reset and the initialization sweep
 
-task automatic test_reset_traffic();
+static task automatic test_reset_traffic();
   logic [1:0] resp;
   logic [31:0] data;
   longint unsigned done_cycle;
@@ -44,7 +44,7 @@ task automatic test_reset_traffic();
   end
 endtask
 
-task automatic test_axi_first_cycle();
+static task automatic test_axi_first_cycle();
   logic [1:0] push_resp;
   logic [1:0] status_resp;
   logic [31:0] data;
@@ -89,7 +89,7 @@ task automatic test_axi_first_cycle();
   expect_evq_empty("after the first-cycle NOP");
 endtask
 
-task automatic test_init_commands();
+static task automatic test_init_commands();
   localparam int unsigned Count = 5;
   logic [7:0] opcodes[Count];
   logic [7:0] codes[Count];
@@ -138,35 +138,7 @@ endtask
 // Channel readiness during reset and the sweep
 // -----------------------------------------------------------------------------
 
-bit ready_test_on = 1'b0;
-bit ob_accepted = 1'b0;
-bit ib_accepted = 1'b0;
-longint unsigned ob_accept_cycle = 0;
-longint unsigned ib_accept_cycle = 0;
-
-always @(negedge clk) begin
-  if (ready_test_on) begin
-    if (!rst_n && (ob_req_ready !== 1'b0 || ib_req_ready !== 1'b0)) begin
-      note_error("selector ready not low during reset");
-    end
-    if (rst_n && ob_req_valid && ob_req_ready === 1'b1 && !ob_accepted) begin
-      ob_accepted = 1'b1;
-      ob_accept_cycle = cycle;
-    end
-    if (rst_n && ib_req_valid && ib_req_ready === 1'b1 && !ib_accepted) begin
-      ib_accepted = 1'b1;
-      ib_accept_cycle = cycle;
-    end
-  end
-end
-
-// one lookup per channel, dropped after its transfer
-always @(posedge clk) begin
-  if (ob_accepted) ob_direct_valid <= 1'b0;
-  if (ib_accepted) ib_direct_valid <= 1'b0;
-end
-
-function automatic sel_req_t lookup(input logic [15:0] tag);
+static function automatic sel_req_t lookup(input logic [15:0] tag);
   sel_req_t request = '0;
   request.tag = tag;
   request.vrf = 12'd5;
@@ -182,7 +154,7 @@ endfunction
 // Raises one lookup on each selector channel during the reset and polls STATUS.
 // A STATUS read issued after an acceptance must not show INIT_DONE clear, and the
 // lookups must be taken within a few cycles of the read that shows it set.
-task automatic ready_round(input int unsigned round, input bit cut_sweep);
+static task automatic ready_round(input int unsigned round, input bit cut_sweep);
   logic [31:0] status;
   longint unsigned issue_cycle;
   longint unsigned done_cycle = 0;
@@ -261,7 +233,7 @@ endtask
 // A lookup taken a few cycles before a reset must not produce a result. The reset
 // at the start of the next round clears the channel monitor, which then flags any
 // result as one without a request.
-task automatic lookup_before_reset();
+static task automatic lookup_before_reset();
   longint unsigned deadline;
 
   @(negedge clk);
@@ -278,7 +250,7 @@ task automatic lookup_before_reset();
   repeat (4) @(posedge clk);
 endtask
 
-task automatic test_ready_init();
+static task automatic test_ready_init();
   direct_requests = 1'b1;
   ready_test_on = 1'b1;
   sa_hold_valid = 1'b1;
@@ -290,7 +262,7 @@ endtask
 
 // The staging words are copied at the push. Both commands wait for the sweep while
 // the words are rewritten, so a queue that kept a pointer would run them wrongly.
-task automatic test_push_capture();
+static task automatic test_push_capture();
   cmd_args_t good;
   cmd_args_t bad;
   logic [31:0] status;
