@@ -67,9 +67,9 @@ int unsigned model_known_present;
 // Bus servers
 // -----------------------------------------------------------------------------
 
-// Verilator inlines the host model's tasks wherever they are called, so they are
-// called in two server processes, one for writes and one for reads, and the tests
-// hand their requests to these.
+// The Verilator build inlines the host model's tasks wherever they are called, so
+// they are called in two server processes, one for writes and one for reads, and the
+// tests hand their requests to these.
 typedef enum {
   WritePlain,
   WritePush,
