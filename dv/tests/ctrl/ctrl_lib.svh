@@ -6,8 +6,7 @@
 
 // These return at the same edge the host model does.
 static task automatic bus_write(input logic [11:0] addr, input logic [31:0] data,
-                                input logic [3:0] strb,
-                                output logic [1:0] resp);
+                                input logic [3:0] strb, output logic [1:0] resp);
   wait (writes_issued == writes_done);
   write_op   = WritePlain;
   write_addr = addr;
@@ -115,8 +114,7 @@ static task automatic reg_write(input logic [11:0] addr, input logic [31:0] data
 endtask
 
 static task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
-                                 input string what,
-                                 input logic [31:0] mask = '1);
+                                 input string what, input logic [31:0] mask = '1);
   logic [31:0] data;
   reg_read(addr, data);
   if ((data & mask) !== (expected & mask)) begin
@@ -256,8 +254,7 @@ static task automatic expect_completion(input logic [7:0] opcode, input logic [1
 endtask
 
 static task automatic run_command(input logic [7:0] opcode, input logic [15:0] tag,
-                                  input cmd_args_t args,
-                                  input logic [7:0] code, input string what,
+                                  input cmd_args_t args, input logic [7:0] code, input string what,
                                   output evq_words_t entry);
   push_args(opcode, tag, args);
   expect_completion(opcode, tag, code, what, entry);
