@@ -2,7 +2,7 @@
 
 // model_reset_stale_commit: a commit held across a reset must not reach the SA that
 // gets its handle again.
-task automatic test_reset_stale_commit();
+static task automatic test_reset_stale_commit();
   sa_handle_t handle;
   sa_handle_t again;
   args_t args = sa_args(1, 1, 1, 32'h1);
@@ -34,7 +34,7 @@ endtask
 
 // model_dropped_expiry: a hard-limit event dropped on a full queue is posted again by
 // the SA scrub, although no packet reaches the stopped SA.
-task automatic test_dropped_expiry();
+static task automatic test_dropped_expiry();
   sa_handle_t handle;
   sa_handle_t outbound;
   ref_sa_limits_t limits = '0;
@@ -90,7 +90,7 @@ task automatic test_dropped_expiry();
 endtask
 
 // One operation that reaches a soft and a hard limit posts both events.
-task automatic test_events();
+static task automatic test_events();
   sa_handle_t outbound;
   sa_handle_t inbound;
   ref_sa_limits_t limits = '0;

@@ -1,8 +1,6 @@
 // Directed SA tests: commands, verdicts, commit statuses, allocation and the window edge
 
-localparam policy_ref_t Owner = '{id: 12'd44, gen: 8'd2};
-
-task automatic test_commands();
+static task automatic test_commands();
   sa_handle_t outbound;
   sa_handle_t inbound;
   sa_handle_t other;
@@ -111,7 +109,7 @@ task automatic test_commands();
   sa_finish();
 endtask
 
-task automatic test_verdicts();
+static task automatic test_verdicts();
   sa_handle_t plain;
   sa_handle_t extended;
   sa_handle_t soft_bytes_sa;
@@ -177,7 +175,7 @@ task automatic test_verdicts();
   sa_finish();
 endtask
 
-task automatic test_outbound();
+static task automatic test_outbound();
   sa_handle_t packets;
   sa_handle_t bytes;
   sa_handle_t numbers;
@@ -238,7 +236,7 @@ task automatic test_outbound();
 endtask
 
 // The low 32 bits wrap at the window edge.
-task automatic test_esn_wrap();
+static task automatic test_esn_wrap();
   sa_handle_t wrap;
   sa_handle_t plain;
   sa_handle_t last;
@@ -303,7 +301,7 @@ endtask
 
 // SA_MODIFY to limits below the counts: the next counted operation completes and stops
 // the SA, for each kind of limit.
-task automatic test_modify_limits();
+static task automatic test_modify_limits();
   sa_handle_t handles[3];
   sa_handle_t inbound;
   ref_sa_limits_t limits;

@@ -1,45 +1,52 @@
 // SA tests of tb_top
 
 if (1) begin : sa_area
-  `include "sa/sa_lib.svh"
-  `include "sa/sa_directed_tests.svh"
-  `include "sa/sa_traffic_tests.svh"
-  `include "sa/sa_case_tests.svh"
-  `include "sa/sa_family_tests.svh"
+  // The processes of the area state call the methods of the class below.
+  typedef class sa_tests;
 
-  // The SA scoreboard and the model's SA side follow every SA test from time 0.
-  function automatic void start_sa_test();
-    trace_commands = $test$plusargs("trace");
-    sa_driver.set_seed(seed * 13 + 5);
-    crypto.set_seed(seed * 17 + 6);
-    ref_sa_built = 1'b1;
-    sa_model_on = 1'b1;
-    sa_area_active = 1'b1;
-  endfunction
+  `include "sa/sa_state.svh"
 
-`define SA_TEST(NAME, CALL) `TB_TOP_TEST(NAME, begin start_sa_test(); CALL; end)
+  class sa_tests;
+    `include "sa/sa_lib.svh"
+    `include "sa/sa_directed_tests.svh"
+    `include "sa/sa_traffic_tests.svh"
+    `include "sa/sa_case_tests.svh"
+    `include "sa/sa_family_tests.svh"
 
-  `SA_TEST("sa_commands", test_commands())
-  `SA_TEST("sa_verdicts", test_verdicts())
-  `SA_TEST("sa_outbound", test_outbound())
-  `SA_TEST("sa_modify_limits", test_modify_limits())
-  `SA_TEST("sa_esn_wrap", test_esn_wrap())
-  `SA_TEST("sa_events", test_events())
-  `SA_TEST("sa_alloc_full_rate", test_alloc_full_rate())
-  `SA_TEST("model_forward_gap", test_forward_gap())
-  `SA_TEST("sa_reorder", test_reorder())
-  `SA_TEST("sa_rekey", test_rekey())
-  `SA_TEST("sa_reset_traffic", test_reset_traffic())
-  `SA_TEST("sa_first_cycle", test_first_cycle())
-  `SA_TEST("model_reset_stale_commit", test_reset_stale_commit())
-  `SA_TEST("model_dropped_expiry", test_dropped_expiry())
-  `SA_TEST("sa_pipe_ob", test_pipe_ob())
-  `SA_TEST("sa_pipe_ib", test_pipe_ib())
-  `SA_TEST("sa_pipe_life", test_pipe_life())
-  `SA_TEST("sa_random", test_random())
-  `SA_TEST("sa_throughput", test_throughput())
-  `SA_TEST("sa_dual_stack", test_dual_stack())
-  `SA_TEST("sa_keys", test_keys())
+    // The SA scoreboard and the model's SA side follow every SA test from time 0.
+    static function automatic void start_sa_test();
+      trace_commands = $test$plusargs("trace");
+      sa_driver.set_seed(seed * 13 + 5);
+      crypto.set_seed(seed * 17 + 6);
+      ref_sa_built = 1'b1;
+      sa_model_on = 1'b1;
+      sa_area_active = 1'b1;
+    endfunction
+  endclass
+
+`define SA_TEST(NAME, CALL) `TB_TOP_TEST(NAME, begin sa_tests::start_sa_test(); CALL; end)
+
+  `SA_TEST("sa_commands", sa_tests::test_commands())
+  `SA_TEST("sa_verdicts", sa_tests::test_verdicts())
+  `SA_TEST("sa_outbound", sa_tests::test_outbound())
+  `SA_TEST("sa_modify_limits", sa_tests::test_modify_limits())
+  `SA_TEST("sa_esn_wrap", sa_tests::test_esn_wrap())
+  `SA_TEST("sa_events", sa_tests::test_events())
+  `SA_TEST("sa_alloc_full_rate", sa_tests::test_alloc_full_rate())
+  `SA_TEST("model_forward_gap", sa_tests::test_forward_gap())
+  `SA_TEST("sa_reorder", sa_tests::test_reorder())
+  `SA_TEST("sa_rekey", sa_tests::test_rekey())
+  `SA_TEST("sa_reset_traffic", sa_tests::test_reset_traffic())
+  `SA_TEST("sa_first_cycle", sa_tests::test_first_cycle())
+  `SA_TEST("model_reset_stale_commit", sa_tests::test_reset_stale_commit())
+  `SA_TEST("model_dropped_expiry", sa_tests::test_dropped_expiry())
+  `SA_TEST("sa_pipe_ob", sa_tests::test_pipe_ob())
+  `SA_TEST("sa_pipe_ib", sa_tests::test_pipe_ib())
+  `SA_TEST("sa_pipe_life", sa_tests::test_pipe_life())
+  `SA_TEST("sa_random", sa_tests::test_random())
+  `SA_TEST("sa_throughput", sa_tests::test_throughput())
+  `SA_TEST("sa_dual_stack", sa_tests::test_dual_stack())
+  `SA_TEST("sa_keys", sa_tests::test_keys())
 
 `undef SA_TEST
 end

@@ -1,9 +1,9 @@
 // SA keys of both families and 128-bit outer destinations
 
 // a key from a 128-bit address, of which gw4 keeps the top 32 bits
-function automatic sa_key_t make_key(input family_e family, input logic [127:0] address,
-                                     input int unsigned vrf = 7,
-                                     input logic [31:0] spi = 32'h4646);
+static function automatic sa_key_t make_key(input family_e family, input logic [127:0] address,
+                                            input int unsigned vrf = 7,
+                                            input logic [31:0] spi = 32'h4646);
   sa_key_t key;
   key.vrf = VrfWidth'(vrf);
   key.family = family;
@@ -12,7 +12,7 @@ function automatic sa_key_t make_key(input family_e family, input logic [127:0] 
   return key;
 endfunction
 
-function automatic string key_text(input sa_key_t key);
+static function automatic string key_text(input sa_key_t key);
   logic [127:0] field = 128'(key.dst_addr) << (128 - AddrWidth);
   return $sformatf("VRF %0d %s %032x SPI 0x%08x", key.vrf, key.family.name(), field, key.spi);
 endfunction
@@ -20,9 +20,9 @@ endfunction
 // A check whose verdict, handle and owner the test states. A found key must carry its
 // own SA's handle and owner, and a missed one zeros. The high half of the number is
 // left to the model, because it depends on where the SA's window has moved.
-task automatic expect_key_check(input sa_key_t key, input logic [31:0] number,
-                                input verdict_e verdict, input sa_handle_t handle,
-                                input policy_ref_t owner, input string what);
+static task automatic expect_key_check(input sa_key_t key, input logic [31:0] number,
+                                       input verdict_e verdict, input sa_handle_t handle,
+                                       input policy_ref_t owner, input string what);
   sa_res_t res;
   logic [TagWidth-1:0] tag = next_check_tag;
   bit found = verdict != VERDICT_NO_SA;
@@ -36,9 +36,9 @@ task automatic expect_key_check(input sa_key_t key, input logic [31:0] number,
 endtask
 
 // An outbound lookup of one family on a VRF whose policies match any address.
-task automatic expect_family_allocation(input int unsigned vrf, input family_e family,
-                                        input reason_e reason, input logic [63:0] seq,
-                                        input sa_handle_t handle, input string what);
+static task automatic expect_family_allocation(input int unsigned vrf, input family_e family,
+                                               input reason_e reason, input logic [63:0] seq,
+                                               input sa_handle_t handle, input string what);
   sel_req_t req = vrf_request(vrf);
   sel_res_t res;
   logic [TagWidth-1:0] tag = next_lookup_tag[ChannelOut];
@@ -59,13 +59,10 @@ endtask
 // Directed
 // -----------------------------------------------------------------------------
 
-localparam logic [31:0] DualAddress = 32'hc633_6401;
-localparam int unsigned DualKeys = 6;
-
 // An IPv4 key and IPv6 keys with its SPI and VRF, one of them with the same address
 // field and others with the IPv4 address in their low 32 bits. No check may find the
 // SA of another key. In gw4 the IPv6 keys are refused and never found.
-task automatic test_dual_stack();
+static task automatic test_dual_stack();
   sa_key_t keys[DualKeys];
   sa_handle_t handles[DualKeys];
   policy_ref_t owners[DualKeys];
@@ -187,10 +184,7 @@ endtask
 // Random
 // -----------------------------------------------------------------------------
 
-// address words are drawn from a small pool half of the time, so keys share words
-localparam logic [31:0] KeyWords[4] = '{32'hc633_6401, 32'h2001_0db8, 32'h0000_ffff, 32'h0};
-
-function automatic sa_key_t random_key();
+static function automatic sa_key_t random_key();
   logic [127:0] address = '0;
   family_e family = DualStack && chance(60) ? FAMILY_IPV6 : FAMILY_IPV4;
   for (int unsigned word = 0; word < (family == FAMILY_IPV6 ? 4 : 1); word++) begin
@@ -200,7 +194,7 @@ function automatic sa_key_t random_key();
 endfunction
 
 // the key with one field changed
-function automatic sa_key_t altered_key(input sa_key_t key);
+static function automatic sa_key_t altered_key(input sa_key_t key);
   logic [127:0] field = 128'(key.dst_addr) << (128 - AddrWidth);
   case (random_below(4))
     0: key.family = family_e'(!key.family);
@@ -219,7 +213,7 @@ endfunction
 // added again, while checks on them and on near misses run and the crypto engine
 // commits what passed. The model judges every check. At the end every key is checked
 // once more against the test's own table.
-task automatic test_keys();
+static task automatic test_keys();
   int unsigned count = 500;
   int unsigned steps = 300;
   sa_key_t keys[$];

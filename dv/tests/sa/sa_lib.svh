@@ -1,31 +1,11 @@
 // Register map, commands, traffic and end checks shared by the SA tests
 
-localparam logic [11:0] AddrStatus = 12'h008;
-localparam logic [11:0] AddrEvqLevel = 12'h01c;
-localparam logic [11:0] AddrEventDrops = 12'h020;
-localparam logic [11:0] AddrCmdArg0 = 12'h040;
-localparam logic [11:0] AddrCmdPush = 12'h0a0;
-localparam logic [11:0] AddrEvqHead0 = 12'h0c0;
-localparam logic [11:0] AddrEvqPop = 12'h0e0;
-
-localparam int unsigned StatusInitDone = 0;
-
-localparam int unsigned SweepLimit = NumSas + 1024;
-localparam int unsigned CommandTimeout = SweepLimit + 4096;
-localparam int unsigned ResultTimeout = 4000;
-
-// One pass of the SA scrubber takes its slot in every 16 cycles over every row. The
-// margin covers a pass that has just started when the test begins to wait.
-localparam int unsigned ScrubPass = 2 * UpdateSlots * NumSas + 20000;
-
-typedef logic [CmdArgWords-1:0][31:0] args_t;
-
-function automatic bit chance(input int unsigned percent);
+static function automatic bit chance(input int unsigned percent);
   return random_below(100) < percent;
 endfunction
 
 // An IPv4 address sits in the top 32 bits of the address field.
-function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] ipv4_address(input logic [31:0] address);
   return AddrWidth'(address) << (AddrWidth - 32);
 endfunction
 
@@ -33,40 +13,10 @@ endfunction
 // Selector lookups, with outbound allocation
 // -----------------------------------------------------------------------------
 
-typedef struct packed {
-  sel_req_t        req;
-  longint unsigned accept_cycle;
-  int unsigned     oldest;
-  int unsigned     newest;
-  sel_res_t        res;
-  longint unsigned result_cycle;
-} sel_lookup_t;
-
-sel_lookup_t lookups_in_flight[2][$];
-sel_lookup_t lookups_unverified[2][$];
-sel_res_t lookup_verified[2][logic [TagWidth-1:0]];
-bit lookup_watched[2][logic [TagWidth-1:0]];
-longint unsigned lookups_accepted[2] = '{0, 0};
-longint unsigned lookups_checked[2] = '{0, 0};
-longint unsigned lookups_dropped_at_reset = 0;
-longint unsigned reason_counts[8] = '{default: 0};
-logic [TagWidth-1:0] next_lookup_tag[2] = '{16'h0000, 16'h8000};
-bit sa_area_active = 1'b0;
-
-// acceptance of the classifier, for the throughput figure
-logic [3:0] lookup_history = '0;
-bit measure_lookups = 1'b0;
-int unsigned lookup_window_min = 4;
-longint unsigned measured_cycles = 0;
-longint unsigned measured_lookups = 0;
-longint unsigned measured_checks = 0;
-longint unsigned measured_commits = 0;
-longint unsigned measured_allocations = 0;
-
-function automatic void sample_lookups(input int unsigned channel, input logic req_valid,
-                                       input logic req_ready, input sel_req_t req,
-                                       input logic res_valid, input logic res_ready,
-                                       input sel_res_t res);
+static function automatic void sample_lookups(input int unsigned channel, input logic req_valid,
+                                              input logic req_ready, input sel_req_t req,
+                                              input logic res_valid, input logic res_ready,
+                                              input sel_res_t res);
   sel_lookup_t lookup;
   if (res_valid === 1'b1 && res_ready) begin
     if (lookups_in_flight[channel].size() != 0) begin
@@ -95,13 +45,13 @@ function automatic void sample_lookups(input int unsigned channel, input logic r
   end
 endfunction
 
-function automatic string selector_text(input sel_res_t res);
+static function automatic string selector_text(input sel_res_t res);
   return $sformatf("matched %0d policy %0d/%0d action %0d %s SA %0d/%0d seq %0d", res.matched,
                    res.policy.id, res.policy.gen, res.action, res.reason.name(), res.sa.index,
                    res.sa.gen, res.seq);
 endfunction
 
-function automatic void verify_lookups();
+static function automatic void verify_lookups();
   sel_lookup_t lookup;
   sel_res_t expected;
   sel_res_t first_expected;
@@ -136,42 +86,8 @@ function automatic void verify_lookups();
   end
 endfunction
 
-always @(negedge clk) begin
-  if (sa_area_active) begin
-    if (rst_n) begin
-      sample_lookups(ChannelOut, ob_req_valid, ob_req_ready, ob_req, ob_res_valid, ob_res_ready,
-                     ob_res);
-      sample_lookups(ChannelIn, ib_req_valid, ib_req_ready, ib_req, ib_res_valid, ib_res_ready,
-                     ib_res);
-      if (measure_lookups) begin
-        lookup_history = {lookup_history[2:0], (ob_req_valid && ob_req_ready === 1'b1) ||
-                                                   (ib_req_valid && ib_req_ready === 1'b1)};
-        measured_cycles++;
-        if (lookup_history[0]) measured_lookups++;
-        if (measured_cycles >= 4 && $countones(lookup_history) < lookup_window_min) begin
-          lookup_window_min = $countones(lookup_history);
-        end
-        if (sa_req_valid && sa_req_ready === 1'b1) measured_checks++;
-        if (commit_req_valid && commit_req_ready === 1'b1) measured_commits++;
-      end
-    end
-    verify_lookups();
-    if (cycle % 256 == 0) begin
-      int unsigned oldest = ref_version;
-      for (int unsigned channel = 0; channel < 2; channel++) begin
-        if (lookups_in_flight[channel].size() != 0 && lookups_in_flight[channel][0].oldest < oldest)
-          oldest = lookups_in_flight[channel][0].oldest;
-        if (lookups_unverified[channel].size() != 0 &&
-            lookups_unverified[channel][0].oldest < oldest)
-          oldest = lookups_unverified[channel][0].oldest;
-      end
-      ref_model::ref_prune(oldest);
-    end
-  end
-end
-
-task automatic send_lookup(input int unsigned channel, input sel_req_t req,
-                           output logic [TagWidth-1:0] tag);
+static task automatic send_lookup(input int unsigned channel, input sel_req_t req,
+                                  output logic [TagWidth-1:0] tag);
   tag = next_lookup_tag[channel]++;
   req.tag = tag;
   if (channel == ChannelOut) ob_driver.send(req);
@@ -179,7 +95,8 @@ task automatic send_lookup(input int unsigned channel, input sel_req_t req,
 endtask
 
 // an outbound lookup that matches the wide policy of a VRF
-function automatic sel_req_t vrf_request(input int unsigned vrf, input int unsigned length = 64);
+static function automatic sel_req_t vrf_request(input int unsigned vrf,
+                                                input int unsigned length = 64);
   sel_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.src_addr = ipv4_address(32'h0a01_0203);
@@ -191,8 +108,8 @@ function automatic sel_req_t vrf_request(input int unsigned vrf, input int unsig
   return req;
 endfunction
 
-task automatic wait_lookup(input int unsigned channel, input logic [TagWidth-1:0] tag,
-                           output sel_res_t res);
+static task automatic wait_lookup(input int unsigned channel, input logic [TagWidth-1:0] tag,
+                                  output sel_res_t res);
   longint unsigned deadline = cycle + ResultTimeout;
   while (!lookup_verified[channel].exists(tag)) begin
     @(posedge clk);
@@ -203,16 +120,17 @@ task automatic wait_lookup(input int unsigned channel, input logic [TagWidth-1:0
 endtask
 
 // one outbound lookup of a VRF, its result checked by the model and returned
-task automatic allocate(input int unsigned vrf, output sel_res_t res, input int unsigned length = 64);
+static task automatic allocate(input int unsigned vrf, output sel_res_t res,
+                               input int unsigned length = 64);
   logic [TagWidth-1:0] tag = next_lookup_tag[ChannelOut];
   lookup_watched[ChannelOut][tag] = 1'b1;
   send_lookup(ChannelOut, vrf_request(vrf, length), tag);
   wait_lookup(ChannelOut, tag, res);
 endtask
 
-task automatic expect_allocation(input int unsigned vrf, input reason_e reason,
-                                 input logic [63:0] seq, input string what,
-                                 input int unsigned length = 64);
+static task automatic expect_allocation(input int unsigned vrf, input reason_e reason,
+                                        input logic [63:0] seq, input string what,
+                                        input int unsigned length = 64);
   sel_res_t res;
   allocate(vrf, res, length);
   check(res.reason == reason && (reason != REASON_MATCH || res.seq == seq), $sformatf(
@@ -223,57 +141,14 @@ endtask
 // Bus server
 // -----------------------------------------------------------------------------
 
-// Every register access and command goes through one process, so the host model's
-// tasks have one call site each (Verilator inlines a task into every caller).
-typedef enum int {
-  BusRead,
-  BusWrite,
-  BusPush,
-  BusCollect,
-  BusRun,
-  BusEvents
-} bus_op_e;
-
-typedef struct {
-  bus_op_e     op;
-  int unsigned ticket;
-  logic [11:0] addr;
-  logic [31:0] data;
-  logic [7:0]  opcode;
-  args_t       args;
-  bit          check_code;
-  code_e       code;
-  string       what;
-} bus_request_t;
-
-typedef struct packed {
-  cmd_t               cmd;
-  ref_counter_bound_t bound;
-} issued_t;
-
-bus_request_t bus_requests[$];
-int unsigned bus_tickets = 0;
-int unsigned bus_served = 0;
-logic [31:0] bus_read_data[int unsigned];
-cpl_t bus_completions[int unsigned];
-
-issued_t commands[$];
-logic [CmdArgWords-1:0][31:0] staged_words = '0;
-logic [15:0] next_command_tag = 16'h2000;
-bit trace_commands = 1'b0;
-
-// event entries read, for tests that look for one
-evt_t events_read[$];
-longint unsigned event_entries = 0;
-
-task automatic bus_call(input bus_request_t request, output int unsigned ticket);
+static task automatic bus_call(input bus_request_t request, output int unsigned ticket);
   ticket = ++bus_tickets;
   request.ticket = ticket;
   bus_requests.push_back(request);
   wait (bus_served >= ticket);
 endtask
 
-task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   bus_request_t request;
   int unsigned  ticket;
   request.op   = BusRead;
@@ -283,7 +158,7 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   bus_read_data.delete(ticket);
 endtask
 
-task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+static task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
   bus_request_t request;
   int unsigned  ticket;
   request.op   = BusWrite;
@@ -292,7 +167,7 @@ task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
   bus_call(request, ticket);
 endtask
 
-task automatic cmd_push(input logic [7:0] opcode, input args_t args);
+static task automatic cmd_push(input logic [7:0] opcode, input args_t args);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusPush;
@@ -301,7 +176,7 @@ task automatic cmd_push(input logic [7:0] opcode, input args_t args);
   bus_call(request, ticket);
 endtask
 
-task automatic cmd_collect(output cpl_t cpl);
+static task automatic cmd_collect(output cpl_t cpl);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusCollect;
@@ -311,7 +186,7 @@ task automatic cmd_collect(output cpl_t cpl);
 endtask
 
 // reads and pops every event at the head of the queue, up to a completion
-task automatic read_events();
+static task automatic read_events();
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusEvents;
@@ -319,8 +194,8 @@ task automatic read_events();
 endtask
 
 // the model checks everything, the test states the code it means to reach
-task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, input code_e code,
-                               input string what, output cpl_t cpl);
+static task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args,
+                                      input code_e code, input string what, output cpl_t cpl);
   bus_request_t request;
   int unsigned  ticket;
   request.op = BusRun;
@@ -334,25 +209,25 @@ task automatic cmd_expect_data(input logic [7:0] opcode, input args_t args, inpu
   bus_completions.delete(ticket);
 endtask
 
-task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
-                          input string what);
+static task automatic cmd_expect(input logic [7:0] opcode, input args_t args, input code_e code,
+                                 input string what);
   cpl_t cpl;
   cmd_expect_data(opcode, args, code, what, cpl);
 endtask
 
-task automatic serve_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic serve_read(input logic [11:0] addr, output logic [31:0] data);
   logic [1:0] resp;
   host.read(addr, data, resp);
   if (resp !== RespOkay) note_error($sformatf("read of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic serve_write(input logic [11:0] addr, input logic [31:0] data);
+static task automatic serve_write(input logic [11:0] addr, input logic [31:0] data);
   logic [1:0] resp;
   host.write(addr, data, 4'hf, resp);
   if (resp !== RespOkay) note_error($sformatf("write of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic stage_args(input args_t args);
+static task automatic stage_args(input args_t args);
   for (int unsigned word = 0; word < CmdArgWords; word++) begin
     if (args[word] !== staged_words[word]) begin
       serve_write(AddrCmdArg0 + 12'(4 * word), args[word]);
@@ -361,7 +236,7 @@ task automatic stage_args(input args_t args);
   end
 endtask
 
-task automatic serve_push(input logic [7:0] opcode, input args_t args);
+static task automatic serve_push(input logic [7:0] opcode, input args_t args);
   issued_t issued;
   stage_args(args);
   issued.cmd.opcode = opcode_e'(opcode);
@@ -382,7 +257,7 @@ task automatic serve_push(input logic [7:0] opcode, input args_t args);
 endtask
 
 // An event entry goes to the model, which matches it with the limit it owes.
-task automatic take_event(input logic [5:0][31:0] entry);
+static task automatic take_event(input logic [5:0][31:0] entry);
   evt_t event_entry = '0;
   event_entry.kind = event_e'(entry[0][7:0]);
   for (int unsigned word = 0; word < CplDataWords; word++) event_entry.data[word] = entry[2+word];
@@ -399,7 +274,7 @@ task automatic take_event(input logic [5:0][31:0] entry);
 endtask
 
 // Reads the head. An event is taken and popped, a completion is left in place.
-task automatic serve_head(output logic [5:0][31:0] entry);
+static task automatic serve_head(output logic [5:0][31:0] entry);
   serve_read(AddrEvqHead0, entry[0]);
   if (!entry[0][31]) return;
   for (int unsigned word = 1; word < 6; word++) serve_read(AddrEvqHead0 + 12'(4 * word), entry[word]);
@@ -409,7 +284,7 @@ task automatic serve_head(output logic [5:0][31:0] entry);
   end
 endtask
 
-task automatic serve_events();
+static task automatic serve_events();
   logic [5:0][31:0] entry;
   forever begin
     serve_head(entry);
@@ -418,7 +293,7 @@ task automatic serve_events();
 endtask
 
 // Lookups accepted after a COMMIT completion was read must have used the new list.
-function automatic void tighten_versions(input longint unsigned seen_cycle);
+static function automatic void tighten_versions(input longint unsigned seen_cycle);
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < lookups_in_flight[channel].size(); k++) begin
       if (lookups_in_flight[channel][k].accept_cycle > seen_cycle)
@@ -431,7 +306,7 @@ function automatic void tighten_versions(input longint unsigned seen_cycle);
   end
 endfunction
 
-task automatic serve_collect(output cpl_t cpl);
+static task automatic serve_collect(output cpl_t cpl);
   logic [5:0][31:0] entry;
   longint unsigned deadline = cycle + CommandTimeout;
   longint unsigned seen_cycle;
@@ -470,49 +345,13 @@ task automatic serve_collect(output cpl_t cpl);
   if (issued.cmd.opcode == OP_COMMIT) tighten_versions(seen_cycle);
 endtask
 
-initial begin : bus_server
-  bus_request_t request;
-  logic [31:0] data;
-  cpl_t cpl;
-  forever begin
-    wait (bus_requests.size() != 0);
-    request = bus_requests.pop_front();
-    case (request.op)
-      BusRead: begin
-        serve_read(request.addr, data);
-        bus_read_data[request.ticket] = data;
-      end
-      BusWrite: serve_write(request.addr, request.data);
-      BusPush: serve_push(request.opcode, request.args);
-      BusCollect: begin
-        serve_collect(cpl);
-        bus_completions[request.ticket] = cpl;
-      end
-      BusEvents: serve_events();
-      default: begin
-        serve_push(request.opcode, request.args);
-        serve_collect(cpl);
-        if (request.check_code && cpl.code !== request.code) begin
-          note_error($sformatf("%s: completion %s, expected %s", request.what, ref_model::code_text(cpl.code),
-                               ref_model::code_text(request.code)));
-        end
-        bus_completions[request.ticket] = cpl;
-      end
-    endcase
-    bus_served = request.ticket;
-  end
-end
-
 // -----------------------------------------------------------------------------
 // SA checks and commits
 // -----------------------------------------------------------------------------
 
-logic [TagWidth-1:0] next_check_tag = 16'h0000;
-logic [TagWidth-1:0] next_commit_tag = 16'hc000;
-
-function automatic sa_req_t check_request(input logic [31:0] spi, input logic [31:0] seq_low,
-                                          input int unsigned vrf = 0,
-                                          input logic [31:0] dst = 32'hc633_6401);
+static function automatic sa_req_t check_request(input logic [31:0] spi, input logic [31:0] seq_low,
+                                                 input int unsigned vrf = 0,
+                                                 input logic [31:0] dst = 32'hc633_6401);
   sa_req_t req = '0;
   req.vrf = VrfWidth'(vrf);
   req.family = FAMILY_IPV4;
@@ -522,15 +361,15 @@ function automatic sa_req_t check_request(input logic [31:0] spi, input logic [3
   return req;
 endfunction
 
-function automatic logic [TagWidth-1:0] send_check(input sa_req_t req,
-                                                   input int unsigned length = 64);
+static function automatic logic [TagWidth-1:0] send_check(input sa_req_t req,
+                                                          input int unsigned length = 64);
   req.tag = next_check_tag++;
   crypto.set_length(req.tag, LengthWidth'(length));
   sa_driver.send(req);
   return req.tag;
 endfunction
 
-task automatic wait_check(input logic [TagWidth-1:0] tag, output sa_res_t res);
+static task automatic wait_check(input logic [TagWidth-1:0] tag, output sa_res_t res);
   longint unsigned deadline = cycle + ResultTimeout;
   while (!sa_verified.exists(tag)) begin
     @(posedge clk);
@@ -541,8 +380,8 @@ task automatic wait_check(input logic [TagWidth-1:0] tag, output sa_res_t res);
 endtask
 
 // a check whose verdict the model judges and the test states
-task automatic expect_check(input sa_req_t req, input verdict_e verdict, input logic [63:0] seq,
-                            input string what);
+static task automatic expect_check(input sa_req_t req, input verdict_e verdict,
+                                   input logic [63:0] seq, input string what);
   sa_res_t res;
   logic [TagWidth-1:0] tag = next_check_tag;
   sa_watched[tag] = 1'b1;
@@ -552,9 +391,10 @@ task automatic expect_check(input sa_req_t req, input verdict_e verdict, input l
         "%s: %s, expected %s seq 0x%016x", what, sa_result_text(res), verdict.name(), seq));
 endtask
 
-function automatic commit_req_t commit_request(input sa_handle_t handle, input logic [63:0] seq,
-                                               input bit icv_ok = 1'b1,
-                                               input int unsigned length = 64);
+static function automatic commit_req_t commit_request(input sa_handle_t handle,
+                                                      input logic [63:0] seq,
+                                                      input bit icv_ok = 1'b1,
+                                                      input int unsigned length = 64);
   commit_req_t req = '0;
   req.sa = handle;
   req.seq = seq;
@@ -563,13 +403,13 @@ function automatic commit_req_t commit_request(input sa_handle_t handle, input l
   return req;
 endfunction
 
-function automatic logic [TagWidth-1:0] send_commit(input commit_req_t req);
+static function automatic logic [TagWidth-1:0] send_commit(input commit_req_t req);
   req.tag = next_commit_tag++;
   crypto.inject(req);
   return req.tag;
 endfunction
 
-task automatic wait_commit(input logic [TagWidth-1:0] tag, output commit_status_e status);
+static task automatic wait_commit(input logic [TagWidth-1:0] tag, output commit_status_e status);
   longint unsigned deadline = cycle + ResultTimeout;
   while (!commit_verified.exists(tag)) begin
     @(posedge clk);
@@ -579,8 +419,8 @@ task automatic wait_commit(input logic [TagWidth-1:0] tag, output commit_status_
   commit_verified.delete(tag);
 endtask
 
-task automatic expect_commit(input commit_req_t req, input commit_status_e status,
-                             input string what);
+static task automatic expect_commit(input commit_req_t req, input commit_status_e status,
+                                    input string what);
   commit_status_e seen;
   logic [TagWidth-1:0] tag = next_commit_tag;
   commit_watched[tag] = 1'b1;
@@ -594,17 +434,13 @@ endtask
 // Reset, start and commands
 // -----------------------------------------------------------------------------
 
-int unsigned reset_cycles = 8;
-int unsigned resets_requested = 0;
-int unsigned resets_done = 0;
-
-task automatic reset_dut(input int unsigned cycles = 8);
+static task automatic reset_dut(input int unsigned cycles = 8);
   reset_cycles = cycles;
   resets_requested++;
   wait (resets_done == resets_requested);
 endtask
 
-function automatic void lookups_reset();
+static function automatic void lookups_reset();
   verify_lookups();
   for (int unsigned channel = 0; channel < 2; channel++) begin
     lookups_dropped_at_reset += lookups_in_flight[channel].size() +
@@ -615,26 +451,7 @@ function automatic void lookups_reset();
   end
 endfunction
 
-// The reset is asserted between clock edges, because it is asynchronous, and clears
-// what the testbench keeps about the block. The crypto engine keeps its backlog.
-initial begin : reset_server
-  forever begin
-    wait (resets_done != resets_requested);
-    @(posedge clk);
-    #0.4 rst_n = 1'b0;
-    lookups_reset();
-    sa_scoreboard_reset();
-    commands.delete();
-    ref_model::ref_reset();
-    staged_words = '0;
-    repeat (reset_cycles) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    resets_done = resets_requested;
-  end
-end
-
-task automatic wait_init_done();
+static task automatic wait_init_done();
   logic [31:0] status;
   longint unsigned deadline = cycle + SweepLimit;
   longint unsigned started;
@@ -647,20 +464,17 @@ task automatic wait_init_done();
   end
 endtask
 
-task automatic start_block(input bit sync = 1'b1);
+static task automatic start_block(input bit sync = 1'b1);
   reset_dut();
   wait_init_done();
   if (sync) cmd_expect(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
 endtask
 
-// outer family IPv6, ARG2 bit 16
-localparam args_t FamilyIpv6 = args_t'(1) << (2 * 32 + 16);
-
-function automatic args_t sa_args(input int unsigned index, input bit inbound, input bit esn = 1'b1,
-                                  input logic [31:0] spi = 0, input int unsigned vrf = 0,
-                                  input policy_ref_t owner = '0,
-                                  input logic [31:0] dst = 32'hc633_6401,
-                                  input ref_sa_limits_t limits = '0);
+static function automatic args_t sa_args(input int unsigned index, input bit inbound,
+                                         input bit esn = 1'b1, input logic [31:0] spi = 0,
+                                         input int unsigned vrf = 0, input policy_ref_t owner = '0,
+                                         input logic [31:0] dst = 32'hc633_6401,
+                                         input ref_sa_limits_t limits = '0);
   args_t args = '0;
   args[0] = {14'h0, esn, inbound, 2'b0, 14'(index)};
   if (inbound) begin
@@ -686,7 +500,7 @@ endfunction
 
 // ARG1, ARG2 and ARG4 to ARG7 of an inbound SA_ADD or SA_DELETE. ARG4 holds the top
 // word of the address field, so gw4 takes its address from ARG4 alone.
-function automatic args_t with_key(input args_t args, input sa_key_t key);
+static function automatic args_t with_key(input args_t args, input sa_key_t key);
   logic [127:0] field = 128'(key.dst_addr) << (128 - AddrWidth);
   args[1] = key.spi;
   args[2] = {15'h0, key.family, 4'h0, key.vrf};
@@ -694,7 +508,7 @@ function automatic args_t with_key(input args_t args, input sa_key_t key);
   return args;
 endfunction
 
-function automatic sa_req_t key_request(input sa_key_t key, input logic [31:0] seq_low);
+static function automatic sa_req_t key_request(input sa_key_t key, input logic [31:0] seq_low);
   sa_req_t req = '0;
   req.vrf = key.vrf;
   req.family = key.family;
@@ -705,44 +519,44 @@ function automatic sa_req_t key_request(input sa_key_t key, input logic [31:0] s
 endfunction
 
 // SA_DELETE, SA_MODIFY and SA_READ take the handle in ARG0 and the rest as SA_ADD
-function automatic args_t handle_args(input sa_handle_t handle, input args_t add_args = '0);
+static function automatic args_t handle_args(input sa_handle_t handle, input args_t add_args = '0);
   args_t args = add_args;
   args[0] = {10'h0, handle};
   return args;
 endfunction
 
-task automatic add_sa(input args_t args, output sa_handle_t handle, input string what);
+static task automatic add_sa(input args_t args, output sa_handle_t handle, input string what);
   cpl_t cpl;
   cmd_expect_data(OP_SA_ADD, args, CODE_OK, what, cpl);
   handle = cpl.data[0][SaIndexWidth+SaGenWidth-1:0];
 endtask
 
-task automatic add_outbound(input int unsigned index, input ref_sa_limits_t limits,
-                            output sa_handle_t handle, input bit esn = 1'b1);
+static task automatic add_outbound(input int unsigned index, input ref_sa_limits_t limits,
+                                   output sa_handle_t handle, input bit esn = 1'b1);
   add_sa(sa_args(index, 1'b0, esn, 0, 0, '0, 0, limits), handle, $sformatf("outbound SA %0d", index));
 endtask
 
-task automatic add_inbound(input int unsigned index, input logic [31:0] spi,
-                           input ref_sa_limits_t limits, output sa_handle_t handle,
-                           input bit esn = 1'b1, input int unsigned vrf = 0);
+static task automatic add_inbound(input int unsigned index, input logic [31:0] spi,
+                                  input ref_sa_limits_t limits, output sa_handle_t handle,
+                                  input bit esn = 1'b1, input int unsigned vrf = 0);
   add_sa(sa_args(index, 1'b1, esn, spi, vrf, '{id: PolicyIdWidth'(index), gen: 8'h5a},
                  32'hc633_6401, limits), handle, $sformatf("inbound SA %0d", index));
 endtask
 
-task automatic delete_sa(input sa_handle_t handle, input args_t add_args, input code_e code,
-                         input string what);
+static task automatic delete_sa(input sa_handle_t handle, input args_t add_args, input code_e code,
+                                input string what);
   cmd_expect(OP_SA_DELETE, handle_args(handle, add_args), code, what);
 endtask
 
-task automatic read_sa(input sa_handle_t handle, input bit page, input string what);
+static task automatic read_sa(input sa_handle_t handle, input bit page, input string what);
   args_t args = handle_args(handle);
   args[1] = 32'(page);
   cmd_expect(OP_SA_READ, args, CODE_OK, what);
 endtask
 
 // an outbound protect policy of its own VRF that matches every packet of it
-function automatic ref_policy_t protect_policy(input int unsigned id, input int unsigned vrf,
-                                               input sa_handle_t handle);
+static function automatic ref_policy_t protect_policy(input int unsigned id, input int unsigned vrf,
+                                                      input sa_handle_t handle);
   ref_policy_t policy = '0;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -759,17 +573,17 @@ function automatic ref_policy_t protect_policy(input int unsigned id, input int 
   return policy;
 endfunction
 
-task automatic add_policy(input ref_policy_t policy, input code_e code, input string what);
+static task automatic add_policy(input ref_policy_t policy, input code_e code, input string what);
   cmd_expect(OP_POLICY_ADD, ref_model::ref_encode_add(policy), code, what);
 endtask
 
-task automatic commit_policies(input string what);
+static task automatic commit_policies(input string what);
   cmd_expect(OP_COMMIT, '0, CODE_OK, what);
 endtask
 
-function automatic args_t modify_args(input int unsigned id, input bit set_action,
-                                      input action_e action, input bit set_sa,
-                                      input sa_handle_t sa);
+static function automatic args_t modify_args(input int unsigned id, input bit set_action,
+                                             input action_e action, input bit set_sa,
+                                             input sa_handle_t sa);
   args_t args = '0;
   args[0] = {2'b0, set_sa, set_action, 10'h0, action, 4'h0, 12'(id)};
   args[3] = 32'(sa);
@@ -780,14 +594,14 @@ endfunction
 // Traffic and end of test
 // -----------------------------------------------------------------------------
 
-function automatic void set_backpressure(input int unsigned ready_percent);
+static function automatic void set_backpressure(input int unsigned ready_percent);
   ob_sink.ready_percent = ready_percent;
   ib_sink.ready_percent = ready_percent;
   crypto.sa_ready_percent = ready_percent;
   crypto.rsp_ready_percent = ready_percent;
 endfunction
 
-function automatic bit traffic_idle();
+static function automatic bit traffic_idle();
   return sa_driver.backlog() == 0 && sa_in_flight.size() == 0 && sa_unverified.size() == 0 &&
       ob_driver.backlog() == 0 && ib_driver.backlog() == 0 &&
       lookups_in_flight[0].size() == 0 && lookups_in_flight[1].size() == 0 &&
@@ -796,7 +610,7 @@ function automatic bit traffic_idle();
       crypto.directed.size() == 0 && (crypto.hold_commits || crypto.held.size() == 0);
 endfunction
 
-task automatic drain(input string what, input int unsigned limit = 50000);
+static task automatic drain(input string what, input int unsigned limit = 50000);
   longint unsigned deadline = cycle + limit;
   while (!traffic_idle()) begin
     @(posedge clk);
@@ -813,7 +627,7 @@ task automatic drain(input string what, input int unsigned limit = 50000);
 endtask
 
 // Reads events until the model owes none, for at most limit cycles.
-task automatic settle_events(input int unsigned limit = 4000);
+static task automatic settle_events(input int unsigned limit = 4000);
   longint unsigned deadline = cycle + limit;
   forever begin
     read_events();
@@ -822,7 +636,7 @@ task automatic settle_events(input int unsigned limit = 4000);
   end
 endtask
 
-task automatic sa_finish();
+static task automatic sa_finish();
   string text;
   drain("end of test");
   settle_events();

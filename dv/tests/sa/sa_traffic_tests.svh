@@ -1,9 +1,7 @@
 // SA tests under traffic: full-rate allocation, reordered commits, rekey, resets
 
-bit feed_stop = 1'b0;
-
 // keeps the outbound channel fed with lookups of a VRF until feed_stop
-task automatic feed_outbound(input int unsigned vrf, input int unsigned depth = 8);
+static task automatic feed_outbound(input int unsigned vrf, input int unsigned depth = 8);
   logic [TagWidth-1:0] tag;
   while (!feed_stop) begin
     if (ob_driver.backlog() < depth) send_lookup(ChannelOut, vrf_request(vrf), tag);
@@ -12,7 +10,7 @@ task automatic feed_outbound(input int unsigned vrf, input int unsigned depth = 
 endtask
 
 // inbound lookups that match no policy, to keep the classifier's other channel busy
-task automatic feed_inbound(input int unsigned depth = 8);
+static task automatic feed_inbound(input int unsigned depth = 8);
   logic [TagWidth-1:0] tag;
   while (!feed_stop) begin
     if (ib_driver.backlog() < depth) send_lookup(ChannelIn, vrf_request(4000), tag);
@@ -20,8 +18,8 @@ task automatic feed_inbound(input int unsigned depth = 8);
   end
 endtask
 
-task automatic send_outbound(input int unsigned vrf, input int unsigned count,
-                             input int unsigned depth = 8);
+static task automatic send_outbound(input int unsigned vrf, input int unsigned count,
+                                    input int unsigned depth = 8);
   logic [TagWidth-1:0] tag;
   for (int unsigned k = 0; k < count; k++) begin
     while (ob_driver.backlog() >= depth) @(posedge clk);
@@ -31,9 +29,7 @@ endtask
 
 // Checks on inbound SAs whose numbers mostly climb. Some repeat a recent number and
 // a few fall below the window.
-logic [63:0] stream_next[int unsigned];
-
-function automatic logic [63:0] stream_number(input int unsigned stream);
+static function automatic logic [63:0] stream_number(input int unsigned stream);
   logic [63:0] number = stream_next[stream];
   case (random_below(20))
     0, 1: number = number > 8 ? number - 64'(1 + random_below(8)) : number;
@@ -46,9 +42,9 @@ function automatic logic [63:0] stream_number(input int unsigned stream);
   return number;
 endfunction
 
-task automatic send_stream_checks(input logic [31:0] spi_base, input int unsigned streams,
-                                  input int unsigned count, input int unsigned depth = 8,
-                                  input int unsigned first_stream = 0);
+static task automatic send_stream_checks(input logic [31:0] spi_base, input int unsigned streams,
+                                         input int unsigned count, input int unsigned depth = 8,
+                                         input int unsigned first_stream = 0);
   int unsigned stream;
   logic [63:0] number;
   for (int unsigned k = 0; k < count && !feed_stop; k++) begin
@@ -60,8 +56,8 @@ task automatic send_stream_checks(input logic [31:0] spi_base, input int unsigne
 endtask
 
 // checks of the numbers first to first + count - 1 on one SPI
-task automatic send_numbers(input logic [31:0] spi, input logic [63:0] first,
-                            input int unsigned count, input int unsigned depth = 8);
+static task automatic send_numbers(input logic [31:0] spi, input logic [63:0] first,
+                                   input int unsigned count, input int unsigned depth = 8);
   for (int unsigned k = 0; k < count; k++) begin
     while (sa_driver.backlog() >= depth) @(posedge clk);
     void'(send_check(check_request(spi, 32'(first + k))));
@@ -74,7 +70,7 @@ endtask
 
 // Two allocations on one SA at every spacing from back to back to 40 cycles, which
 // puts them in every pair of update slots, the scrub slot between them included.
-task automatic test_forward_gap();
+static task automatic test_forward_gap();
   sa_handle_t handle;
   logic [TagWidth-1:0] tag;
 
@@ -93,7 +89,7 @@ task automatic test_forward_gap();
 endtask
 
 // Back-to-back allocations on one SA at full rate up to its hard number limit.
-task automatic test_alloc_full_rate();
+static task automatic test_alloc_full_rate();
   sa_handle_t handle;
   ref_sa_limits_t limits = '0;
   longint unsigned first_cycle;
@@ -125,7 +121,7 @@ endtask
 
 // Checks on four SAs with repeats and old numbers; the crypto engine reorders commits
 // within 16, fails one ICV in ten, and both result channels see backpressure.
-task automatic test_reorder();
+static task automatic test_reorder();
   sa_handle_t handles[4];
 
   start_block();
@@ -159,7 +155,7 @@ endtask
 
 // A packet on the old SPI arrives after the outbound pointer has moved, while the old
 // inbound SA hard-expires with commits outstanding.
-task automatic test_rekey();
+static task automatic test_rekey();
   sa_handle_t old_out;
   sa_handle_t old_in;
   sa_handle_t new_out;
@@ -221,7 +217,7 @@ endtask
 // Resets
 // -----------------------------------------------------------------------------
 
-task automatic setup_traffic_sas(output sa_handle_t outbound, output sa_handle_t inbound[2]);
+static task automatic setup_traffic_sas(output sa_handle_t outbound, output sa_handle_t inbound[2]);
   add_outbound(40, '0, outbound);
   add_inbound(41, 32'h4100, '0, inbound[0]);
   add_inbound(42, 32'h4101, '0, inbound[1]);
@@ -230,7 +226,7 @@ task automatic setup_traffic_sas(output sa_handle_t outbound, output sa_handle_t
 endtask
 
 // waits for the crypto engine to drain, as software does before ENGINE_SYNC
-task automatic wait_engine_drained(input string what);
+static task automatic wait_engine_drained(input string what);
   longint unsigned deadline = cycle + 20000;
   while (crypto.backlog() != 0) begin
     @(posedge clk);
@@ -241,7 +237,7 @@ endtask
 
 // Resets in mid-traffic on every channel. The crypto engine keeps its backlog, so
 // stale commits arrive after each reset and are answered STALE until ENGINE_SYNC.
-task automatic test_reset_traffic();
+static task automatic test_reset_traffic();
   sa_handle_t outbound;
   sa_handle_t inbound[2];
   longint unsigned stale_before;
@@ -289,7 +285,7 @@ endtask
 // Requests on the SA and commit channels wait through a reset and meet the block in
 // the first cycle after it ends, once after a full sweep and once after a reset in
 // the middle of the sweep.
-task automatic queue_through_reset(input sa_handle_t handle, input int unsigned cycles);
+static task automatic queue_through_reset(input sa_handle_t handle, input int unsigned cycles);
   fork
     reset_dut(cycles);
   join_none
@@ -301,7 +297,7 @@ task automatic queue_through_reset(input sa_handle_t handle, input int unsigned 
   wait (rst_n);
 endtask
 
-task automatic test_first_cycle();
+static task automatic test_first_cycle();
   sa_handle_t inbound;
   longint unsigned released;
   longint unsigned checks_before;
@@ -351,7 +347,7 @@ endtask
 
 // sapipe-ob: an outbound SA under allocation in every slot, a soft limit at 2 and
 // the SA stopped after number 4, then deletes and a reset.
-task automatic test_pipe_ob();
+static task automatic test_pipe_ob();
   sa_handle_t handle;
   ref_sa_limits_t limits = '0;
 
@@ -387,7 +383,7 @@ endtask
 
 // sapipe-ib: one inbound SA, commits back to back and out of order, ICV failures,
 // duplicates and the low bits wrapping inside the window.
-task automatic test_pipe_ib();
+static task automatic test_pipe_ib();
   sa_handle_t handle;
 
   start_block();
@@ -406,7 +402,7 @@ endtask
 
 // sapipe-life: an inbound SA with soft 2 and hard 3 packets under full allocation
 // load, so commits only get their own slots, with deletes and a reset.
-task automatic test_pipe_life();
+static task automatic test_pipe_life();
   sa_handle_t outbound;
   sa_handle_t inbound;
   ref_sa_limits_t limits = '0;
@@ -449,7 +445,7 @@ task automatic test_pipe_life();
 endtask
 
 // waits for the SA and commit channels only, while lookups keep running
-task automatic drain_sa(input string what);
+static task automatic drain_sa(input string what);
   longint unsigned deadline = cycle + 20000;
   while (sa_driver.backlog() != 0 || sa_in_flight.size() != 0 || sa_unverified.size() != 0 ||
          crypto.backlog() != 0) begin
@@ -463,7 +459,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 // Random SA commands on a pool of indices under checks, commits and allocations.
-task automatic test_random();
+static task automatic test_random();
   sa_handle_t handles[16];
   bit live[16];
   bit inbound[16];
@@ -566,7 +562,7 @@ endtask
 // Every channel always valid and every result ready: checks on eight SAs whose
 // commits come back every cycle, outbound lookups that allocate, inbound lookups,
 // and the scrubber running. Figures over a window of 20,000 cycles.
-task automatic test_throughput();
+static task automatic test_throughput();
   sa_handle_t outbound;
   sa_handle_t handles[8];
   longint unsigned window = 20000;
