@@ -10,7 +10,7 @@ static task automatic test_reset_stale_commit();
   start_block(1'b0);
   cmd_expect(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
   add_sa(args, handle, "SA_ADD index 1 inbound");
-  check(handle == '{index: 14'd1, gen: 8'd0}, "first handle is (1, 0)");
+  check(handle == sa_handle_t'{index: 14'd1, gen: 8'd0}, "first handle is (1, 0)");
 
   // the crypto engine holds the commit of the checked packet
   crypto.hold_commits = 1'b1;
