@@ -226,7 +226,6 @@ static task automatic test_keys();
   code_e code;
   cpl_t cpl;
   args_t args;
-  bit checking = 1'b1;
 
   void'($value$plusargs("keys=%d", count));
   void'($value$plusargs("steps=%d", steps));
@@ -235,11 +234,12 @@ static task automatic test_keys();
   sa_driver.valid_percent = 70;
   set_backpressure(90);
 
+  keys_checking = 1'b1;
   fork
     begin
       sa_key_t key;
       int unsigned picked;
-      while (checking) begin
+      while (keys_checking) begin
         if (keys.size() == 0 || sa_driver.backlog() >= 6) begin
           @(posedge clk);
         end else begin
@@ -288,7 +288,7 @@ static task automatic test_keys();
       end
     end
   end
-  checking = 1'b0;
+  keys_checking = 1'b0;
   drain("random keys");
 
   // Every distinct key once, with a number far above every window top. A key drawn

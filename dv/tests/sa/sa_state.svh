@@ -31,6 +31,11 @@ localparam int unsigned DualKeys = 6;
 // address words are drawn from a small pool half of the time, so keys share words
 localparam logic [31:0] KeyWords[4] = '{32'hc633_6401, 32'h2001_0db8, 32'h0000_ffff, 32'h0};
 
+// The check feeder of sa_keys stops when this clears. It sits at area scope because a
+// loop forked with join_none in Verilator 5.052 never sees a later write of the parent
+// to a local variable.
+bit keys_checking = 1'b0;
+
 // traffic tests
 bit feed_stop = 1'b0;
 logic [63:0] stream_next[int unsigned];
