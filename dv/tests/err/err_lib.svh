@@ -1,43 +1,14 @@
-// Error injection into the table RAMs and the stash, and the bus and lookup servers of the err tests
-
-localparam logic [11:0] ErrAddrStatus = 12'h008;
-localparam logic [11:0] ErrAddrCmdArg0 = 12'h040;
-localparam logic [11:0] ErrAddrCmdPush = 12'h0a0;
-localparam logic [11:0] ErrAddrEvqHead0 = 12'h0c0;
-localparam logic [11:0] ErrAddrEvqPop = 12'h0e0;
-
-localparam int unsigned ErrSweepLimit = NumSas + 1024;
-localparam int unsigned ErrCommandTimeout = ErrSweepLimit + 8192;
-localparam int unsigned ErrLookupTimeout = 4000;
-
-typedef logic [CmdArgWords-1:0][31:0] err_args_t;
+// Error injection into the table RAMs and the stash, and the bus and lookup calls of the err tests
 
 // -----------------------------------------------------------------------------
 // Code words
 // -----------------------------------------------------------------------------
 
-localparam int unsigned EntryParity = sme_ecc_pkg::secded_parity_width(EntryWidth);
-localparam int unsigned SlotWidth = EntryWidth + EntryParity;
-localparam int unsigned BankWordWidth = BucketSlots * SlotWidth;
-localparam int unsigned ActionDataWidth = $bits(action_row_t);
-localparam int unsigned ActionWidth = ActionDataWidth + sme_ecc_pkg::secded_parity_width(
-    ActionDataWidth
-);
-
-typedef enum int {
-  WordClean,
-  WordSingle,
-  WordDouble
-} word_state_e;
-
-// Check columns per data width, built once, because building them is slow.
-sme_ecc_pkg::secded_columns_t code_columns[int unsigned];
-
 // Decodes a code word as the block should: returns the data with a single error
 // corrected, and the state of the word.
-function automatic logic [1023:0] decode_word(input logic [1023:0] word,
-                                              input int unsigned data_width,
-                                              output word_state_e state);
+static function automatic logic [1023:0] decode_word(input logic [1023:0] word,
+                                                     input int unsigned data_width,
+                                                     output word_state_e state);
   int unsigned parity_width = sme_ecc_pkg::secded_parity_width(data_width);
   logic [sme_ecc_pkg::SecdedMaxParityWidth-1:0] syndrome = '0;
   logic [1023:0] data = '0;
@@ -63,23 +34,23 @@ function automatic logic [1023:0] decode_word(input logic [1023:0] word,
   return data;
 endfunction
 
-function automatic word_state_e word_state(input logic [1023:0] word,
-                                           input int unsigned data_width);
+static function automatic word_state_e word_state(input logic [1023:0] word,
+                                                  input int unsigned data_width);
   word_state_e state;
   void'(decode_word(word, data_width, state));
   return state;
 endfunction
 
 // the entry of a slot word, corrected
-function automatic entry_t slot_entry(input logic [SlotWidth-1:0] word, output word_state_e state);
+static function automatic entry_t slot_entry(input logic [SlotWidth-1:0] word, output word_state_e state);
   logic [1023:0] data = decode_word(1024'(word), EntryWidth, state);
   return entry_t'(data[EntryWidth-1:0]);
 endfunction
 
 // two distinct bits from low to low + span - 1
-function automatic void pick_bits(input int unsigned width, input int unsigned low,
-                                  input int unsigned span, output int unsigned first,
-                                  output int unsigned second);
+static function automatic void pick_bits(input int unsigned width, input int unsigned low,
+                                         input int unsigned span, output int unsigned first,
+                                         output int unsigned second);
   first  = low + random_below(span);
   second = low + random_below(span - 1);
   if (second >= first) second++;
@@ -92,8 +63,8 @@ endfunction
 
 `define ERR_BANK(B) dut.u_tss.g_bank[B].u_bank.u_ram.g_array.mem_q
 
-function automatic logic [BankWordWidth-1:0] bank_word(input int unsigned bank,
-                                                       input int unsigned row);
+static function automatic logic [BankWordWidth-1:0] bank_word(input int unsigned bank,
+                                                              input int unsigned row);
   case (bank)
     0: return `ERR_BANK(0)[row];
     1: return `ERR_BANK(1)[row];
@@ -114,8 +85,8 @@ function automatic logic [BankWordWidth-1:0] bank_word(input int unsigned bank,
   endcase
 endfunction
 
-function automatic void bank_store(input int unsigned bank, input int unsigned row,
-                                   input logic [BankWordWidth-1:0] word);
+static function automatic void bank_store(input int unsigned bank, input int unsigned row,
+                                          input logic [BankWordWidth-1:0] word);
   case (bank)
     0: `ERR_BANK(0)[row] = word;
     1: `ERR_BANK(1)[row] = word;
@@ -138,29 +109,29 @@ endfunction
 
 `undef ERR_BANK
 
-function automatic logic [SlotWidth-1:0] slot_word(input int unsigned bank, input int unsigned row,
-                                                   input int unsigned slot);
+static function automatic logic [SlotWidth-1:0] slot_word(input int unsigned bank, input int unsigned row,
+                                                          input int unsigned slot);
   logic [BankWordWidth-1:0] word = bank_word(bank, row);
   return word[slot*SlotWidth+:SlotWidth];
 endfunction
 
 // The stash is read and written whole, because a part-select of a hierarchical
 // reference to so wide a vector came back wrong in the simulator.
-function automatic logic [SlotWidth-1:0] stash_word(input int unsigned slot);
+static function automatic logic [SlotWidth-1:0] stash_word(input int unsigned slot);
   logic [StashSlots*SlotWidth-1:0] stash = dut.u_tss.u_stash.stash_q;
   return stash[slot*SlotWidth+:SlotWidth];
 endfunction
 
-function automatic logic [ActionWidth-1:0] action_word(input int unsigned id);
+static function automatic logic [ActionWidth-1:0] action_word(input int unsigned id);
   return dut.u_act.u_action_ram.g_array.mem_q[id];
 endfunction
 
 // The flips are made at the falling edge, where no RAM write is due, so a write of the
 // same row in that cycle cannot undo them. A single flip uses the first bit only. The
 // tasks return just after a rising edge, where the host expects its calls.
-task automatic inject_bank(input int unsigned bank, input int unsigned row, input int unsigned slot,
-                           input bit double, input int unsigned low = 0,
-                           input int unsigned span = SlotWidth);
+static task automatic inject_bank(input int unsigned bank, input int unsigned row, input int unsigned slot,
+                                  input bit double, input int unsigned low = 0,
+                                  input int unsigned span = SlotWidth);
   int unsigned first;
   int unsigned second;
   logic [BankWordWidth-1:0] word;
@@ -173,7 +144,7 @@ task automatic inject_bank(input int unsigned bank, input int unsigned row, inpu
   @(posedge clk);
 endtask
 
-task automatic inject_stash(input int unsigned slot, input bit double);
+static task automatic inject_stash(input int unsigned slot, input bit double);
   int unsigned first;
   int unsigned second;
   logic [StashSlots*SlotWidth-1:0] stash;
@@ -186,7 +157,7 @@ task automatic inject_stash(input int unsigned slot, input bit double);
   @(posedge clk);
 endtask
 
-task automatic inject_action(input int unsigned id, input bit double);
+static task automatic inject_action(input int unsigned id, input bit double);
   int unsigned first;
   int unsigned second;
   logic [ActionWidth-1:0] word;
@@ -203,20 +174,12 @@ endtask
 // Where the entries are
 // -----------------------------------------------------------------------------
 
-typedef struct packed {
-  logic                       stash;
-  logic [BankWidth-1:0]       bank;
-  logic [BankRowWidth-1:0]    row;
-  logic [StashSlotWidth-1:0]  slot;
-  entry_t                     entry;
-} err_place_t;
-
-function automatic bit slot_used(input entry_t entry);
+static function automatic bit slot_used(input entry_t entry);
   return entry.valid != 0;
 endfunction
 
 // every readable entry of a policy, in the banks and the stash
-function automatic void find_entries(input int unsigned id, output err_place_t places[$]);
+static function automatic void find_entries(input int unsigned id, output err_place_t places[$]);
   word_state_e state;
   err_place_t place;
   places.delete();
@@ -241,7 +204,7 @@ function automatic void find_entries(input int unsigned id, output err_place_t p
 endfunction
 
 // what the model needs to know about a word made uncorrectable
-function automatic ref_poison_t poison_content(input entry_t entry);
+static function automatic ref_poison_t poison_content(input entry_t entry);
   ref_poison_t content = '0;
   ref_policy_t policy;
   if (!slot_used(entry)) return content;
@@ -254,8 +217,8 @@ endfunction
 
 // Counts the words of the banks and the stash by state. Every readable entry must be
 // one of its policy's own, so a corrupted word re-encoded by maintenance shows here.
-function automatic void scan_tables(output int unsigned singles, output int unsigned doubles,
-                                    output err_place_t bad[$], input string what);
+static function automatic void scan_tables(output int unsigned singles, output int unsigned doubles,
+                                           output err_place_t bad[$], input string what);
   logic [SlotWidth-1:0] word;
   word_state_e state;
   entry_t entry;
@@ -310,62 +273,14 @@ endfunction
 // Bus server
 // -----------------------------------------------------------------------------
 
-// Every register access and command goes through one process, so that the host's
-// tasks have one call site in the testbench image.
-typedef enum int {
-  ErrBusRead,
-  ErrBusWrite,
-  ErrBusRun
-} err_bus_op_e;
-
-typedef struct {
-  err_bus_op_e op;
-  int unsigned ticket;
-  logic [11:0] addr;
-  logic [31:0] data;
-  logic [7:0]  opcode;
-  err_args_t   args;
-  bit          check_code;
-  code_e       code;
-  string       what;
-} err_bus_t;
-
-err_bus_t err_bus_requests[$];
-int unsigned err_bus_tickets = 0;
-int unsigned err_bus_served = 0;
-logic [31:0] err_read_data[int unsigned];
-cpl_t err_completions[int unsigned];
-logic [CmdArgWords-1:0][31:0] err_staged = '0;
-logic [15:0] err_next_tag = 16'h2000;
-bit err_allow_table_full = 1'b0;
-
-// The SA side of the model does not know injected errors, so the SA tests leave the
-// model off and state every outcome themselves, from the specification.
-bit err_model_off = 1'b0;
-
-// ECC_UNCORRECTABLE events by table, and any other event
-int unsigned ecc_events[int unsigned];
-int unsigned other_events = 0;
-
-typedef struct packed {
-  logic [31:0] table_id;
-  logic [31:0] address;
-} err_event_t;
-
-err_event_t ecc_event_words[$];
-
-// Commands whose completion the model cannot judge, such as an SA command on a row
-// that the test made uncorrectable. The test states their code itself.
-bit err_skip_model = 1'b0;
-
-task automatic err_bus_call(input err_bus_t request, output int unsigned ticket);
+static task automatic err_bus_call(input err_bus_t request, output int unsigned ticket);
   ticket = ++err_bus_tickets;
   request.ticket = ticket;
   err_bus_requests.push_back(request);
   wait (err_bus_served >= ticket);
 endtask
 
-task automatic err_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic err_read(input logic [11:0] addr, output logic [31:0] data);
   err_bus_t request;
   int unsigned ticket;
   request.op = ErrBusRead;
@@ -376,8 +291,8 @@ task automatic err_read(input logic [11:0] addr, output logic [31:0] data);
 endtask
 
 // runs one command; the model checks the completion and the test may state the code
-task automatic err_command(input logic [7:0] opcode, input err_args_t args, input bit check_code,
-                           input code_e code, input string what, output cpl_t cpl);
+static task automatic err_command(input logic [7:0] opcode, input err_args_t args, input bit check_code,
+                                  input code_e code, input string what, output cpl_t cpl);
   err_bus_t request;
   int unsigned ticket;
   request.op = ErrBusRun;
@@ -391,26 +306,26 @@ task automatic err_command(input logic [7:0] opcode, input err_args_t args, inpu
   err_completions.delete(ticket);
 endtask
 
-task automatic expect_command(input logic [7:0] opcode, input err_args_t args, input code_e code,
-                              input string what);
+static task automatic expect_command(input logic [7:0] opcode, input err_args_t args, input code_e code,
+                                     input string what);
   cpl_t cpl;
   err_command(opcode, args, 1'b1, code, what, cpl);
 endtask
 
-task automatic bus_read(input logic [11:0] addr, output logic [31:0] data);
+static task automatic bus_read(input logic [11:0] addr, output logic [31:0] data);
   logic [1:0] resp;
   host.read(addr, data, resp);
   if (resp !== RespOkay) note_error($sformatf("read of 0x%03x answered %b", addr, resp));
 endtask
 
-task automatic bus_write(input logic [11:0] addr, input logic [31:0] data);
+static task automatic bus_write(input logic [11:0] addr, input logic [31:0] data);
   logic [1:0] resp;
   host.write(addr, data, 4'hf, resp);
   if (resp !== RespOkay) note_error($sformatf("write of 0x%03x answered %b", addr, resp));
 endtask
 
 // Lookups accepted after the COMMIT completion was read must have used the new list.
-function automatic void err_tighten_versions(input longint unsigned seen_cycle);
+static function automatic void err_tighten_versions(input longint unsigned seen_cycle);
   for (int unsigned channel = 0; channel < 2; channel++) begin
     for (int unsigned k = 0; k < in_flight[channel].size(); k++) begin
       if (in_flight[channel][k].accept_cycle > seen_cycle) in_flight[channel][k].oldest = ref_version;
@@ -421,7 +336,7 @@ function automatic void err_tighten_versions(input longint unsigned seen_cycle);
   end
 endfunction
 
-task automatic serve_command(input err_bus_t request, output cpl_t cpl);
+static task automatic serve_command(input err_bus_t request, output cpl_t cpl);
   logic [5:0][31:0] entry;
   longint unsigned deadline;
   longint unsigned seen_cycle;
@@ -493,51 +408,11 @@ task automatic serve_command(input err_bus_t request, output cpl_t cpl);
   end
 endtask
 
-initial begin : err_bus_server
-  err_bus_t request;
-  logic [31:0] data;
-  cpl_t cpl;
-  forever begin
-    wait (err_bus_requests.size() != 0);
-    request = err_bus_requests.pop_front();
-    case (request.op)
-      ErrBusRead: begin
-        bus_read(request.addr, data);
-        err_read_data[request.ticket] = data;
-      end
-      ErrBusWrite: bus_write(request.addr, request.data);
-      default: begin
-        serve_command(request, cpl);
-        err_completions[request.ticket] = cpl;
-      end
-    endcase
-    err_bus_served = request.ticket;
-  end
-end
-
 // -----------------------------------------------------------------------------
 // Reset
 // -----------------------------------------------------------------------------
 
-int unsigned err_resets_requested = 0;
-int unsigned err_resets_done = 0;
-
-initial begin : err_reset_server
-  forever begin
-    wait (err_resets_done != err_resets_requested);
-    @(posedge clk);
-    #0.4 rst_n = 1'b0;
-    scoreboard_reset();
-    ref_model::ref_reset();
-    err_staged = '0;
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    err_resets_done = err_resets_requested;
-  end
-end
-
-task automatic err_start();
+static task automatic err_start();
   logic [31:0] status;
   longint unsigned deadline;
   longint unsigned started;
@@ -555,7 +430,7 @@ endtask
 
 // A COMMIT retires the old list after its completion, so the tables are only
 // settled once BUSY has cleared.
-task automatic wait_idle();
+static task automatic wait_idle();
   logic [31:0] status;
   longint unsigned deadline = cycle + ErrCommandTimeout;
   do begin
@@ -568,26 +443,14 @@ endtask
 // Lookups
 // -----------------------------------------------------------------------------
 
-typedef struct {
-  int unsigned channel;
-  int unsigned ticket;
-  sel_req_t    req;
-} err_lookup_t;
-
-err_lookup_t err_lookup_requests[$];
-int unsigned err_lookup_tickets = 0;
-int unsigned err_lookup_served = 0;
-sel_res_t err_lookup_results[int unsigned];
-logic [TagWidth-1:0] err_next_lookup_tag[2] = '{16'h0000, 16'h8000};
-
-task automatic send_request(input int unsigned channel, input sel_req_t req);
+static task automatic send_request(input int unsigned channel, input sel_req_t req);
   req.tag = err_next_lookup_tag[channel]++;
   if (channel == ChannelOut) ob_driver.send(req);
   else ib_driver.send(req);
 endtask
 
 // one lookup, checked by the scoreboard against the model
-task automatic err_lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
+static task automatic err_lookup(input int unsigned channel, input sel_req_t req, output sel_res_t res);
   err_lookup_t request;
   request.channel = channel;
   request.req = req;
@@ -598,30 +461,9 @@ task automatic err_lookup(input int unsigned channel, input sel_req_t req, outpu
   err_lookup_results.delete(request.ticket);
 endtask
 
-initial begin : err_lookup_server
-  err_lookup_t request;
-  logic [TagWidth-1:0] tag;
-  longint unsigned deadline;
-  forever begin
-    wait (err_lookup_requests.size() != 0);
-    request = err_lookup_requests.pop_front();
-    tag = err_next_lookup_tag[request.channel];
-    watched[request.channel][tag] = 1'b1;
-    send_request(request.channel, request.req);
-    deadline = cycle + ErrLookupTimeout;
-    while (!verified[request.channel].exists(tag)) begin
-      @(posedge clk);
-      if (cycle > deadline) fail_now($sformatf("lookup tag 0x%04x: no checked result", tag));
-    end
-    err_lookup_results[request.ticket] = verified[request.channel][tag];
-    verified[request.channel].delete(tag);
-    err_lookup_served = request.ticket;
-  end
-end
-
 // a lookup whose outcome the test also states: ECC, or not ECC
-task automatic expect_ecc(input int unsigned channel, input sel_req_t req, input bit ecc,
-                          input string what);
+static task automatic expect_ecc(input int unsigned channel, input sel_req_t req, input bit ecc,
+                                 input string what);
   sel_res_t res;
   err_lookup(channel, req, res);
   if (ecc) begin
@@ -633,7 +475,7 @@ task automatic expect_ecc(input int unsigned channel, input sel_req_t req, input
 endtask
 
 // waits until every lookup sent has a checked result
-task automatic err_drain(input string what);
+static task automatic err_drain(input string what);
   longint unsigned deadline = cycle + 40000;
   while (ob_driver.backlog() != 0 || ib_driver.backlog() != 0 || in_flight[0].size() != 0 ||
          in_flight[1].size() != 0 || unverified[0].size() != 0 || unverified[1].size() != 0) begin
@@ -648,22 +490,21 @@ endtask
 
 // IPv4 addresses sit in the top 32 bits of the field. Policy bounds are zero-filled
 // below them when low and one-filled when high, so the cover is the same in every build.
-localparam int unsigned Ipv4Pad = AddrWidth - 32;
 
-function automatic logic [AddrWidth-1:0] v4_low(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] v4_low(input logic [31:0] address);
   return AddrWidth'(address) << Ipv4Pad;
 endfunction
 
-function automatic logic [AddrWidth-1:0] v4_high(input logic [31:0] address);
+static function automatic logic [AddrWidth-1:0] v4_high(input logic [31:0] address);
   return v4_low(address) | ~(AddrWidth'('1) << Ipv4Pad);
 endfunction
 
-function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
+static function automatic logic [31:0] v4_of(input logic [AddrWidth-1:0] address);
   return 32'(address >> Ipv4Pad);
 endfunction
 
 // Random bits below an IPv4 address of a request, none in gw4. Lookups must ignore them.
-function automatic logic [AddrWidth-1:0] v4_noise();
+static function automatic logic [AddrWidth-1:0] v4_noise();
   logic [AddrWidth-1:0] noise = '0;
   for (int unsigned word = 0; word < Ipv4Pad / 32; word++) noise[32*word+:32] = random_word();
   return noise;
@@ -673,15 +514,15 @@ endfunction
 // Stimulus
 // -----------------------------------------------------------------------------
 
-function automatic bit err_chance(input int unsigned percent);
+static function automatic bit err_chance(input int unsigned percent);
   return random_below(100) < percent;
 endfunction
 
 // A one-entry policy: one source and destination host, one protocol, one port each.
-function automatic ref_policy_t host_policy(input int unsigned id, input dir_e dir,
-                                            input logic [31:0] src, input logic [31:0] dst,
-                                            input logic [15:0] src_port, input logic [15:0] dst_port,
-                                            input int unsigned prio, input action_e action);
+static function automatic ref_policy_t host_policy(input int unsigned id, input dir_e dir,
+                                                   input logic [31:0] src, input logic [31:0] dst,
+                                                   input logic [15:0] src_port, input logic [15:0] dst_port,
+                                                   input int unsigned prio, input action_e action);
   ref_policy_t policy = '0;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -703,7 +544,7 @@ function automatic ref_policy_t host_policy(input int unsigned id, input dir_e d
 endfunction
 
 // a policy of a few entries with ranges, drawn for the id
-function automatic ref_policy_t small_policy(input int unsigned id);
+static function automatic ref_policy_t small_policy(input int unsigned id);
   ref_policy_t policy = '0;
   logic [31:0] base;
   logic [31:0] low;
@@ -734,25 +575,25 @@ function automatic ref_policy_t small_policy(input int unsigned id);
   return policy;
 endfunction
 
-function automatic err_args_t policy_args(input ref_policy_t policy);
+static function automatic err_args_t policy_args(input ref_policy_t policy);
   return ref_model::ref_encode_add(policy);
 endfunction
 
-function automatic err_args_t err_id_args(input int unsigned id);
+static function automatic err_args_t err_id_args(input int unsigned id);
   err_args_t args = '0;
   args[0] = 32'(id);
   return args;
 endfunction
 
-function automatic err_args_t err_modify_args(input int unsigned id, input int unsigned prio);
+static function automatic err_args_t err_modify_args(input int unsigned id, input int unsigned prio);
   err_args_t args = '0;
   args[0] = {1'b0, 1'b1, 2'b00, 16'h0, 12'(id)};
   args[1] = 32'(prio);
   return args;
 endfunction
 
-function automatic err_args_t clear_args(input bit stash, input int unsigned bank,
-                                         input int unsigned row, input int unsigned slot);
+static function automatic err_args_t clear_args(input bit stash, input int unsigned bank,
+                                                input int unsigned row, input int unsigned slot);
   err_args_t args = '0;
   args[0] = 32'(stash);
   args[1] = 32'(bank);
@@ -762,7 +603,7 @@ function automatic err_args_t clear_args(input bit stash, input int unsigned ban
 endfunction
 
 // a request inside a policy, often on a bound
-function automatic sel_req_t request_in(input ref_policy_t policy);
+static function automatic sel_req_t request_in(input ref_policy_t policy);
   sel_req_t req = '0;
   selector_t sel = policy.selector;
   req.vrf = sel.vrf;
@@ -781,7 +622,7 @@ function automatic sel_req_t request_in(input ref_policy_t policy);
 endfunction
 
 // a request that matches an entry of a policy exactly
-function automatic sel_req_t request_for_entry(input ref_policy_t policy, input entry_t entry);
+static function automatic sel_req_t request_for_entry(input ref_policy_t policy, input entry_t entry);
   sel_req_t req = request_in(policy);
   key_t key = entry.key;
   req.src_addr = key.src_addr | (AddrWidth'(random_word()) & ~addr_mask(entry.lens.src_len));
@@ -793,8 +634,8 @@ endfunction
 
 // A request of no policy whose key lands in a given row of a bank, found by trying
 // random keys, so that it reads that bucket and nothing else ties it to the error.
-function automatic sel_req_t request_in_row(input int unsigned bank, input int unsigned row,
-                                            input dir_e dir, output bit found);
+static function automatic sel_req_t request_in_row(input int unsigned bank, input int unsigned row,
+                                                   input dir_e dir, output bit found);
   sel_req_t req = '0;
   found = 1'b0;
   for (int unsigned attempt = 0; attempt < 8 * BankRows; attempt++) begin
@@ -814,7 +655,7 @@ function automatic sel_req_t request_in_row(input int unsigned bank, input int u
   return req;
 endfunction
 
-function automatic sel_req_t random_lookup(input int unsigned channel);
+static function automatic sel_req_t random_lookup(input int unsigned channel);
   sel_req_t req;
   if (ref_live_ids.size() == 0 || err_chance(15)) begin
     req = '0;
@@ -832,7 +673,7 @@ function automatic sel_req_t random_lookup(input int unsigned channel);
   return req;
 endfunction
 
-task automatic random_lookups(input int unsigned count);
+static task automatic random_lookups(input int unsigned count);
   for (int unsigned index = 0; index < count; index++) begin
     int unsigned channel = random_below(2);
     while ((channel == ChannelOut ? ob_driver.backlog() : ib_driver.backlog()) >= 4) @(posedge clk);
@@ -841,7 +682,7 @@ task automatic random_lookups(input int unsigned count);
 endtask
 
 // adds policies with ids from first, all checked by the model, and commits them
-task automatic add_policies(input int unsigned first, input int unsigned count);
+static task automatic add_policies(input int unsigned first, input int unsigned count);
   for (int unsigned id = first; id < first + count; id++) begin
     expect_command(OP_POLICY_ADD, policy_args(small_policy(id)), CODE_OK, "setup add");
   end
@@ -851,8 +692,8 @@ endtask
 // The model's bucket hash against the examples of the specification, with the tuples
 // and seeds after reset. Only gw4 and gw46 have examples, so the quarter-size builds
 // check nothing here.
-function automatic void check_hash_rows(input sel_req_t req, input logic [NumBanks-1:0][7:0] rows,
-                                        input string what);
+static function automatic void check_hash_rows(input sel_req_t req, input logic [NumBanks-1:0][7:0] rows,
+                                               input string what);
   int unsigned row;
   for (int unsigned bank = 0; bank < NumBanks; bank++) begin
     row = ref_model::ref_bucket_row(bank, ref_model::ref_request_key(DIR_OUT, req));
@@ -862,7 +703,7 @@ function automatic void check_hash_rows(input sel_req_t req, input logic [NumBan
   end
 endfunction
 
-function automatic void check_model_hash();
+static function automatic void check_model_hash();
   localparam logic [NumBanks-1:0][7:0] RowsGw4 = {
     8'hcb, 8'hea, 8'h45, 8'h52, 8'hf8, 8'h33, 8'h64, 8'h1f,
     8'h96, 8'h4b, 8'h8b, 8'hd1, 8'h5a, 8'h82, 8'h51, 8'h33
@@ -894,12 +735,12 @@ function automatic void check_model_hash();
   end
 endfunction
 
-function automatic string place_text(input err_place_t place);
+static function automatic string place_text(input err_place_t place);
   return place.stash ? $sformatf("stash slot %0d", place.slot) :
       $sformatf("bank %0d row %0d slot %0d", place.bank, place.row, place.slot);
 endfunction
 
-function automatic void report_events();
+static function automatic void report_events();
   foreach (ecc_events[table_id]) begin
     $display("ECC_UNCORRECTABLE events for table %0d: %0d", table_id, ecc_events[table_id]);
   end

@@ -1,19 +1,6 @@
 // Errors under full lookup load while commands and commits run
 
-bit load_feed_stop = 1'b0;
-bit load_feed_pause = 1'b0;
-bit load_churn_stop = 1'b0;
-bit load_churn_pause = 1'b0;
-bit load_churn_idle = 1'b0;
-longint unsigned load_ecc_results = 0;
-int unsigned load_ids = 48;
-
-always @(negedge clk) begin
-  if (rst_n && ob_res_valid === 1'b1 && ob_res_ready && ob_res.reason == REASON_ECC) load_ecc_results++;
-  if (rst_n && ib_res_valid === 1'b1 && ib_res_ready && ib_res.reason == REASON_ECC) load_ecc_results++;
-end
-
-task automatic load_feed(input int unsigned channel);
+static task automatic load_feed(input int unsigned channel);
   while (!load_feed_stop) begin
     if (!load_feed_pause && (channel == ChannelOut ? ob_driver.backlog() : ib_driver.backlog()) < 4) begin
       send_request(channel, random_lookup(channel));
@@ -26,7 +13,7 @@ endtask
 // Staging commands and commits back to back. A batch that failed on an
 // uncorrectable word is aborted instead of committed. An id added in the batch is not
 // deleted in it, because the specification leaves the generation of such an id open.
-task automatic load_churn();
+static task automatic load_churn();
   cpl_t cpl;
   int unsigned id;
   bit added[int unsigned];
@@ -57,7 +44,7 @@ endtask
 
 // Stops the commands and lets every lookup finish, so that the error lands between
 // operations and the model knows which ones saw it.
-task automatic load_quiet();
+static task automatic load_quiet();
   load_churn_pause = 1'b1;
   wait (load_churn_idle);
   load_feed_pause = 1'b1;
@@ -65,7 +52,7 @@ task automatic load_quiet();
   wait_idle();
 endtask
 
-task automatic load_resume();
+static task automatic load_resume();
   load_feed_pause  = 1'b0;
   load_churn_pause = 1'b0;
   load_churn_idle  = 1'b0;
@@ -74,7 +61,7 @@ endtask
 // A single flip in a random clean word of the banks, the stash or the action rows. A
 // word that already holds an error is skipped, because a second flip would make it
 // uncorrectable.
-task automatic load_single_flip();
+static task automatic load_single_flip();
   int unsigned bank;
   int unsigned row;
   int unsigned slot;
@@ -107,7 +94,7 @@ task automatic load_single_flip();
   end
 endtask
 
-task automatic test_load();
+static task automatic test_load();
   err_place_t places[$];
   err_place_t bad[$];
   longint unsigned checked_before;

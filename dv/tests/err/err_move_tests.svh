@@ -1,27 +1,6 @@
 // A double-bit error in an entry that a cuckoo path is moving
 
-// writes to banks 0 and 1 seen at the RAM ports, by cycle
-typedef struct packed {
-  longint unsigned cycle;
-  logic            bank;
-  logic [BankRowWidth-1:0] row;
-} bank_write_t;
-
-bank_write_t bank_writes[$];
-bit watch_writes = 1'b0;
-
-always @(posedge clk) begin
-  if (watch_writes) begin
-    if (dut.u_tss.g_bank[0].u_bank.u_ram.req_i && dut.u_tss.g_bank[0].u_bank.u_ram.we_i) begin
-      bank_writes.push_back('{cycle: cycle, bank: 1'b0, row: dut.u_tss.g_bank[0].u_bank.u_ram.addr_i});
-    end
-    if (dut.u_tss.g_bank[1].u_bank.u_ram.req_i && dut.u_tss.g_bank[1].u_bank.u_ram.we_i) begin
-      bank_writes.push_back('{cycle: cycle, bank: 1'b1, row: dut.u_tss.g_bank[1].u_bank.u_ram.addr_i});
-    end
-  end
-end
-
-function automatic int unsigned used_slots(input int unsigned bank, input int unsigned row);
+static function automatic int unsigned used_slots(input int unsigned bank, input int unsigned row);
   word_state_e state;
   int unsigned used = 0;
   for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
@@ -30,7 +9,7 @@ function automatic int unsigned used_slots(input int unsigned bank, input int un
   return used;
 endfunction
 
-function automatic key_t host_key(input ref_policy_t policy);
+static function automatic key_t host_key(input ref_policy_t policy);
   prefix_entry_t entries[$];
   ref_model::ref_expand(policy.selector, entries);
   return entries[0].key;
@@ -39,8 +18,8 @@ endfunction
 // A policy of one /16 source prefix on a VRF, with everything else any. Under the
 // tuples of this test its one entry fits tuple 0 only, so a full pair of buckets
 // there leaves the add no way out but a move.
-function automatic ref_policy_t prefix_policy(input int unsigned id, input int unsigned vrf,
-                                              input logic [15:0] prefix);
+static function automatic ref_policy_t prefix_policy(input int unsigned id, input int unsigned vrf,
+                                                     input logic [15:0] prefix);
   ref_policy_t policy = '0;
   policy.present = 1'b1;
   policy.id = PolicyIdWidth'(id);
@@ -58,8 +37,8 @@ function automatic ref_policy_t prefix_policy(input int unsigned id, input int u
   return policy;
 endfunction
 
-function automatic ref_policy_t prefix_in_row(input int unsigned id, input int unsigned bank,
-                                              input int unsigned row);
+static function automatic ref_policy_t prefix_in_row(input int unsigned id, input int unsigned bank,
+                                                     input int unsigned row);
   ref_policy_t policy;
   for (int unsigned attempt = 0; attempt < 64 * BankRows; attempt++) begin
     policy = prefix_policy(id, 4 + random_below(64), 16'(random_word()));
@@ -69,7 +48,7 @@ function automatic ref_policy_t prefix_in_row(input int unsigned id, input int u
   return policy;
 endfunction
 
-function automatic err_args_t move_tuple_args(input int unsigned tuple, input lens_t lens);
+static function automatic err_args_t move_tuple_args(input int unsigned tuple, input lens_t lens);
   err_args_t args = '0;
   logic [SeedWidth-1:0] seed0 = ref_model::ref_reset_seed(2 * tuple);
   logic [SeedWidth-1:0] seed1 = ref_model::ref_reset_seed(2 * tuple + 1);
@@ -85,7 +64,7 @@ endfunction
 
 // Fills the two tuple 0 buckets of a new entry's key, so that its add has to move one
 // of the entries there. The same seed gives the same tables every time.
-task automatic setup_move(output ref_policy_t newcomer, output ref_policy_t fillers[$]);
+static task automatic setup_move(output ref_policy_t newcomer, output ref_policy_t fillers[$]);
   key_t key;
   int unsigned rows[2];
   int unsigned id = 0;
@@ -135,7 +114,7 @@ task automatic setup_move(output ref_policy_t newcomer, output ref_policy_t fill
 endtask
 
 // where each filler entry is now
-function automatic void filler_places(input ref_policy_t fillers[$], output err_place_t places[$]);
+static function automatic void filler_places(input ref_policy_t fillers[$], output err_place_t places[$]);
   err_place_t found[$];
   places.delete();
   foreach (fillers[k]) begin
@@ -144,13 +123,13 @@ function automatic void filler_places(input ref_policy_t fillers[$], output err_
   end
 endfunction
 
-function automatic bit same_place(input err_place_t a, input err_place_t b);
+static function automatic bit same_place(input err_place_t a, input err_place_t b);
   return a.stash == b.stash && a.bank == b.bank && a.row == b.row && a.slot == b.slot;
 endfunction
 
 // lookups of every filler, the newcomer and other keys of the rows involved
-task automatic move_lookups(input ref_policy_t newcomer, input ref_policy_t fillers[$],
-                            input err_place_t rows[$]);
+static task automatic move_lookups(input ref_policy_t newcomer, input ref_policy_t fillers[$],
+                                   input err_place_t rows[$]);
   sel_res_t res;
   sel_req_t req;
   bit found;
@@ -165,7 +144,7 @@ task automatic move_lookups(input ref_policy_t newcomer, input ref_policy_t fill
   err_drain("move lookups");
 endtask
 
-task automatic test_move();
+static task automatic test_move();
   ref_policy_t newcomer;
   ref_policy_t fillers[$];
   err_place_t start_places[$];

@@ -1,21 +1,7 @@
 // SA hash and SA state errors: check verdicts, commit responses and allocations
 
-localparam int unsigned SadSlotData = $bits(sa_key_t) + SaRowWidth + 1;
-localparam int unsigned SadSlotWidth = SadSlotData + sme_ecc_pkg::secded_parity_width(SadSlotData);
-localparam int unsigned SadWordWidth = SadSlots * SadSlotWidth;
-localparam int unsigned SadHashWidth = (($bits(sa_key_t) + 3) / 4) * 4;
-localparam logic [63:0] SadSeeds[SadWays] = '{64'h6a09e667f3bcc908, 64'hbb67ae8584caa73b};
-
-// A row of the SA state and check replica tables holds several code words. The lowest
-// one starts at bit 0, with 230 data bits in the state row and 95 in the replica row,
-// as decoding rows that the block wrote shows. The flips go into its data bits.
-localparam int unsigned MasterWidth = 513;
-localparam int unsigned MasterLowData = 230;
-localparam int unsigned ReplicaWidth = 377;
-localparam int unsigned ReplicaLowData = 95;
-
 // The SA hash of the specification, on the packed key zero-extended to a multiple of 4.
-function automatic int unsigned sad_row(input int unsigned way, input sa_key_t key);
+static function automatic int unsigned sad_row(input int unsigned way, input sa_key_t key);
   logic [SadHashWidth-1:0] state = SadHashWidth'(key);
   logic [SadHashWidth-1:0] round_key;
   logic [SadRowWidth-1:0] row = '0;
@@ -39,18 +25,18 @@ function automatic int unsigned sad_row(input int unsigned way, input sa_key_t k
 endfunction
 
 // The buckets of the example key (VRF 5, 10.0.0.1, SPI 0x1000) in each build
-function automatic int unsigned sad_example_row(input int unsigned way);
+static function automatic int unsigned sad_example_row(input int unsigned way);
   if (AddrWidth == 32) return SadRows == 2048 ? (way == 0 ? 'h711 : 'h0d7) : (way == 0 ? 'h1a3 : 'h123);
   return SadRows == 2048 ? (way == 0 ? 'h52b : 'h320) : (way == 0 ? 'h1fd : 'h09d);
 endfunction
 
 // Backdoor of the SA hash: both copies of a way hold every row.
-function automatic logic [SadWordWidth-1:0] sad_word(input int unsigned way, input int unsigned row);
+static function automatic logic [SadWordWidth-1:0] sad_word(input int unsigned way, input int unsigned row);
   return way == 0 ? dut.u_sad.g_way[0].u_ram.u_copy0.g_array.mem_q[row] :
       dut.u_sad.g_way[1].u_ram.u_copy0.g_array.mem_q[row];
 endfunction
 
-task automatic inject_sad(input int unsigned way, input int unsigned row, input int unsigned slot);
+static task automatic inject_sad(input int unsigned way, input int unsigned row, input int unsigned slot);
   logic [SadWordWidth-1:0] word;
   int unsigned first;
   int unsigned second;
@@ -69,7 +55,7 @@ task automatic inject_sad(input int unsigned way, input int unsigned row, input 
   @(posedge clk);
 endtask
 
-task automatic inject_master(input int unsigned index);
+static task automatic inject_master(input int unsigned index);
   logic [MasterWidth-1:0] word = dut.u_seq.u_update.u_master.g_array.mem_q[index];
   int unsigned first;
   int unsigned second;
@@ -84,7 +70,7 @@ task automatic inject_master(input int unsigned index);
   @(posedge clk);
 endtask
 
-task automatic inject_replica(input int unsigned index);
+static task automatic inject_replica(input int unsigned index);
   logic [ReplicaWidth-1:0] word = dut.u_seq.u_check.u_replica.g_array.mem_q[index];
   int unsigned first;
   int unsigned second;
@@ -103,16 +89,8 @@ endtask
 // Stimulus and checks without the model
 // -----------------------------------------------------------------------------
 
-sel_res_t sa_test_results[logic [TagWidth-1:0]];
-logic [TagWidth-1:0] err_next_check_tag = 16'h0100;
-logic [TagWidth-1:0] err_next_commit_tag = 16'hd000;
-
-always @(negedge clk) begin
-  if (err_model_off && rst_n && ob_res_valid === 1'b1 && ob_res_ready) sa_test_results[ob_res.tag] = ob_res;
-end
-
-function automatic sa_key_t key_of(input int unsigned vrf, input logic [31:0] dst,
-                                   input logic [31:0] spi);
+static function automatic sa_key_t key_of(input int unsigned vrf, input logic [31:0] dst,
+                                          input logic [31:0] spi);
   sa_key_t key = '0;
   key.vrf = VrfWidth'(vrf);
   key.family = FAMILY_IPV4;
@@ -121,7 +99,7 @@ function automatic sa_key_t key_of(input int unsigned vrf, input logic [31:0] ds
   return key;
 endfunction
 
-function automatic err_args_t inbound_args(input int unsigned index, input sa_key_t key);
+static function automatic err_args_t inbound_args(input int unsigned index, input sa_key_t key);
   err_args_t args = '0;
   args[0] = {14'h0, 1'b1, 1'b1, 2'b0, 14'(index)};
   args[1] = key.spi;
@@ -133,19 +111,19 @@ function automatic err_args_t inbound_args(input int unsigned index, input sa_ke
   return args;
 endfunction
 
-function automatic err_args_t outbound_args(input int unsigned index);
+static function automatic err_args_t outbound_args(input int unsigned index);
   err_args_t args = '0;
   args[0] = {14'h0, 1'b1, 1'b0, 2'b0, 14'(index)};
   return args;
 endfunction
 
-task automatic add_sa_handle(input err_args_t args, output sa_handle_t handle, input string what);
+static task automatic add_sa_handle(input err_args_t args, output sa_handle_t handle, input string what);
   cpl_t cpl;
   err_command(OP_SA_ADD, args, 1'b1, CODE_OK, what, cpl);
   handle = cpl.data[0][SaIndexWidth+SaGenWidth-1:0];
 endtask
 
-task automatic sa_check(input sa_key_t key, input logic [31:0] seq_low, output sa_res_t res);
+static task automatic sa_check(input sa_key_t key, input logic [31:0] seq_low, output sa_res_t res);
   sa_req_t req = '0;
   logic [TagWidth-1:0] tag = err_next_check_tag++;
   longint unsigned deadline = cycle + ErrLookupTimeout;
@@ -165,16 +143,16 @@ task automatic sa_check(input sa_key_t key, input logic [31:0] seq_low, output s
   sa_verified.delete(tag);
 endtask
 
-task automatic expect_verdict(input sa_key_t key, input logic [31:0] seq_low, input verdict_e verdict,
-                              input string what);
+static task automatic expect_verdict(input sa_key_t key, input logic [31:0] seq_low, input verdict_e verdict,
+                                     input string what);
   sa_res_t res;
   sa_check(key, seq_low, res);
   check(res.verdict == verdict, $sformatf("%s: %s, expected %s", what, sa_result_text(res),
                                           verdict.name()));
 endtask
 
-task automatic sa_commit(input sa_handle_t handle, input logic [63:0] seq,
-                         output commit_status_e status);
+static task automatic sa_commit(input sa_handle_t handle, input logic [63:0] seq,
+                                output commit_status_e status);
   commit_req_t req = '0;
   longint unsigned deadline = cycle + ErrLookupTimeout;
   req.tag = err_next_commit_tag++;
@@ -192,15 +170,15 @@ task automatic sa_commit(input sa_handle_t handle, input logic [63:0] seq,
   commit_verified.delete(req.tag);
 endtask
 
-task automatic expect_commit_status(input sa_handle_t handle, input logic [63:0] seq,
-                                    input commit_status_e status, input string what);
+static task automatic expect_commit_status(input sa_handle_t handle, input logic [63:0] seq,
+                                           input commit_status_e status, input string what);
   commit_status_e seen;
   sa_commit(handle, seq, seen);
   check(seen == status, $sformatf("%s: commit answered %s, expected %s", what, seen.name(),
                                   status.name()));
 endtask
 
-task automatic outbound_lookup(input int unsigned vrf, output sel_res_t res);
+static task automatic outbound_lookup(input int unsigned vrf, output sel_res_t res);
   sel_req_t req = '0;
   logic [TagWidth-1:0] tag = err_next_lookup_tag[ChannelOut];
   longint unsigned deadline = cycle + ErrLookupTimeout;
@@ -218,7 +196,7 @@ task automatic outbound_lookup(input int unsigned vrf, output sel_res_t res);
   sa_test_results.delete(tag);
 endtask
 
-task automatic sa_test_start();
+static task automatic sa_test_start();
   err_model_off = 1'b1;
   crypto.auto_hold = 1'b0;
   err_start();
@@ -229,7 +207,7 @@ endtask
 // Tests
 // -----------------------------------------------------------------------------
 
-task automatic test_sa_hash();
+static task automatic test_sa_hash();
   sa_key_t key = key_of(5, 32'h0a00_0001, 32'h0000_1000);
   sa_key_t other;
   sa_handle_t handle;
@@ -291,7 +269,7 @@ task automatic test_sa_hash();
   report_events();
 endtask
 
-task automatic test_sa_state();
+static task automatic test_sa_state();
   sa_key_t key_a = key_of(7, 32'hc633_6401, 32'h0000_2001);
   sa_key_t key_c = key_of(7, 32'hc633_6401, 32'h0000_2003);
   sa_handle_t sa_a;

@@ -1,18 +1,5 @@
 // Backdoor rows of every table, the error log registers, and SA traffic for the table tests
 
-localparam logic [11:0] ErrAddrEvqLevel = 12'h01c;
-localparam logic [11:0] ErrAddrEventDrops = 12'h020;
-localparam logic [11:0] ErrAddrLogLevel = 12'h100;
-localparam logic [11:0] ErrAddrLogFull = 12'h104;
-localparam logic [11:0] ErrAddrLogClear = 12'h108;
-localparam logic [11:0] ErrAddrLogInfo0 = 12'h180;
-
-// one scrub pass of the largest table at one row in 16 cycles, with margin
-localparam int unsigned ErrScrubPass = NumSas * UpdateSlots;
-localparam int unsigned ErrScrubWait = ErrScrubPass + ErrScrubPass / 4;
-
-typedef logic [1023:0] err_row_t;
-
 // -----------------------------------------------------------------------------
 // Rows
 // -----------------------------------------------------------------------------
@@ -28,7 +15,7 @@ typedef logic [1023:0] err_row_t;
 `define ERR_SAD1 dut.u_sad.g_way[1].u_ram.u_copy0.g_array.mem_q
 
 // SA hash rows are numbered way 0 first. SA limits rows alternate between two banks.
-function automatic int unsigned table_rows(input table_e table_id);
+static function automatic int unsigned table_rows(input table_e table_id);
   case (table_id)
     TABLE_ACTION: return $size(`ERR_ACTION);
     TABLE_COUNTER: return $size(`ERR_COUNTER);
@@ -41,7 +28,7 @@ function automatic int unsigned table_rows(input table_e table_id);
   endcase
 endfunction
 
-function automatic int unsigned table_width(input table_e table_id);
+static function automatic int unsigned table_width(input table_e table_id);
   case (table_id)
     TABLE_ACTION: return $bits(`ERR_ACTION[0]);
     TABLE_COUNTER: return $bits(`ERR_COUNTER[0]);
@@ -54,7 +41,7 @@ function automatic int unsigned table_width(input table_e table_id);
   endcase
 endfunction
 
-function automatic err_row_t table_row(input table_e table_id, input int unsigned row);
+static function automatic err_row_t table_row(input table_e table_id, input int unsigned row);
   case (table_id)
     TABLE_ACTION: return err_row_t'(`ERR_ACTION[row]);
     TABLE_COUNTER: return err_row_t'(`ERR_COUNTER[row]);
@@ -74,8 +61,8 @@ function automatic err_row_t table_row(input table_e table_id, input int unsigne
 endfunction
 
 // Both copies of an SA hash way hold every row, so both are written.
-function automatic void table_store(input table_e table_id, input int unsigned row,
-                                    input err_row_t value);
+static function automatic void table_store(input table_e table_id, input int unsigned row,
+                                           input err_row_t value);
   case (table_id)
     TABLE_ACTION: `ERR_ACTION[row] = value[$bits(`ERR_ACTION[0])-1:0];
     TABLE_COUNTER: `ERR_COUNTER[row] = value[$bits(`ERR_COUNTER[0])-1:0];
@@ -100,8 +87,8 @@ function automatic void table_store(input table_e table_id, input int unsigned r
 endfunction
 
 // A scrub write-back of an SA hash row has landed once both copies hold it.
-function automatic bit table_row_is(input table_e table_id, input int unsigned row,
-                                    input err_row_t value);
+static function automatic bit table_row_is(input table_e table_id, input int unsigned row,
+                                           input err_row_t value);
   if (table_id != TABLE_SAD) return table_row(table_id, row) == value;
   if (row < SadRows) begin
     return `ERR_SAD0[row] == value[SadWordWidth-1:0] &&
@@ -122,9 +109,9 @@ endfunction
 `undef ERR_SAD1
 
 // log address of a row
-function automatic logic [31:0] table_address(input table_e table_id, input int unsigned row,
-                                              input int unsigned sad_slot = 0,
-                                              input int unsigned sad_copy = 0);
+static function automatic logic [31:0] table_address(input table_e table_id, input int unsigned row,
+                                                     input int unsigned sad_slot = 0,
+                                                     input int unsigned sad_copy = 0);
   logic [31:0] address = '0;
   case (table_id)
     TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR: address[11:0] = row[11:0];
@@ -142,8 +129,8 @@ endfunction
 // The flips use bits 15:0 of a row, or of an SA hash slot. Every table keeps its lowest
 // code word at bit 0 with more than 16 data bits, so two of them make one word
 // uncorrectable whatever the row's layout, and one stays correctable.
-task automatic inject_table(input table_e table_id, input int unsigned row, input bit double,
-                            input int unsigned sad_slot = 0);
+static task automatic inject_table(input table_e table_id, input int unsigned row, input bit double,
+                                   input int unsigned sad_slot = 0);
   err_row_t value;
   int unsigned base = table_id == TABLE_SAD ? sad_slot * SadSlotWidth : 0;
   int unsigned first;
@@ -162,12 +149,12 @@ endtask
 // -----------------------------------------------------------------------------
 
 // A NOP collects every event queued before its completion.
-task automatic collect_events();
+static task automatic collect_events();
   expect_command(OP_NOP, '0, CODE_OK, "NOP to collect events");
 endtask
 
-task automatic read_log(output int unsigned level, output logic [31:0] info[16],
-                        output logic [31:0] address[16]);
+static task automatic read_log(output int unsigned level, output logic [31:0] info[16],
+                               output logic [31:0] address[16]);
   logic [31:0] data;
   err_read(ErrAddrLogLevel, data);
   level = data[4:0];
@@ -179,8 +166,8 @@ endtask
 
 // The log must hold what the model expects, and every entry exactly one event with
 // its table and address. Events of earlier log contents are forgotten by a clear.
-task automatic check_error_log(input string what, output int unsigned level,
-                               output logic [31:0] info[16], output logic [31:0] address[16]);
+static task automatic check_error_log(input string what, output int unsigned level,
+                                      output logic [31:0] info[16], output logic [31:0] address[16]);
   string message;
   int unsigned events;
   repeat (64) @(posedge clk);
@@ -216,14 +203,14 @@ task automatic check_error_log(input string what, output int unsigned level,
   end
 endtask
 
-task automatic expect_log(input string what);
+static task automatic expect_log(input string what);
   int unsigned level;
   logic [31:0] info[16];
   logic [31:0] address[16];
   check_error_log(what, level, info, address);
 endtask
 
-task automatic clear_log();
+static task automatic clear_log();
   err_bus_t request;
   int unsigned ticket;
   request.op = ErrBusWrite;
@@ -236,8 +223,8 @@ endtask
 
 // Waits, collecting events, until the table has posted the given number. The scrubber
 // finds a word that no lookup reads within one pass.
-task automatic wait_event(input table_e table_id, input int unsigned timeout, input string what,
-                          input int unsigned count = 1);
+static task automatic wait_event(input table_e table_id, input int unsigned timeout, input string what,
+                                 input int unsigned count = 1);
   longint unsigned deadline = cycle + timeout;
   int unsigned seen;
   forever begin
@@ -259,55 +246,11 @@ endtask
 // crypto engine model. The model's SA side is off, so the results are watched here.
 // -----------------------------------------------------------------------------
 
-localparam int unsigned TrafficSas = 8;
-localparam logic [TagWidth-1:0] TrafficTagBase = 16'h8000;
-
-// Checks pause while this many commits wait in the crypto engine model. The block takes
-// commits a little slower than one a cycle next to its scrubber, so an unbounded feed
-// builds a backlog that takes longer to drain than a run lasts.
-localparam int unsigned TrafficCommitBacklog = 64;
-
-bit sa_feed_stop = 1'b0;
-bit sa_feed_pause = 1'b0;
-logic [31:0] traffic_next[TrafficSas];
-logic [TagWidth-1:0] traffic_tag = TrafficTagBase;
-longint unsigned traffic_checks = 0;
-longint unsigned traffic_passes = 0;
-longint unsigned traffic_bad_verdicts = 0;
-longint unsigned traffic_commits = 0;
-longint unsigned traffic_bad_commits = 0;
-bit commit_of_traffic[logic [TagWidth-1:0]];
-
-function automatic sa_key_t traffic_key(input int unsigned stream);
+static function automatic sa_key_t traffic_key(input int unsigned stream);
   return key_of(4, 32'hc000_0200 + stream, 32'h0005_0000 + stream);
 endfunction
 
-// The traffic SAs' own verdicts must be PASS, their commits OK. Directed checks and
-// commits use tags below the traffic's.
-always @(negedge clk) begin
-  if (rst_n && sa_res_valid === 1'b1 && sa_res_ready && sa_res.tag >= TrafficTagBase) begin
-    traffic_checks++;
-    if (sa_res.verdict == VERDICT_PASS) traffic_passes++;
-    else begin
-      traffic_bad_verdicts++;
-      if (traffic_bad_verdicts <= 5) $display("cycle %0d: traffic check %s", cycle, sa_result_text(sa_res));
-    end
-  end
-  if (rst_n && commit_req_valid && commit_req_ready === 1'b1) begin
-    commit_of_traffic[commit_req.tag] = commit_req.sa.index >= 200 &&
-        commit_req.sa.index < 200 + TrafficSas;
-  end
-  if (rst_n && commit_rsp_valid === 1'b1 && commit_rsp_ready &&
-      commit_of_traffic.exists(commit_rsp.tag) && commit_of_traffic[commit_rsp.tag]) begin
-    traffic_commits++;
-    if (commit_rsp.status != COMMIT_OK) begin
-      traffic_bad_commits++;
-      if (traffic_bad_commits <= 5) $display("cycle %0d: traffic commit %s", cycle, commit_rsp.status.name());
-    end
-  end
-end
-
-task automatic add_traffic_sas();
+static task automatic add_traffic_sas();
   sa_handle_t handle;
   for (int unsigned stream = 0; stream < TrafficSas; stream++) begin
     add_sa_handle(inbound_args(200 + stream, traffic_key(stream)), handle, "traffic SA");
@@ -315,7 +258,7 @@ task automatic add_traffic_sas();
   end
 endtask
 
-task automatic sa_feed();
+static task automatic sa_feed();
   sa_req_t req;
   sa_key_t key;
   int unsigned stream;
@@ -340,7 +283,7 @@ task automatic sa_feed();
 endtask
 
 // checks and commits of the traffic settle
-task automatic sa_quiet();
+static task automatic sa_quiet();
   longint unsigned deadline = cycle + 20000;
   sa_feed_pause = 1'b1;
   while (sa_driver.backlog() != 0 || sa_in_flight.size() != 0 || crypto.backlog() != 0) begin
@@ -352,7 +295,7 @@ task automatic sa_quiet();
   end
 endtask
 
-task automatic check_traffic(input string what);
+static task automatic check_traffic(input string what);
   $display("%s: %0d traffic checks (%0d PASS), %0d traffic commits", what, traffic_checks,
            traffic_passes, traffic_commits);
   check(traffic_bad_verdicts == 0, $sformatf("%s: %0d traffic checks not PASS", what,
@@ -363,8 +306,8 @@ task automatic check_traffic(input string what);
 endtask
 
 // an SA command whose outcome the model cannot know, with the code stated here
-task automatic sa_command_unmodelled(input logic [7:0] opcode, input err_args_t args,
-                                     input code_e code, input string what, output cpl_t cpl);
+static task automatic sa_command_unmodelled(input logic [7:0] opcode, input err_args_t args,
+                                            input code_e code, input string what, output cpl_t cpl);
   err_skip_model = 1'b1;
   err_command(opcode, args, 1'b1, code, what, cpl);
   err_skip_model = 1'b0;

@@ -1,16 +1,7 @@
 // Errors in every table under full load, the error log, and the scrub pass time
 
-localparam int unsigned StablePolicy = 60;
-localparam int unsigned TargetSa = 100;
-
-sa_key_t target_key;
-sa_handle_t target_sa;
-int unsigned target_sad_row = 0;
-int unsigned target_sad_slot = 0;
-logic [31:0] target_next = 1;
-
 // a key whose buckets no traffic key uses
-function automatic sa_key_t pick_target_key();
+static function automatic sa_key_t pick_target_key();
   sa_key_t key;
   bit clash;
   do begin
@@ -26,7 +17,7 @@ function automatic sa_key_t pick_target_key();
 endfunction
 
 // the slot that SA_ADD of the target key wrote
-task automatic add_target_sa();
+static task automatic add_target_sa();
   err_row_t earlier[SadWays];
   err_row_t after;
   bit found = 1'b0;
@@ -49,7 +40,7 @@ task automatic add_target_sa();
   target_next = 1;
 endtask
 
-task automatic table_setup();
+static task automatic table_setup();
   err_start();
   expect_command(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
   add_traffic_sas();
@@ -60,7 +51,7 @@ task automatic table_setup();
   wait_idle();
 endtask
 
-task automatic table_traffic_start(input bit churn);
+static task automatic table_traffic_start(input bit churn);
   ob_driver.valid_percent = 100;
   ib_driver.valid_percent = 100;
   ob_sink.ready_percent = 90;
@@ -78,17 +69,17 @@ task automatic table_traffic_start(input bit churn);
   join_none
 endtask
 
-task automatic table_quiet();
+static task automatic table_quiet();
   load_quiet();
   sa_quiet();
 endtask
 
-task automatic table_resume();
+static task automatic table_resume();
   load_resume();
   sa_feed_pause = 1'b0;
 endtask
 
-task automatic table_traffic_stop();
+static task automatic table_traffic_stop();
   load_churn_stop = 1'b1;
   wait (load_churn_idle);
   load_feed_stop = 1'b1;
@@ -98,7 +89,7 @@ task automatic table_traffic_stop();
 endtask
 
 // rows that the single errors may use: the live ones of the table and some others
-function automatic int unsigned single_row(input table_e table_id);
+static function automatic int unsigned single_row(input table_e table_id);
   case (table_id)
     TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR: return random_below(64);
     TABLE_SAD: begin
@@ -111,7 +102,7 @@ function automatic int unsigned single_row(input table_e table_id);
   endcase
 endfunction
 
-function automatic int unsigned target_row(input table_e table_id);
+static function automatic int unsigned target_row(input table_e table_id);
   case (table_id)
     TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR: return StablePolicy;
     TABLE_SAD: return target_sad_row;
@@ -120,7 +111,7 @@ function automatic int unsigned target_row(input table_e table_id);
 endfunction
 
 // Single flips at random times, never twice in one row, so no word gets two.
-task automatic table_singles(input table_e table_id, input int unsigned count);
+static task automatic table_singles(input table_e table_id, input int unsigned count);
   bit used[int unsigned];
   int unsigned row;
   int unsigned slot;
@@ -135,15 +126,15 @@ task automatic table_singles(input table_e table_id, input int unsigned count);
   end
 endtask
 
-task automatic target_check(input verdict_e verdict, input string what);
+static task automatic target_check(input verdict_e verdict, input string what);
   expect_verdict(target_key, target_next++, verdict, what);
 endtask
 
-task automatic target_commit(input commit_status_e status, input string what);
+static task automatic target_commit(input commit_status_e status, input string what);
   expect_commit_status(target_sa, 64'(32'h0010_0000 + target_next++), status, what);
 endtask
 
-function automatic err_args_t handle_args(input sa_handle_t handle, input bit page);
+static function automatic err_args_t handle_args(input sa_handle_t handle, input bit page);
   err_args_t args = '0;
   args[0] = 32'(handle);
   args[1] = 32'(page);
@@ -153,11 +144,11 @@ endfunction
 // Only lookups and checks must report what they read. A word that only a command or an
 // update reads may wait for the scrubber, up to one pass. The SA hash slot is bad in
 // both copies, and each copy is logged on its own.
-function automatic bit reported_at_once(input table_e table_id);
+static function automatic bit reported_at_once(input table_e table_id);
   return table_id inside {TABLE_ACTION, TABLE_SA_REPLICA};
 endfunction
 
-function automatic void expect_target_report(input table_e table_id);
+static function automatic void expect_target_report(input table_e table_id);
   int unsigned row = target_row(table_id);
   if (table_id == TABLE_SAD) begin
     for (int unsigned copy = 0; copy < 2; copy++) begin
@@ -172,12 +163,12 @@ function automatic void expect_target_report(input table_e table_id);
   end
 endfunction
 
-function automatic int unsigned target_events(input table_e table_id);
+static function automatic int unsigned target_events(input table_e table_id);
   return table_id == TABLE_SAD ? 2 : 1;
 endfunction
 
 // The double error and the outcomes that follow it right away, with the traffic quiet
-task automatic table_double(input table_e table_id);
+static task automatic table_double(input table_e table_id);
   ref_policy_t policy = ref_model::ref_current(StablePolicy);
   cpl_t cpl;
   verdict_e verdict;
@@ -245,7 +236,7 @@ endtask
 
 // The replica word is rewritten from the SA state within one scrub pass, and the SA
 // still passes checks afterwards.
-task automatic wait_replica_repair();
+static task automatic wait_replica_repair();
   longint unsigned start = cycle;
   sa_res_t res;
   forever begin
@@ -265,7 +256,7 @@ task automatic wait_replica_repair();
         "replica row repaired after %0d cycles, one pass is %0d", cycle - start, ErrScrubPass));
 endtask
 
-task automatic test_table(input table_e table_id);
+static task automatic test_table(input table_e table_id);
   int unsigned level;
   logic [31:0] info[16];
   logic [31:0] address[16];
@@ -296,7 +287,7 @@ endtask
 // A poisoned stash slot read by every lookup
 // -----------------------------------------------------------------------------
 
-task automatic test_hot_slot();
+static task automatic test_hot_slot();
   int unsigned flood = 100000;
   int unsigned level;
   logic [31:0] info[16];
@@ -358,9 +349,7 @@ endtask
 // A counter incremented back to back while it turns uncorrectable
 // -----------------------------------------------------------------------------
 
-bit hot_pause = 1'b0;
-
-task automatic test_counter_hot();
+static task automatic test_counter_hot();
   ref_policy_t policy = host_policy(StablePolicy, DIR_OUT, 32'h0a01_0101, 32'h0b01_0101, 16'd1000,
                                     16'd2000, 5, ACTION_BYPASS);
   sel_req_t req;
@@ -419,7 +408,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 // one flip in every clean bank and stash word and in the action rows of the live ids
-task automatic flip_everything(output int unsigned flipped);
+static task automatic flip_everything(output int unsigned flipped);
   logic [BankWordWidth-1:0] word;
   logic [StashSlots*SlotWidth-1:0] stash;
   flipped = 0;
@@ -453,7 +442,7 @@ task automatic flip_everything(output int unsigned flipped);
   end
 endtask
 
-task automatic test_scrub_race();
+static task automatic test_scrub_race();
   err_place_t bad[$];
   err_place_t found[$];
   int unsigned singles;
@@ -502,8 +491,8 @@ endtask
 
 // One revolution of a table's scrubber, from the write-back of a single error in a
 // quiet row to the write-back of a second one put there right after.
-task automatic scrub_revolution(input table_e table_id, input int unsigned row,
-                                output longint unsigned cycles);
+static task automatic scrub_revolution(input table_e table_id, input int unsigned row,
+                                       output longint unsigned cycles);
   err_row_t clean = table_row(table_id, row);
   longint unsigned start;
   longint unsigned limit = 1_000_000;
@@ -525,7 +514,7 @@ task automatic scrub_revolution(input table_e table_id, input int unsigned row,
 endtask
 
 // a way 0 row of the SA hash that no key of the test uses
-function automatic int unsigned quiet_sad_row();
+static function automatic int unsigned quiet_sad_row();
   for (int unsigned row = 0; row < SadRows; row++) begin
     bit used = row == sad_row(0, target_key);
     for (int unsigned stream = 0; stream < TrafficSas; stream++) begin
@@ -536,7 +525,7 @@ function automatic int unsigned quiet_sad_row();
   return 0;
 endfunction
 
-task automatic test_scrub_measure();
+static task automatic test_scrub_measure();
   table_e tables[7] = '{TABLE_ACTION, TABLE_COUNTER, TABLE_DESCRIPTOR, TABLE_SAD, TABLE_SA_MASTER,
                         TABLE_SA_REPLICA, TABLE_SA_LIMIT};
   int unsigned rows[7] = '{NumPolicies - 1, NumPolicies - 1, NumPolicies - 1, 0, NumSas - 1,

@@ -1,12 +1,12 @@
 // Classifier error tests: single and double bit errors in banks, stash and action rows
 
 // channel of a policy's lookups
-function automatic int unsigned channel_of(input ref_policy_t policy);
+static function automatic int unsigned channel_of(input ref_policy_t policy);
   return policy.selector.dir == DIR_OUT ? ChannelOut : ChannelIn;
 endfunction
 
 // Makes one bank entry of a live policy uncorrectable and tells the model.
-task automatic poison_bank_entry(input int unsigned id, output err_place_t place);
+static task automatic poison_bank_entry(input int unsigned id, output err_place_t place);
   err_place_t places[$];
   find_entries(id, places);
   for (int k = places.size() - 1; k >= 0; k--) if (places[k].stash) places.delete(k);
@@ -18,7 +18,7 @@ task automatic poison_bank_entry(input int unsigned id, output err_place_t place
 endtask
 
 // lookups of the entry in the bad slot and of other keys of its rows
-task automatic check_bucket_lookups(input err_place_t place, input string what);
+static task automatic check_bucket_lookups(input err_place_t place, input string what);
   ref_policy_t policy = ref_model::ref_current(place.entry.policy_id);
   sel_req_t req;
   bit found;
@@ -36,7 +36,7 @@ endtask
 // Single-bit errors
 // -----------------------------------------------------------------------------
 
-task automatic test_single_bank();
+static task automatic test_single_bank();
   err_place_t places[$];
   err_place_t bad[$];
   int unsigned flipped = 0;
@@ -105,7 +105,7 @@ task automatic test_single_bank();
   report_events();
 endtask
 
-task automatic test_single_other();
+static task automatic test_single_other();
   err_place_t places[$];
   int unsigned flipped = 0;
   cpl_t cpl;
@@ -164,7 +164,7 @@ endtask
 // Double-bit errors
 // -----------------------------------------------------------------------------
 
-task automatic test_double_bank();
+static task automatic test_double_bank();
   err_place_t place;
   err_place_t second;
   err_start();
@@ -183,7 +183,7 @@ task automatic test_double_bank();
   report_events();
 endtask
 
-task automatic test_delete_modify();
+static task automatic test_delete_modify();
   err_place_t place;
   int unsigned victim;
   err_start();
@@ -212,7 +212,7 @@ task automatic test_delete_modify();
   report_events();
 endtask
 
-task automatic test_double_stash();
+static task automatic test_double_stash();
   err_place_t places[$];
   ref_policy_t policy;
   cpl_t cpl;
@@ -286,7 +286,7 @@ task automatic test_double_stash();
   report_events();
 endtask
 
-task automatic test_double_action();
+static task automatic test_double_action();
   int unsigned victim;
   sel_req_t req;
   sel_res_t res;
@@ -314,7 +314,7 @@ task automatic test_double_action();
 endtask
 
 // SLOT_CLEAR of good slots, then of the bad one after the policy was re-added
-task automatic test_slot_clear();
+static task automatic test_slot_clear();
   err_place_t place;
   err_place_t bad[$];
   ref_policy_t copy;
