@@ -144,6 +144,13 @@ static task automatic inject_bank(input int unsigned bank, input int unsigned ro
   @(posedge clk);
 endtask
 
+// the whole stash, written by err_stash_writer
+static task automatic stash_store(input logic [StashSlots*SlotWidth-1:0] stash);
+  stash_write_value = stash;
+  stash_writes_requested++;
+  wait (stash_writes_done == stash_writes_requested);
+endtask
+
 static task automatic inject_stash(input int unsigned slot, input bit double);
   int unsigned first;
   int unsigned second;
@@ -153,7 +160,7 @@ static task automatic inject_stash(input int unsigned slot, input bit double);
   stash = dut.u_tss.u_stash.stash_q;
   stash[slot*SlotWidth+first] = !stash[slot*SlotWidth+first];
   if (double) stash[slot*SlotWidth+second] = !stash[slot*SlotWidth+second];
-  dut.u_tss.u_stash.stash_q = stash;
+  stash_store(stash);
   @(posedge clk);
 endtask
 

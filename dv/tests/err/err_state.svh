@@ -37,6 +37,20 @@ typedef enum int {
 // Check columns per data width, built once, because building them is slow.
 sme_ecc_pkg::secded_columns_t code_columns[int unsigned];
 
+// The class methods write the stash flops through this process, because a blocking
+// write from a class method beside the RTL's non-blocking ones fails in Verilator.
+logic [StashSlots*SlotWidth-1:0] stash_write_value;
+int unsigned stash_writes_requested = 0;
+int unsigned stash_writes_done = 0;
+
+initial begin : err_stash_writer
+  forever begin
+    wait (stash_writes_done != stash_writes_requested);
+    dut.u_tss.u_stash.stash_q = stash_write_value;
+    stash_writes_done = stash_writes_requested;
+  end
+end
+
 typedef struct packed {
   logic                       stash;
   logic [BankWidth-1:0]       bank;

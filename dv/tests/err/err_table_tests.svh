@@ -432,7 +432,7 @@ static task automatic flip_everything(output int unsigned flipped);
       flipped++;
     end
   end
-  dut.u_tss.u_stash.stash_q = stash;
+  stash_store(stash);
   @(posedge clk);
   for (int unsigned id = 0; id < load_ids; id++) begin
     if (word_state(1024'(action_word(id)), ActionDataWidth) == WordClean) begin
