@@ -58,6 +58,9 @@ Draws
    * - 32452843
      - m043 to m046
      - seq life
+   * - 49979687
+     - m047 to m050
+     - life
 
 Mutants
 -------
@@ -92,7 +95,7 @@ Mutants
      - killed
    * - m003
      - r2p
-     - ``rtl/r2p/sme_r2p.sv:197``
+     - ``rtl/r2p/sme_r2p.sv:196``
      - control
      - ``field_start_q <= (state_q == StateIdle) && start_i;``
      - ``field_start_q <= (state_q == StateIdle) || start_i;``
@@ -194,14 +197,6 @@ Mutants
      - ``cmdq_push_o.opcode = opcode_e'(reg_write_data_i[7:0] | write_mask[7:0]);``
      - ``test-csr``
      - killed
-   * - m016
-     - r2p
-     - ``rtl/r2p/sme_r2p.sv:290``
-     - data
-     - ``src_port_index_q <= src_port_wrap ? '0 : src_port_index_q + 1'b1;``
-     - ``src_port_index_q <= src_port_wrap ? src_port_index_q + 1'b1 : '0;``
-     - ``test-r2p``
-     - killed
    * - m017
      - ins
      - ``rtl/ins/sme_ins.sv:327``
@@ -266,14 +261,6 @@ Mutants
      - ``finish      = 1'b0;``
      - ``test-ins``
      - killed
-   * - m025
-     - r2p
-     - ``rtl/r2p/sme_r2p.sv:277``
-     - data
-     - ``issued_all_q     <= 1'b0;``
-     - ``issued_all_q     <= 1'b1;``
-     - ``test-r2p``
-     - waived: issued_all_q is cleared in the Count state, which always precedes Emit, the only state that reads it, so the reset value is never observed (read, not proved)
    * - m026
      - tss
      - ``rtl/tss/sme_tss_stash.sv:51``
@@ -440,5 +427,37 @@ Mutants
      - data
      - ``err_table_q <= report_table[source];``
      - ``err_table_q <= report_table[source-1];``
+     - ``test-seq``
+     - killed
+   * - m047
+     - life
+     - ``rtl/life/sme_life.sv:148``
+     - control
+     - ``bank_we[bank]    = command_write;``
+     - ``bank_we[bank-1]    = command_write;``
+     - ``test-seq``
+     - killed
+   * - m048
+     - life
+     - ``rtl/life/sme_life.sv:291``
+     - control
+     - ``return limit != '0 && !sum[65];``
+     - ``return limit != '0 || !sum[65];``
+     - ``test-seq``
+     - killed
+   * - m049
+     - life
+     - ``rtl/life/sme_life.sv:150``
+     - data
+     - ``bank_wcode[bank] = command_code;``
+     - ``bank_wcode[bank+1] = command_code;``
+     - ``test-seq``
+     - killed
+   * - m050
+     - life
+     - ``rtl/life/sme_life.sv:363``
+     - data
+     - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
+     - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``
      - ``test-seq``
      - killed
