@@ -8,4 +8,5 @@ dv/bfm/sme_sel_driver.sv
 dv/bfm/sme_sel_sink.sv
 dv/bfm/sme_sa_driver.sv
 dv/bfm/sme_crypto_bfm.sv
+dv/formal/sme_formal_sva.sv
 dv/tb/tb_top.sv
