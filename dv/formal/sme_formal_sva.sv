@@ -119,16 +119,32 @@ module sme_formal_match_sva
     input cand_t      [NumCandidates-1:0] cand_o
 );
 
+  // The expected fields are registered here rather than taken with $past, because
+  // Verilator samples $past of these combinational nets after the clock edge.
+  logic lookup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lookup_q <= 1'b0;
+    else lookup_q <= lookup;
+  end
+
   for (genvar index = 0; index < NumCandidates; index++) begin : g_entry
     logic [PrioWidth-1:0] own_prio;
     logic                 own_hit;
+    logic [PrioWidth-1:0] own_prio_q;
+    logic                 own_hit_q;
 
     assign own_prio = word[index].entry.prio[slot_i.ctx.epoch];
     assign own_hit  = key_match_o[index] && word[index].entry.valid[slot_i.ctx.epoch] &&
                       !uncorrectable[index];
 
+    always_ff @(posedge clk_i) begin
+      own_prio_q <= own_prio;
+      own_hit_q  <= own_hit;
+    end
+
     MatchOwnEpoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lookup |=> cand_o[index].prio == $past(own_prio) && cand_o[index].hit == $past(own_hit))
+        lookup_q |-> cand_o[index].prio == own_prio_q && cand_o[index].hit == own_hit_q)
       else $error("assertion MatchOwnEpoch failed");
   end
 

@@ -613,7 +613,9 @@ module tb_top;
   // Start, watchdog and tests
   // ---------------------------------------------------------------------------
 
+  // Verilator goes on past $finish in the calling process, which then reaches here again.
   task automatic finish_test();
+    if (test_done) return;
     if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
     if (ob_sink.errors != 0) note_error({"outbound result channel: ", ob_sink.first_error});
     if (ib_sink.errors != 0) note_error({"inbound result channel: ", ib_sink.first_error});

@@ -66,7 +66,12 @@ TOP_ARGS_cls_fill_v6 := $(FILL_ARGS)
 
 TOP46_RUNS += $(CLS46_RUNS)
 
-.PHONY: test-cls-sim test-cls-vl test-cls46-sim
+# The simulator runs these too in make test, for the properties Verilator does not evaluate
+TOP_SIM_RUNS += cls_random.1 cls_churn.1 cls_reset_traffic.1
+TOP46_SIM_RUNS += cls_random.1 cls_v6_ranges.1
+
+.PHONY: test-cls-sim test-cls-vl test-cls46-sim test-cls46-vl
 test-cls-sim: $(addprefix test-top-sim-,$(CLS_RUNS))
 test-cls-vl: $(addprefix test-top-vl-,$(CLS_RUNS))
 test-cls46-sim: $(addprefix test-top46-sim-,$(CLS46_RUNS))
+test-cls46-vl: $(addprefix test-top46-vl-,$(CLS46_RUNS))

@@ -17,7 +17,12 @@ $(foreach test,$(CTRL_DIRECTED) random,$(eval TOP_ARGS_$(test) := +max_cycles=20
 TOP_RUNS += $(CTRL_RUNS)
 TOP46_RUNS += $(CTRL_RUNS)
 
-.PHONY: test-ctrl-sim test-ctrl-vl test-ctrl46-sim
+# The simulator runs these too in make test, for the properties Verilator does not evaluate
+TOP_SIM_RUNS += reg_reset.1 reset_traffic.1 random.1
+TOP46_SIM_RUNS += reg_reset.1 random.1
+
+.PHONY: test-ctrl-sim test-ctrl-vl test-ctrl46-sim test-ctrl46-vl
 test-ctrl-sim: $(addprefix test-top-sim-,$(CTRL_RUNS))
 test-ctrl-vl: $(addprefix test-top-vl-,$(CTRL_RUNS))
 test-ctrl46-sim: $(addprefix test-top46-sim-,$(CTRL_RUNS))
+test-ctrl46-vl: $(addprefix test-top46-vl-,$(CTRL_RUNS))

@@ -30,10 +30,15 @@ ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
 TOP_RUNS += $(ERR_RUNS)
 TOP46_RUNS += $(ERR_RUNS)
 
-.PHONY: test-err-sim test-err-vl test-err46-sim
+# The simulator runs these too in make test, for the properties Verilator does not evaluate
+TOP_SIM_RUNS += err_double_bank.1 err_move.1 err_sa_state.1
+TOP46_SIM_RUNS += err_double_bank.1 err_sa_hash.1
+
+.PHONY: test-err-sim test-err-vl test-err46-sim test-err46-vl
 test-err-sim: $(addprefix test-top-sim-,$(ERR_RUNS))
 test-err-vl: $(addprefix test-top-vl-,$(ERR_RUNS))
 test-err46-sim: $(addprefix test-top46-sim-,$(ERR_RUNS))
+test-err46-vl: $(addprefix test-top46-vl-,$(ERR_RUNS))
 
 # The slowest table's scrub pass under full load, as a figure in cycles and ms
 .PHONY: test-scrub-measure

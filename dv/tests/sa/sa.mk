@@ -12,10 +12,15 @@ SA_RUNS := $(addsuffix .1,$(SA_DIRECTED)) sa_reset_traffic.1 sa_reset_traffic.2 
 TOP_RUNS += $(SA_RUNS)
 TOP46_RUNS += $(SA_RUNS)
 
-.PHONY: test-sa-sim test-sa-vl test-sa46-sim test-sa-measure test-sa46-measure
+# The simulator runs these too in make test, for the properties Verilator does not evaluate
+TOP_SIM_RUNS += sa_random.1 sa_reorder.1 sa_reset_traffic.1
+TOP46_SIM_RUNS += sa_random.1 sa_dual_stack.1
+
+.PHONY: test-sa-sim test-sa-vl test-sa46-sim test-sa46-vl test-sa-measure test-sa46-measure
 test-sa-sim: $(addprefix test-top-sim-,$(SA_RUNS))
 test-sa-vl: $(addprefix test-top-vl-,$(SA_RUNS))
 test-sa46-sim: $(addprefix test-top46-sim-,$(SA_RUNS))
+test-sa46-vl: $(addprefix test-top46-vl-,$(SA_RUNS))
 
 # SA channel and classifier acceptance under commits, allocations and scrubbing
 test-sa-measure: test-top-sim-sa_throughput.1

@@ -95,7 +95,8 @@ always @(negedge clk) begin
     end
     sa_tests::verify_lookups();
     if (cycle % 256 == 0) begin
-      int unsigned oldest = ref_version;
+      int unsigned oldest;
+      oldest = ref_version;
       for (int unsigned channel = 0; channel < 2; channel++) begin
         if (lookups_in_flight[channel].size() != 0 && lookups_in_flight[channel][0].oldest < oldest)
           oldest = lookups_in_flight[channel][0].oldest;
