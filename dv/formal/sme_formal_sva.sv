@@ -119,8 +119,8 @@ module sme_formal_match_sva
     input cand_t      [NumCandidates-1:0] cand_o
 );
 
-  // The expected fields are registered here rather than taken with $past, because
-  // Verilator samples $past of these combinational nets after the clock edge.
+  // We register the expected fields here rather than take them with $past, because
+  // a Verilator build samples $past of these combinational nets after the clock edge.
   logic lookup_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -254,7 +254,9 @@ module tb_top;
   // Randomness
   // ---------------------------------------------------------------------------
 
-  // xorshift32, so both simulators see the same stimulus for a seed
+  // One xorshift32 stream for every process. Processes that draw in the same time step
+  // may take their numbers in another order in each simulator, so the two simulators
+  // agree on the commands of a seed but not always on its random lookups.
   logic [31:0] random_state = 32'h1;
 
   function automatic logic [31:0] random_word();
@@ -613,7 +615,7 @@ module tb_top;
   // Start, watchdog and tests
   // ---------------------------------------------------------------------------
 
-  // Verilator goes on past $finish in the calling process, which then reaches here again.
+  // A run in Verilator goes on past $finish in the calling process, which then comes here again.
   task automatic finish_test();
     if (test_done) return;
     if (host.errors != 0) note_error($sformatf("AXI host counted %0d bus faults", host.errors));
