@@ -247,6 +247,7 @@ endtask
 
 static task automatic test_throughput();
   int unsigned window = 20000;
+  int unsigned max_window;
   longint unsigned accepted_before;
   longint unsigned accepted_in_window;
   int unsigned commits_before;
@@ -254,6 +255,7 @@ static task automatic test_throughput();
   bit commands_done = 1'b0;
 
   void'($value$plusargs("window=%d", window));
+  max_window = 10 * window;
   start_dut();
   add_random_policies(40, 16);
   commit("commit seed policies");
@@ -279,11 +281,20 @@ static task automatic test_throughput();
   check_alternation = 1'b1;
   measure_window = 1'b1;
   repeat (window) @(negedge clk);
+
+  // How many commits finish in a fixed window depends on the random command mix, and a
+  // commit's drain and retire can take most of the window, so the window runs on until
+  // it holds two.
+  while (ref_version - commits_before < 2 && window < max_window) begin
+    @(negedge clk);
+    window++;
+  end
   measure_window = 1'b0;
   check_alternation = 1'b0;
   accepted_in_window = accepted[0] + accepted[1] - accepted_before;
 
   rate = real'(accepted_in_window) / real'(window);
+  figure("cls_window_cycles", $sformatf("%0d", window));
   figure("cls_accept_rate", $sformatf("%.4f", rate));
   figure("cls_accept_min_in_4_cycles", $sformatf("%0d", window_accepts_min));
   figure("cls_commits_in_window", $sformatf("%0d", ref_version - commits_before));
