@@ -14,16 +14,24 @@ with ``+seed=N``. Every test ends with one line, ``PASS NAME`` or ``FAIL NAME: r
 a failing test also calls ``$fatal``. RTL assertions stay on.
 
 The tests are grouped in areas under ``dv/tests/``, one folder each: ``ctrl`` for the
-control path, ``cls`` for the classifier and ``sa`` for the SA side. An area's tests and
-helpers sit in a generate block of their own, opened in ``AREA_dispatch.svh``, so the
-areas can use the same helper names. Each test runs in a process of its own, written with
-the ``TB_TOP_TEST`` macro, which claims the test at time 0 when its name was given. An
-area can instead dispatch from one process and decline the names it does not own. A name
-that nobody claims fails as an unknown test. We keep one process per test because
-Verilator inlines a test's tasks into the process that calls them, and one process
-calling every test became a single C++ function that took most of the build time. The
-model scoreboard runs in the areas that tell the model about every command, which the
-control tests do not.
+control path, ``cls`` for the classifier, ``sa`` for the SA side and ``err`` for error
+injection. An area sits in a generate block of its own, opened in ``AREA_dispatch.svh``.
+Its tests and helpers are static methods of one class, ``AREA_tests``, declared in that
+block, and its variables, types and processes (bus servers, monitors) stay in the block
+outside the class, in ``AREA_state.svh``. The reference model's functions are likewise
+static methods of ``ref_model`` in ``sme_ref_pkg``, and the SA scoreboard's of
+``sa_harness``. Each test runs in a process of its own, written with the ``TB_TOP_TEST``
+macro, which claims the test at time 0 when its name was given. A name that nobody claims
+fails as an unknown test. The model scoreboard runs in the areas that tell the model
+about every command, which the control tests do not.
+
+We keep the testbench in classes because Verilator inlines a module's or package's tasks
+and functions at every call, but compiles a class method once. With the tests as module
+tasks, one test's process became a C++ function of up to 400,000 lines and the build took
+about 45 minutes. Two rules follow from running in Verilator. A class method must not
+write a DUT variable that the RTL also writes with non-blocking assignments (the err area
+writes the stash flops through an area process instead), and a comment must not start
+with the word Verilator, which it reads as a pragma.
 
 The driver raises valid with a set probability in each cycle in which it holds a request,
 and the sink raises ready with its own probability, each from its own seed. Both log the
@@ -35,21 +43,24 @@ Running
 -------
 
 Each area's ``AREA.mk`` appends its runs, written ``TEST.SEED``, to ``TOP_RUNS`` for gw4
-and to ``TOP46_RUNS`` for gw46, and ``dv/tests/top/top.mk`` runs them in the simulator from
-one file list per build, ``dv/tests/top/top.f`` and ``dv/tests/top/top46.f``.
-``make test-top-sim-TEST.SEED`` and ``make test-top46-sim-TEST.SEED`` run one test,
-``make test-top`` and ``make test-top46`` run every entry of a build, and
-``make test-ctrl-sim`` or ``make test-cls46-sim`` run one area. Logs are written to
-``build/logs`` as ``TEST.SEED_sim.log`` and ``TEST.SEED_gw46_sim.log``. Every area runs on
-both builds (``make test-err46-sim`` for the error tests on gw46). A gw46 run names the
-build in its verdict (``PASS cls_fill_gw46``), so a known failure can be listed for one
-build only.
+and to ``TOP46_RUNS`` for gw46, from one file list per build, ``dv/tests/top/top.f`` and
+``dv/tests/top/top46.f``, which share the testbench's own list ``dv/tb/tb.f``. Verilator
+builds the testbench once per build (``--binary --timing --assert``, variables randomly
+initialized, line, branch and user coverage on) and runs every entry there:
+``make test-top-vl`` and ``make test-top46-vl`` run a build, ``make test-top-vl-TEST.SEED``
+and ``make test-top46-vl-TEST.SEED`` one run, and ``make test-cls-vl`` or
+``make test-err46-vl`` one area. The simulator also runs a few entries of each area, listed
+in ``TOP_SIM_RUNS`` and ``TOP46_SIM_RUNS``, because Verilator accepts but does not check the
+sequence operators ``or``, ``within`` and ``[->N]``. Any entry runs in the simulator with
+``make test-top-sim-TEST.SEED`` or ``make test-top46-sim-TEST.SEED``, and a whole area with
+``make test-cls-sim`` or ``make test-cls46-sim``. Logs are written to ``build/logs`` as
+``TEST.SEED_vl.log``, ``TEST.SEED_gw46_vl.log``, ``TEST.SEED_sim.log`` and
+``TEST.SEED_gw46_sim.log``. A gw46 run names the build in its verdict
+(``PASS cls_fill_gw46``), so a known failure can be listed for one build only.
 
-The same gw4 runs can be made from one Verilator build (``--binary --timing --assert``,
-variables randomly initialized) with ``make test-top-vl`` or ``make test-top-vl-TEST.SEED``,
-logged as ``TEST.SEED_vl.log``. ``make test`` leaves them out, because Verilator inlines
-every task and function a test calls into the test's process, and the build of the whole
-testbench took about 45 minutes.
+Both simulators run the same commands for a seed, but processes that draw from the one
+random stream in the same time step may take their numbers in another order, so random
+lookup traffic and cycle counts can differ a little between them.
 
 ``make test`` then gives each log one verdict. A run passes when its log holds a ``PASS``
 line and no ``FAIL`` line. A run without a verdict, with an exit status other than 0 or
