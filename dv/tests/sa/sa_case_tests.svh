@@ -2,7 +2,7 @@
 
 // model_reset_stale_commit: a commit held across a reset must not reach the SA that
 // gets its handle again.
-task automatic test_reset_stale_commit();
+static task automatic test_reset_stale_commit();
   sa_handle_t handle;
   sa_handle_t again;
   args_t args = sa_args(1, 1, 1, 32'h1);
@@ -10,7 +10,7 @@ task automatic test_reset_stale_commit();
   start_block(1'b0);
   cmd_expect(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
   add_sa(args, handle, "SA_ADD index 1 inbound");
-  check(handle == '{index: 14'd1, gen: 8'd0}, "first handle is (1, 0)");
+  check(handle == sa_handle_t'{index: 14'd1, gen: 8'd0}, "first handle is (1, 0)");
 
   // the crypto engine holds the commit of the checked packet
   crypto.hold_commits = 1'b1;
@@ -34,7 +34,7 @@ endtask
 
 // model_dropped_expiry: a hard-limit event dropped on a full queue is posted again by
 // the SA scrub, although no packet reaches the stopped SA.
-task automatic test_dropped_expiry();
+static task automatic test_dropped_expiry();
   sa_handle_t handle;
   sa_handle_t outbound;
   ref_sa_limits_t limits = '0;
@@ -90,7 +90,7 @@ task automatic test_dropped_expiry();
 endtask
 
 // One operation that reaches a soft and a hard limit posts both events.
-task automatic test_events();
+static task automatic test_events();
   sa_handle_t outbound;
   sa_handle_t inbound;
   ref_sa_limits_t limits = '0;

@@ -1,4 +1,4 @@
-// Unit testbench of the error log and the event merge
+// Unit testbench of the error log, the event merge and the report merge
 `timescale 1ns / 1ps
 
 module tb_ecc;
@@ -78,6 +78,41 @@ module tb_ecc;
       .evt_valid_o(merged_valid),
       .evt_o      (merged),
       .evt_taken_i(queue_taken)
+  );
+
+  localparam int unsigned ReportSources = UnitReportSources;
+  localparam int unsigned ReportDepth = ReportQueueDepth;
+
+  logic   [ReportSources-1:0]       rm_valid;
+  logic   [ReportSources-1:0]       rm_valid_drive;
+  table_e [ReportSources-1:0]       rm_table;
+  logic   [ReportSources-1:0][31:0] rm_address;
+  logic                             rm_err_valid;
+  table_e                           rm_err_table;
+  logic   [             31:0]       rm_err_address;
+  logic   [ReportDropWidth-1:0]     rm_drops;
+  int                               rm_only_source;
+
+  // a test may let one source report alone
+  always_comb begin
+    for (int s = 0; s < ReportSources; s++) begin
+      rm_valid_drive[s] = rm_valid[s] && (rm_only_source < 0 || rm_only_source == s);
+    end
+  end
+
+  sme_ecc_report_merge #(
+      .NumSources(ReportSources),
+      .Depth     (ReportDepth)
+  ) u_report_merge (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .src_valid_i  (rm_valid_drive),
+      .src_table_i  (rm_table),
+      .src_address_i(rm_address),
+      .err_valid_o  (rm_err_valid),
+      .err_table_o  (rm_err_table),
+      .err_address_o(rm_err_address),
+      .drop_count_o (rm_drops)
   );
 
   // ---------------------------------------------------------------------------
@@ -373,35 +408,44 @@ module tb_ecc;
   // Merge test
   // ---------------------------------------------------------------------------
 
-  logic [1:0] src_valid_prev;
-
-  // Each source's event names the source, and the queue takes or drops at random.
+  // Source 0 stands for the SA side, which offers an event for one cycle only, and source 1 for
+  // the error log, which holds its event until granted. The queue takes or drops at random.
   task automatic test_merge();
     int unsigned grants[2];
     int unsigned both;
-    logic [1:0] last_grant;
+    int unsigned log_offered;
+    int unsigned log_waited;
+    int unsigned wait_cycles;
     start_test("ecc_merge");
     reset_dut();
-    grants     = '{0, 0};
-    both       = 0;
-    last_grant = '0;
+    grants      = '{0, 0};
+    both        = 0;
+    log_offered = 0;
+    log_waited  = 0;
+    wait_cycles = 0;
     for (int unsigned step = 0; step < 4000; step++) begin
       @(negedge clk);
-      for (int unsigned source = 0; source < 2; source++) begin
-        src_valid[source]       = chance(step < 2000 ? 60 : 100);
-        src_evt[source]         = '0;
-        src_evt[source].kind    = source == 0 ? EVENT_SA_SOFT_LIMIT : EVENT_ECC_UNCORRECTABLE;
-        src_evt[source].data[0] = $urandom();
-        src_evt[source].data[3] = 32'(source);
+      src_valid[0]       = chance(step < 2000 ? 50 : 90);
+      src_evt[0]         = '0;
+      src_evt[0].kind    = EVENT_SA_SOFT_LIMIT;
+      src_evt[0].data[0] = $urandom();
+      if (!src_valid[1] && chance(40)) begin
+        src_valid[1]       = 1'b1;
+        src_evt[1]         = '0;
+        src_evt[1].kind    = EVENT_ECC_UNCORRECTABLE;
+        src_evt[1].data[0] = $urandom();
+        src_evt[1].data[3] = 32'd1;
+        log_offered++;
+        wait_cycles = 0;
       end
       #1;
       queue_taken = merged_valid && chance(70);
       #1;
       if (merged_valid !== |src_valid) fail("merged valid differs from the sources");
-      if (!$onehot0(src_grant) || (src_grant & ~src_valid) != '0) begin
+      if (src_grant[0] !== src_valid[0]) fail("an SA event was not granted in its cycle");
+      if (src_grant[1] !== (src_valid[1] && !src_valid[0])) begin
         fail($sformatf("grant %b for valid %b", src_grant, src_valid));
       end
-      if (src_valid != '0 && src_grant == '0) fail("no grant with a valid source");
       if (src_taken !== (queue_taken ? src_grant : 2'b00)) fail("taken not the granted source's");
       for (int unsigned source = 0; source < 2; source++) begin
         if (src_grant[source]) begin
@@ -409,21 +453,179 @@ module tb_ecc;
           if (merged !== src_evt[source]) fail("merged event is not the granted source's");
         end
       end
-      // fairness: with both valid, the source that lost last time wins
-      if (src_valid == 2'b11) begin
-        both++;
-        if (last_grant != '0 && src_grant == last_grant && src_valid_prev == 2'b11) begin
-          fail("one source won twice in a row against the other");
+      if (src_valid == 2'b11) both++;
+      if (src_valid[1] && !src_grant[1]) begin
+        wait_cycles++;
+        if (wait_cycles == 1) log_waited++;
+      end
+      @(posedge clk);
+      if (src_grant[1]) src_valid[1] = 1'b0;
+    end
+
+    // the log's last event goes once the SA side is quiet
+    @(negedge clk);
+    src_valid[0] = 1'b0;
+    queue_taken  = 1'b0;
+    #1;
+    if (src_valid[1] && !src_grant[1]) fail("the log's event waits with no SA event");
+    if (src_grant[1]) grants[1]++;
+    @(posedge clk);
+    if (src_grant[1]) src_valid[1] = 1'b0;
+    @(negedge clk);
+    if (src_valid != '0) fail("an event is still waiting");
+    src_valid = '0;
+    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid, %0d of %0d log events waited",
+             grants[0], grants[1], both, log_waited, log_offered);
+    if (grants[1] != log_offered) fail("a log event was never granted");
+    if (both < 500) fail("too few contended cycles");
+    verdict();
+  endtask
+
+  // An SA limit event and a new uncorrectable address in the same cycle. The log's event comes
+  // out of the real log, and both must reach the queue, the SA event first.
+  task automatic test_merge_collision();
+    evt_t queued[$];
+    start_test("ecc_merge_collision");
+    // the bench's own stimulus stays quiet, and we drive just after it at each falling edge
+    ready_rate  = 0;
+    reset_dut();
+    queue_taken = 1'b0;
+
+    // a new address into the log, whose event is held until the merge grants it
+    @(negedge clk);
+    #1;
+    report_valid      = '0;
+    report_valid[0]   = 1'b1;
+    report_table[0]   = TABLE_SA_MASTER;
+    report_address[0] = 32'h0000_1234;
+    @(negedge clk);
+    #1;
+    report_valid = '0;
+    wait (evt_valid);
+    @(negedge clk);
+    #1;
+
+    // the SA event arrives in a cycle where the log's event is offered
+    for (int unsigned cycles = 0; cycles < 4; cycles++) begin
+      src_valid[0]       = cycles == 0;
+      src_evt[0]         = '0;
+      src_evt[0].kind    = EVENT_SA_HARD_LIMIT;
+      src_evt[0].data[0] = 32'h0000_0042;
+      src_valid[1]       = evt_valid;
+      src_evt[1]         = evt;
+      if (cycles == 0 && !(src_valid[0] && src_valid[1])) fail("the two events did not meet");
+      #1;
+      queue_taken = merged_valid;
+      evt_ready   = src_grant[1];
+      #1;
+      if (queue_taken) queued.push_back(merged);
+      @(negedge clk);
+      #1;
+      evt_ready = 1'b0;
+    end
+    src_valid   = '0;
+    queue_taken = 1'b0;
+
+    if (queued.size() != 2) begin
+      fail($sformatf("%0d events queued, not 2", queued.size()));
+    end else begin
+      if (queued[0].kind != EVENT_SA_HARD_LIMIT || queued[0].data[0] != 32'h42) begin
+        fail("the SA event was not queued first");
+      end
+      if (queued[1].kind != EVENT_ECC_UNCORRECTABLE || queued[1].data[0] != 32'(TABLE_SA_MASTER) ||
+          queued[1].data[1] != 32'h1234) begin
+        fail("the log's event was not queued second");
+      end
+    end
+    if (evt_valid) fail("the log still offers its event");
+    verdict();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Report merge test
+  // ---------------------------------------------------------------------------
+
+  // Each report's address carries its source in bits 31:30 and a running number below, so
+  // every report that comes out can be matched to its source's queue in the model.
+  task automatic run_report_merge(int unsigned cycles, int unsigned rate, bit burst,
+                                  output int unsigned accepted, output int unsigned dropped);
+    logic [29:0] number[ReportSources];
+    logic [31:0] model[ReportSources][$];
+    int unsigned source;
+    int unsigned drops;
+    accepted = 0;
+    dropped  = 0;
+    number   = '{default: '0};
+    for (int unsigned step = 0; step < cycles + 64; step++) begin
+      @(negedge clk);
+      for (int unsigned s = 0; s < ReportSources; s++) begin
+        rm_valid[s] = step < cycles && (burst ? step < ReportDepth : chance(rate));
+        rm_table[s] = s == 0 ? TABLE_SA_MASTER : s == 1 ? TABLE_SA_REPLICA : TABLE_SA_LIMIT;
+        rm_address[s] = {2'(s), number[s]};
+      end
+      #1;
+
+      // the report out now was granted a cycle ago, and that pop counts before this cycle's pushes
+      if (rm_err_valid) begin
+        source = int'(rm_err_address[31:30]);
+        if (source >= ReportSources || model[source].size() == 0) begin
+          fail($sformatf("report 0x%08x came out of no queue", rm_err_address));
+        end else begin
+          if (rm_err_address != model[source][0]) begin
+            fail($sformatf("source %0d sent 0x%08x, expected 0x%08x", source, rm_err_address,
+                           model[source][0]));
+          end
+          if (rm_err_table != rm_table[source]) fail("report came out with the wrong table");
+          void'(model[source].pop_front());
         end
       end
-      src_valid_prev = src_valid;
-      if (src_grant != '0) last_grant = src_grant;
+
+      drops = 0;
+      for (int unsigned s = 0; s < ReportSources; s++) begin
+        if (rm_valid_drive[s]) begin
+          if (model[s].size() < ReportDepth) begin
+            model[s].push_back(rm_address[s]);
+            accepted++;
+          end else begin
+            drops++;
+          end
+          number[s]++;
+        end
+      end
+      if (rm_drops != drops) fail($sformatf("%0d drops counted, the model drops %0d", rm_drops,
+                                            drops));
+      dropped += drops;
     end
-    @(negedge clk);
-    src_valid = '0;
-    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid", grants[0], grants[1],
-             both);
-    if (both < 1000) fail("too few contended cycles");
+    for (int unsigned s = 0; s < ReportSources; s++) begin
+      if (model[s].size() != 0) fail($sformatf("%0d reports of source %0d never came out",
+                                               model[s].size(), s));
+    end
+  endtask
+
+  task automatic test_report_merge();
+    int unsigned accepted;
+    int unsigned dropped;
+    start_test("ecc_report_merge");
+    reset_dut();
+
+    // a burst of the queue depth from every source at once loses nothing
+    run_report_merge(ReportDepth, 100, 1'b1, accepted, dropped);
+    if (accepted != ReportSources * ReportDepth || dropped != 0) begin
+      fail($sformatf("burst of %0d per source: %0d accepted, %0d dropped", ReportDepth, accepted,
+                     dropped));
+    end
+
+    // one source reporting in every cycle alone is drained as fast
+    rm_only_source = 1;
+    run_report_merge(500, 100, 1'b0, accepted, dropped);
+    rm_only_source = -1;
+    if (dropped != 0) fail($sformatf("a single source dropped %0d of %0d", dropped, accepted));
+
+    // sustained reports from all three overflow, and every drop is counted
+    run_report_merge(3000, 60, 1'b0, accepted, dropped);
+    $display("ecc_report_merge: %0d reports accepted and %0d dropped at 60%% on every source",
+             accepted, dropped);
+    if (dropped == 0) fail("no drop under sustained load, so the count went untested");
     verdict();
   endtask
 
@@ -446,9 +648,12 @@ module tb_ecc;
     clear          = 1'b0;
     read_index     = '0;
     src_valid      = '0;
-    src_valid_prev = '0;
     src_evt        = '0;
     queue_taken    = 1'b0;
+    rm_valid       = '0;
+    rm_table       = '{default: TABLE_BANK};
+    rm_address     = '0;
+    rm_only_source = -1;
     total_failed   = 0;
     pool           = 1;
     report_rate    = 0;
@@ -461,6 +666,8 @@ module tb_ecc;
     test_log_clear();
     test_log_saturate();
     test_merge();
+    test_merge_collision();
+    test_report_merge();
 
     if (total_failed != 0) $fatal(1, "%0d tests failed", total_failed);
     $finish;
