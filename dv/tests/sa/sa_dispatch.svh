@@ -5,6 +5,7 @@ if (1) begin : sa_area
   typedef class sa_tests;
 
   `include "sa/sa_state.svh"
+  `include "sa/sa_bound_state.svh"
 
   class sa_tests;
     `include "sa/sa_lib.svh"
@@ -12,6 +13,7 @@ if (1) begin : sa_area
     `include "sa/sa_traffic_tests.svh"
     `include "sa/sa_case_tests.svh"
     `include "sa/sa_family_tests.svh"
+    `include "sa/sa_bound_tests.svh"
 
     // The SA scoreboard and the model's SA side follow every SA test from time 0.
     static function automatic void start_sa_test();
@@ -47,6 +49,7 @@ if (1) begin : sa_area
   `SA_TEST("sa_throughput", sa_tests::test_throughput())
   `SA_TEST("sa_dual_stack", sa_tests::test_dual_stack())
   `SA_TEST("sa_keys", sa_tests::test_keys())
+  `SA_TEST("sa_event_bound", sa_tests::test_event_bound())
 
 `undef SA_TEST
 end

@@ -1,0 +1,126 @@
+// Further limit events of one operation under a commit stream that never pauses
+
+// EVQ_LEVEL as read by one poll, with the cycle the read was asked for
+typedef struct packed {
+  longint unsigned start;
+  logic [6:0]      level;
+} bound_poll_t;
+
+// An event queued in cycle c shows in EVQ_LEVEL from c + 1, and the host samples the
+// register no earlier than the cycle after a read is asked for, so a poll started
+// BoundReadSlack cycles after the deadline must already count the event.
+localparam int unsigned BoundFurtherEvent = 37;
+localparam int unsigned BoundReadSlack = 2;
+
+static task automatic test_event_bound();
+  sa_handle_t outbound;
+  sa_handle_t handles[8];
+  ref_sa_limits_t limits = '0;
+  logic [TagWidth-1:0] tag;
+  logic [31:0] data;
+  bound_poll_t polls[$];
+  longint unsigned answered;
+  longint unsigned deadline;
+  int unsigned soft_seen = 0;
+  int unsigned hard_seen = 0;
+  int unsigned late = 0;
+
+  start_block();
+  limits.soft_packets = 2;
+  limits.hard_packets = 2;
+  add_outbound(1, limits, outbound);
+  add_policy(protect_policy(1, 1, outbound), CODE_OK, "protect policy");
+  commit_policies("commit");
+  for (int unsigned k = 0; k < 8; k++) begin
+    add_inbound(16 + k, 32'h8000 + k, '0, handles[k]);
+    stream_next[k] = 1;
+  end
+
+  // Checks at one a cycle pass and come back as commits faster than the block
+  // applies them, so the crypto engine model always has a commit on offer.
+  feed_stop = 1'b0;
+  fork
+    feed_inbound(8);
+    begin
+      logic [63:0] number;
+      int unsigned stream;
+      while (!feed_stop) begin
+        if (sa_driver.backlog() < 16) begin
+          stream = random_below(8);
+          stream_next[stream] += 1;
+          number = stream_next[stream];
+          void'(send_check(check_request(32'h8000 + stream, number[31:0])));
+        end else begin
+          @(posedge clk);
+        end
+      end
+    end
+  join_none
+  repeat (2000) @(posedge clk);
+  bound_watch = 1'b1;
+
+  expect_allocation(1, REASON_MATCH, 1, "first allocation");
+  reg_read(AddrEvqLevel, data);
+  check(data[6:0] == 0, $sformatf("EVQ_LEVEL %0d after the first allocation, expected 0", data[6:0]));
+
+  // the second allocation reaches both limits
+  tag = next_lookup_tag[ChannelOut];
+  lookup_watched[ChannelOut][tag] = 1'b1;
+  send_lookup(ChannelOut, vrf_request(1), tag);
+  deadline = cycle + 4000;
+  do begin
+    bound_poll_t poll;
+    poll.start = cycle;
+    reg_read(AddrEvqLevel, data);
+    poll.level = data[6:0];
+    polls.push_back(poll);
+    if (cycle > deadline) break;
+  end while (poll_level(polls) < 2 || !bound_result_cycle.exists(tag));
+  bound_watch = 1'b0;
+
+  if (!bound_result_cycle.exists(tag)) fail_now("second allocation: no result");
+  answered = bound_result_cycle[tag];
+  $display("second allocation answered in cycle %0d, %0d polls, the last in cycle %0d", answered,
+           polls.size(), polls[$].start);
+  foreach (polls[k]) begin
+    if (polls[k].start >= answered + BoundReadSlack && polls[k].level < 1) late++;
+    if (polls[k].start >= answered + BoundFurtherEvent + BoundReadSlack && polls[k].level < 2) late++;
+    if (polls[k].start + 8 >= answered && polls[k].start <= answered + BoundFurtherEvent + 8) begin
+      $display("poll in cycle %0d (offset %0d from the answer): EVQ_LEVEL %0d", polls[k].start,
+               longint'(polls[k].start) - longint'(answered), polls[k].level);
+    end
+  end
+  check(poll_level(polls) >= 2, $sformatf(
+        "EVQ_LEVEL %0d 4000 cycles after the allocation that reached both limits, expected 2",
+        poll_level(polls)));
+  check(late == 0, $sformatf(
+        "%0d polls found SA_SOFT_LIMIT missing from cycle t + %0d or SA_HARD_LIMIT missing from t + %0d (t = %0d, the answer)",
+        late, BoundReadSlack, BoundFurtherEvent + BoundReadSlack, answered));
+  check(bound_commit_gaps == 0, $sformatf(
+        "the commit stream paused in %0d cycles of the measurement", bound_commit_gaps));
+  figure("event_bound_polls", $sformatf("%0d", polls.size()));
+
+  read_events();
+  foreach (events_read[k]) begin
+    if (events_read[k].data[0] != 32'(outbound)) continue;
+    if (events_read[k].kind == EVENT_SA_SOFT_LIMIT) soft_seen++;
+    if (events_read[k].kind == EVENT_SA_HARD_LIMIT) begin
+      check(soft_seen == 1, "SA_HARD_LIMIT queued ahead of SA_SOFT_LIMIT");
+      hard_seen++;
+    end
+  end
+  check(soft_seen == 1 && hard_seen == 1, $sformatf(
+        "outbound SA events: %0d SA_SOFT_LIMIT and %0d SA_HARD_LIMIT, expected one each",
+        soft_seen, hard_seen));
+  reg_read(AddrEventDrops, data);
+  check(data == 0, $sformatf("EVENT_DROPS %0d", data));
+
+  expect_allocation(1, REASON_SA_STOPPED, 0, "allocation after the hard limit");
+  feed_stop = 1'b1;
+  drain("event bound traffic", 200000);
+  sa_finish();
+endtask
+
+static function automatic int unsigned poll_level(input bound_poll_t polls[$]);
+  return polls.size() == 0 ? 0 : polls[$].level;
+endfunction
