@@ -228,6 +228,15 @@ package sme_ref_pkg;
   bit poisoned_descriptors[int unsigned];
   prefix_entry_t lost_entries[policy_ref_t][$];
 
+  // The whole-row writes of POLICY_MODIFY, POLICY_DELETE and SLOT_CLEAR on an
+  // uncorrectable action or counter row are not built yet, and those commands answer
+  // ECC_ERROR or NOT_BUILT. A test of the finished repair sets ref_repair_built.
+  bit ref_repair_built = 1'b0;
+
+  // A repaired action row has its committed copy absent, so lookups of the committed
+  // lists up to this version still fail closed on the policy's entries.
+  int unsigned repaired_actions[int unsigned];
+
   // Error log: one entry per address in order of first report, one event each
   typedef struct packed {
     logic [3:0]  table_id;
@@ -765,9 +774,13 @@ package sme_ref_pkg;
 
     // every slot where one of the policy's entries could be, and its action row
     static function automatic bit ref_policy_poisoned(input int unsigned id);
+      return poisoned_actions.exists(id) || ref_entries_poisoned(id);
+    endfunction
+
+    // what a repair of the action row still reads: the descriptor and the entries
+    static function automatic bit ref_entries_poisoned(input int unsigned id);
       prefix_entry_t entries[$];
-      if (poisoned_actions.exists(id) || poisoned_descriptors.exists(id) ||
-          poisoned_stash.size() != 0) begin
+      if (poisoned_descriptors.exists(id) || poisoned_stash.size() != 0) begin
         return 1'b1;
       end
       if (poisoned_slots.size() == 0) return 1'b0;
@@ -806,6 +819,7 @@ package sme_ref_pkg;
       poisoned_actions.delete();
       poisoned_counters.delete();
       poisoned_descriptors.delete();
+      repaired_actions.delete();
       ref_log_words.delete();
       lost_entries.delete();
     endfunction
@@ -866,6 +880,10 @@ package sme_ref_pkg;
       foreach (snapshots[index].list[k]) begin
         if (ref_matches(snapshots[index].list[k], dir, req)) begin
           if (poisoned_actions.exists(snapshots[index].list[k].id)) return ecc;
+          if (repaired_actions.exists(snapshots[index].list[k].id) &&
+              version <= repaired_actions[snapshots[index].list[k].id]) begin
+            return ecc;
+          end
           return ref_result(1'b1, snapshots[index].list[k], dir, req);
         end
       end
@@ -987,6 +1005,7 @@ package sme_ref_pkg;
           sel.src_port_lo > sel.src_port_hi || sel.dst_port_lo > sel.dst_port_hi) begin
         return CODE_BAD_FIELD;
       end
+      if (poisoned_actions.exists(policy.id)) return CODE_ECC_ERROR;
       if (policies[0][policy.id].present || policies[1][policy.id].present) return CODE_ID_IN_USE;
       if (ref_sa_built && sel.dir == DIR_OUT && policy.action == ACTION_PROTECT &&
           policy_handle_code(policy.sa) != CODE_OK) begin
@@ -995,6 +1014,48 @@ package sme_ref_pkg;
       count = ref_entry_count(sel);
       if (count > MaxExpansion) return CODE_TOO_MANY_ENTRIES;
       if (ref_homeless_entries(sel) > StashSlots) return CODE_TABLE_FULL;
+      return CODE_OK;
+    endfunction
+
+    // POLICY_MODIFY and POLICY_DELETE of a policy whose action row is uncorrectable
+    static function automatic bit repairs_action(input int unsigned id);
+      return ref_repair_built && poisoned_actions.exists(id);
+    endfunction
+
+    // Both copies are written absent with the given generation. Lookups of the lists
+    // committed so far still match the policy's entries and fail closed.
+    static function automatic void rewrite_action(input int unsigned id,
+                                                  input logic [PolicyGenWidth-1:0] gen);
+      if (policies[0][id].present || policies[1][id].present) repaired_actions[id] = ref_version;
+      poisoned_actions.delete(id);
+      for (int unsigned copy = 0; copy < 2; copy++) begin
+        policies[copy][id].present = 1'b0;
+        policies[copy][id].gen = gen;
+      end
+      generation[id] = gen;
+    endfunction
+
+    // SLOT_CLEAR of an action or counter row
+    static function automatic code_e clear_row(input bit action_row, input int unsigned id,
+                                               input logic [PolicyGenWidth-1:0] gen);
+      if (id >= NumPolicies) return CODE_BAD_FIELD;
+      if (action_row ? !poisoned_actions.exists(id) : !poisoned_counters.exists(id)) begin
+        return CODE_NOT_POISONED;
+      end
+      if (!ref_repair_built) return CODE_NOT_BUILT;
+      if (action_row) begin
+        // entries left behind match an absent copy in every later list as well
+        if (policies[0][id].present || policies[1][id].present) begin
+          rewrite_action(id, gen);
+          repaired_actions[id] = '1;
+        end else begin
+          rewrite_action(id, gen);
+        end
+      end else begin
+        poisoned_counters.delete(id);
+        taken_packets[id] = counted_packets[id];
+        taken_bytes[id] = counted_bytes[id];
+      end
       return CODE_OK;
     endfunction
 
@@ -1047,6 +1108,7 @@ package sme_ref_pkg;
             end
             policy.gen = generation[id];
             policies[!epoch][id] = policy;
+            poisoned_counters.delete(id);
             counted_packets[id] = '0;
             counted_bytes[id] = '0;
             taken_packets[id] = '0;
@@ -1059,9 +1121,17 @@ package sme_ref_pkg;
 
         OP_POLICY_DELETE: begin
           if (id >= NumPolicies) expected.code = CODE_BAD_ID;
+          else if (repairs_action(id)) begin
+            if (ref_entries_poisoned(id)) expected.code = CODE_ECC_ERROR;
+          end
           else if (!policies[!epoch][id].present) expected.code = CODE_NO_POLICY;
           else if (ref_policy_poisoned(id)) expected.code = CODE_ECC_ERROR;
-          if (expected.code == CODE_OK) begin
+          if (expected.code == CODE_OK && repairs_action(id)) begin
+            rewrite_action(id, cmd.args[2][PolicyGenWidth-1:0]);
+            policies[!epoch][id].present = 1'b0;
+            deleted_in_batch[id] = 1'b1;
+            staged_changes++;
+          end else if (expected.code == CODE_OK) begin
             policies[!epoch][id].present = 1'b0;
             deleted_in_batch[id] = 1'b1;
             staged_changes++;
@@ -1073,7 +1143,9 @@ package sme_ref_pkg;
         OP_POLICY_MODIFY: begin
           if (id >= NumPolicies) expected.code = CODE_BAD_ID;
           else if (cmd.args[0][17:16] > 2 || cmd.args[0][30:28] == 0) expected.code = CODE_BAD_FIELD;
-          else if (!policies[!epoch][id].present) expected.code = CODE_NO_POLICY;
+          else if (!policies[!epoch][id].present && !repairs_action(id)) expected.code = CODE_NO_POLICY;
+          // a repair writes the whole row, so it needs both the action and the SA handle
+          else if (repairs_action(id) && cmd.args[0][29:28] != 2'b11) expected.code = CODE_ECC_ERROR;
           if (expected.code == CODE_OK && ref_sa_built) begin
             policy = policies[!epoch][id];
             if (cmd.args[0][28]) policy.action = action_e'(cmd.args[0][17:16]);
@@ -1083,7 +1155,15 @@ package sme_ref_pkg;
               expected.code = policy_handle_code(policy.sa);
             end
           end
-          if (expected.code == CODE_OK && ref_policy_poisoned(id)) expected.code = CODE_ECC_ERROR;
+          if (expected.code == CODE_OK && repairs_action(id)) begin
+            if (ref_entries_poisoned(id)) expected.code = CODE_ECC_ERROR;
+          end else if (expected.code == CODE_OK && ref_policy_poisoned(id)) begin
+            expected.code = CODE_ECC_ERROR;
+          end
+          if (expected.code == CODE_OK && repairs_action(id)) begin
+            rewrite_action(id, cmd.args[2][PolicyGenWidth-1:0]);
+            policies[!epoch][id].present = 1'b1;
+          end
           if (expected.code == CODE_OK) begin
             if (cmd.args[0][28]) policies[!epoch][id].action = action_e'(cmd.args[0][17:16]);
             if (cmd.args[0][29]) policies[!epoch][id].sa = cmd.args[3][21:0];
@@ -1159,6 +1239,13 @@ package sme_ref_pkg;
         OP_COUNTER_READ: begin
           if (id >= NumPolicies) begin
             expected.code = CODE_BAD_ID;
+          end else if (poisoned_counters.exists(id) && cmd.args[0][31]) begin
+            // The clearing read writes the row whole. The specification does not say
+            // what it returns for the unreadable counts, so either code is taken.
+            expected.code = seen.code == CODE_OK ? CODE_OK : CODE_ECC_ERROR;
+            poisoned_counters.delete(id);
+            taken_packets[id] = counted_packets[id];
+            taken_bytes[id] = counted_bytes[id];
           end else if (poisoned_counters.exists(id)) begin
             expected.code = CODE_ECC_ERROR;
           end else if (seen.code == CODE_OK) begin
@@ -1189,7 +1276,12 @@ package sme_ref_pkg;
         end
 
         OP_SLOT_CLEAR: begin
-          if (cmd.args[0][0] ? cmd.args[3] >= StashSlots :
+          if (cmd.args[0][2:1] == 2'd3) begin
+            expected.code = CODE_BAD_FIELD;
+          end else if (cmd.args[0][2:1] != 2'd0) begin
+            expected.code = clear_row(cmd.args[0][2:1] == 2'd1, cmd.args[1][11:0],
+                                      cmd.args[2][PolicyGenWidth-1:0]);
+          end else if (cmd.args[0][0] ? cmd.args[3] >= StashSlots :
                                (cmd.args[2] >= BankRows || cmd.args[3] >= BucketSlots)) begin
             expected.code = CODE_BAD_FIELD;
           end else if (cmd.args[0][0] && poisoned_stash.exists(cmd.args[3])) begin
