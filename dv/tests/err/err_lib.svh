@@ -153,7 +153,9 @@ static task automatic inject_stash(input int unsigned slot, input bit double);
   stash = dut.u_tss.u_stash.stash_q;
   stash[slot*SlotWidth+first] = !stash[slot*SlotWidth+first];
   if (double) stash[slot*SlotWidth+second] = !stash[slot*SlotWidth+second];
-  dut.u_tss.u_stash.stash_q = stash;
+  // A nonblocking write, because Verilator refuses blocking and nonblocking writes to
+  // one packed variable. It lands at this falling edge all the same.
+  dut.u_tss.u_stash.stash_q <= stash;
   @(posedge clk);
 endtask
 
