@@ -22,7 +22,15 @@ ERR_TESTS := \
   err_hot_slot \
   err_counter_hot \
   err_scrub_race \
-  err_scrub_measure
+  err_scrub_measure \
+  err_repair_codes \
+  err_repair_counter \
+  err_repair_modify \
+  err_repair_delete \
+  err_repair_clear \
+  err_event_merge \
+  err_report_burst \
+  err_queue_ecc
 
 # test.seed
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2

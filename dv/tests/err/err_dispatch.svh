@@ -2,6 +2,7 @@
 
 if (1) begin : err_area
   `include "err/err_state.svh"
+  `include "err/err_queue_state.svh"
 
   class err_tests;
     `include "err/err_lib.svh"
@@ -11,6 +12,9 @@ if (1) begin : err_area
     `include "err/err_sa_tests.svh"
     `include "err/err_table_lib.svh"
     `include "err/err_table_tests.svh"
+    `include "err/err_repair_tests.svh"
+    `include "err/err_report_tests.svh"
+    `include "err/err_queue_tests.svh"
 
     // The model scoreboard follows every error test from time 0.
     static function automatic void start_error_test();
@@ -44,6 +48,14 @@ if (1) begin : err_area
   `ERR_TEST("err_counter_hot", err_tests::test_counter_hot())
   `ERR_TEST("err_scrub_race", err_tests::test_scrub_race())
   `ERR_TEST("err_scrub_measure", err_tests::test_scrub_measure())
+  `ERR_TEST("err_repair_codes", err_tests::test_repair_codes())
+  `ERR_TEST("err_repair_counter", err_tests::test_repair_counter())
+  `ERR_TEST("err_repair_modify", err_tests::test_repair_modify())
+  `ERR_TEST("err_repair_delete", err_tests::test_repair_delete())
+  `ERR_TEST("err_repair_clear", err_tests::test_repair_clear())
+  `TB_TOP_TEST("err_event_merge", err_tests::test_event_merge())
+  `TB_TOP_TEST("err_report_burst", err_tests::test_report_burst())
+  `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
 
 `undef ERR_TEST
 end

@@ -1,0 +1,383 @@
+// Repairs of uncorrectable action and counter rows by command, under lookups
+
+localparam int unsigned RepairVictim = 20;
+localparam int unsigned RepairCounterVictim = 21;
+localparam int unsigned RepairSa = 5;
+
+// ARG0 of POLICY_MODIFY: bit 28 action, bit 29 SA handle, bit 30 priority
+static function automatic err_args_t repair_modify_args(input int unsigned id, input action_e action,
+                                                        input sa_handle_t handle,
+                                                        input logic [7:0] gen,
+                                                        input logic [2:0] change);
+  err_args_t args = '0;
+  args[0] = {1'b0, change, 10'h0, 2'(action), 4'h0, 12'(id)};
+  args[2] = 32'(gen);
+  args[3] = 32'(handle);
+  return args;
+endfunction
+
+static function automatic err_args_t repair_delete_args(input int unsigned id, input logic [7:0] gen);
+  err_args_t args = err_id_args(id);
+  args[2] = 32'(gen);
+  return args;
+endfunction
+
+// SLOT_CLEAR of a row: table 1 action, 2 counter
+static function automatic err_args_t row_clear_args(input int unsigned table_field, input int unsigned id,
+                                                    input logic [7:0] gen);
+  err_args_t args = '0;
+  args[0] = 32'(table_field) << 1;
+  args[1] = 32'(id);
+  args[2] = 32'(gen);
+  return args;
+endfunction
+
+static function automatic err_args_t counter_read_args(input int unsigned id, input bit clear);
+  err_args_t args = err_id_args(id);
+  args[0][31] = clear;
+  return args;
+endfunction
+
+// The victims are host policies at priority 0 on addresses no other policy covers.
+static function automatic ref_policy_t victim_policy(input int unsigned id, input action_e action,
+                                                     input sa_handle_t handle);
+  ref_policy_t policy = host_policy(id, DIR_OUT, 32'hac10_0000 + id, 32'hc0a8_0000 + id, 16'd500,
+                                    16'd4500, 0, action);
+  policy.sa = handle;
+  return policy;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Setup, traffic and checks
+// -----------------------------------------------------------------------------
+
+static task automatic repair_setup(output sa_handle_t handle);
+  err_start();
+  expect_command(OP_ENGINE_SYNC, '0, CODE_OK, "ENGINE_SYNC");
+  add_sa_handle(outbound_args(RepairSa), handle, "outbound SA");
+  add_policies(0, 16);
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_BYPASS, '0)), CODE_OK,
+                 "victim policy");
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairCounterVictim, ACTION_BYPASS, '0)),
+                 CODE_OK, "counter victim policy");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the victims");
+  wait_idle();
+endtask
+
+static task automatic repair_traffic_start();
+  ob_driver.valid_percent = 60;
+  ib_driver.valid_percent = 60;
+  load_feed_stop = 1'b0;
+  load_feed_pause = 1'b0;
+  fork
+    load_feed(ChannelOut);
+    load_feed(ChannelIn);
+  join_none
+endtask
+
+static task automatic repair_traffic_quiet();
+  load_feed_pause = 1'b1;
+  err_drain("before a counter read");
+endtask
+
+static task automatic repair_traffic_stop();
+  load_feed_stop = 1'b1;
+  err_drain("end of the traffic");
+endtask
+
+// a lookup of a victim that must match it with the given action and generation
+static task automatic expect_victim(input int unsigned id, input action_e action, input logic [7:0] gen,
+                                    input sa_handle_t handle, input string what);
+  sel_res_t res;
+  ref_policy_t policy = victim_policy(id, action, handle);
+  err_lookup(ChannelOut, request_in(policy), res);
+  check(res.matched && res.reason == REASON_MATCH && res.action == action && res.policy.id == id &&
+        res.policy.gen == gen && (action != ACTION_PROTECT || res.sa == handle),
+        $sformatf("%s: %s, expected a match of policy %0d/%0d with action %0d", what,
+                  result_text(res), id, gen, action));
+endtask
+
+static task automatic expect_victim_ecc(input int unsigned id, input int unsigned count, input string what);
+  ref_policy_t policy = victim_policy(id, ACTION_BYPASS, '0);
+  for (int unsigned k = 0; k < count; k++) expect_ecc(ChannelOut, request_in(policy), 1'b1, what);
+endtask
+
+// repeat count of a logged word, or -1 when it is not in the log
+static task automatic log_count(input table_e table_id, input int unsigned address, output int count);
+  int unsigned level;
+  logic [31:0] info[16];
+  logic [31:0] addresses[16];
+  read_log(level, info, addresses);
+  count = -1;
+  for (int unsigned entry = 0; entry < level && entry < 16; entry++) begin
+    if (info[entry][19:16] == table_id && addresses[entry] == address) count = int'(info[entry][15:0]);
+  end
+endtask
+
+// The action row of the victim turns uncorrectable under lookups. Its lookups fail
+// closed and report it, and the log holds it with one event.
+static task automatic poison_victim_row();
+  inject_action(RepairVictim, 1'b1);
+  ref_model::ref_poison_action(RepairVictim);
+  ref_model::ref_log_report(TABLE_ACTION, RepairVictim);
+  $display("cycle %0d: double error in the action row of policy %0d", cycle, RepairVictim);
+  expect_victim_ecc(RepairVictim, 4, "lookup of the poisoned action row");
+  expect_log("after the action row error");
+endtask
+
+// -----------------------------------------------------------------------------
+// What the current design answers: the repairs of an action row are not built
+// -----------------------------------------------------------------------------
+
+static task automatic test_repair_codes();
+  sa_handle_t handle;
+  logic [7:0] gen;
+  int count;
+
+  repair_setup(handle);
+  gen = ref_model::ref_current(RepairVictim).gen;
+  repair_traffic_start();
+  repeat (200) @(posedge clk);
+  poison_victim_row();
+
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_PROTECT, handle, gen, 3'b011),
+                 CODE_ECC_ERROR, "POLICY_MODIFY of the poisoned row, not built");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT");
+  expect_command(OP_POLICY_DELETE, repair_delete_args(RepairVictim, gen), CODE_ECC_ERROR,
+                 "POLICY_DELETE of the poisoned row, not built");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT");
+
+  // the table field of SLOT_CLEAR
+  expect_command(OP_SLOT_CLEAR, row_clear_args(3, RepairVictim, gen), CODE_BAD_FIELD, "SLOT_CLEAR table 3");
+  if (NumPolicies < 4096) begin
+    expect_command(OP_SLOT_CLEAR, row_clear_args(1, NumPolicies, 0), CODE_BAD_FIELD,
+                   "SLOT_CLEAR of an action row beyond the policies");
+    expect_command(OP_SLOT_CLEAR, row_clear_args(2, NumPolicies, 0), CODE_BAD_FIELD,
+                   "SLOT_CLEAR of a counter row beyond the policies");
+  end
+  expect_command(OP_SLOT_CLEAR, row_clear_args(1, RepairCounterVictim, 0), CODE_NOT_POISONED,
+                 "SLOT_CLEAR of a good action row");
+  expect_command(OP_SLOT_CLEAR, row_clear_args(2, RepairVictim, 0), CODE_NOT_POISONED,
+                 "SLOT_CLEAR of a good counter row");
+  expect_command(OP_SLOT_CLEAR, row_clear_args(1, RepairVictim, gen), CODE_NOT_BUILT,
+                 "SLOT_CLEAR of the poisoned action row, not built");
+  expect_victim_ecc(RepairVictim, 4, "lookup after the refused repairs");
+
+  // a poisoned counter row: lookups still match and report it
+  inject_table(TABLE_COUNTER, RepairCounterVictim, 1'b1);
+  ref_model::ref_poison_counter(RepairCounterVictim);
+  ref_model::ref_log_report(TABLE_COUNTER, RepairCounterVictim);
+  for (int unsigned k = 0; k < 4; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_BYPASS, ref_model::ref_current(RepairCounterVictim).gen,
+                  '0, "lookup with a poisoned counter row");
+  end
+  expect_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b0), CODE_ECC_ERROR,
+                 "COUNTER_READ of the poisoned counter row");
+  expect_command(OP_SLOT_CLEAR, row_clear_args(2, RepairCounterVictim, 0), CODE_NOT_BUILT,
+                 "SLOT_CLEAR of the poisoned counter row, not built");
+  repair_traffic_stop();
+  expect_log("at the end");
+  log_count(TABLE_COUNTER, RepairCounterVictim, count);
+  check(count >= 1, "the counter row is not in the log after lookups that counted into it");
+  report_events();
+endtask
+
+// -----------------------------------------------------------------------------
+// Counter rows written whole by COUNTER_READ with the clear flag and by POLICY_ADD
+// -----------------------------------------------------------------------------
+
+static task automatic test_repair_counter();
+  sa_handle_t handle;
+  logic [7:0] gen;
+  cpl_t cpl;
+
+  repair_setup(handle);
+  repair_traffic_start();
+  repeat (200) @(posedge clk);
+
+  inject_table(TABLE_COUNTER, RepairCounterVictim, 1'b1);
+  ref_model::ref_poison_counter(RepairCounterVictim);
+  ref_model::ref_log_report(TABLE_COUNTER, RepairCounterVictim);
+  gen = ref_model::ref_current(RepairCounterVictim).gen;
+  for (int unsigned k = 0; k < 4; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_BYPASS, gen, '0, "lookup with a poisoned counter row");
+  end
+  expect_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b0), CODE_ECC_ERROR,
+                 "COUNTER_READ of the poisoned counter row");
+
+  // The model takes either code for the clearing read and then expects zero counts.
+  repair_traffic_quiet();
+  err_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b1), 1'b0, CODE_OK,
+              "COUNTER_READ with the clear flag", cpl);
+  $display("COUNTER_READ with the clear flag of the poisoned row completed %s",
+           ref_model::code_text(cpl.code));
+  for (int unsigned k = 0; k < 3; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_BYPASS, gen, '0, "lookup after the clearing read");
+  end
+  err_drain("after the clearing read");
+  expect_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b0), CODE_OK,
+                 "COUNTER_READ after the clearing read");
+
+  // the counter row of a free id, written whole by the add
+  expect_command(OP_POLICY_DELETE, err_id_args(RepairCounterVictim), CODE_OK, "delete");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the delete");
+  wait_idle();
+  inject_table(TABLE_COUNTER, RepairCounterVictim, 1'b1);
+  ref_model::ref_poison_counter(RepairCounterVictim);
+  ref_model::ref_log_report(TABLE_COUNTER, RepairCounterVictim, 1'b1);
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairCounterVictim, ACTION_DISCARD, '0)),
+                 CODE_OK, "POLICY_ADD over the poisoned counter row");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the add");
+  gen = ref_model::ref_current(RepairCounterVictim).gen;
+  for (int unsigned k = 0; k < 5; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_DISCARD, gen, '0, "lookup after the add");
+  end
+  err_drain("after the add");
+  expect_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b0), CODE_OK,
+                 "COUNTER_READ after the add");
+  load_feed_pause = 1'b0;
+  repeat (500) @(posedge clk);
+  repair_traffic_stop();
+  expect_log("at the end");
+  report_events();
+endtask
+
+// -----------------------------------------------------------------------------
+// The full repairs of an action row
+// -----------------------------------------------------------------------------
+
+static task automatic test_repair_modify();
+  sa_handle_t handle;
+  logic [7:0] gen;
+  int count_before;
+  int count_after;
+
+  ref_repair_built = 1'b1;
+  repair_setup(handle);
+  gen = ref_model::ref_current(RepairVictim).gen;
+  repair_traffic_start();
+  repeat (200) @(posedge clk);
+  poison_victim_row();
+
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_DISCARD, '0, gen, 3'b001),
+                 CODE_ECC_ERROR, "POLICY_MODIFY of the poisoned row without the SA handle");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT");
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_PROTECT, handle, gen, 3'b011),
+                 CODE_OK, "POLICY_MODIFY of the poisoned row");
+
+  // The committed copy is absent, so lookups still fail closed, but the word is correct
+  // and no longer reports.
+  log_count(TABLE_ACTION, RepairVictim, count_before);
+  expect_victim_ecc(RepairVictim, 6, "lookup between the repair and its COMMIT");
+  log_count(TABLE_ACTION, RepairVictim, count_after);
+  check(count_before >= 0 && count_after == count_before, $sformatf(
+        "repeat count of the repaired row went from %0d to %0d over lookups after the repair",
+        count_before, count_after));
+
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the repair");
+  for (int unsigned k = 0; k < 6; k++) begin
+    expect_victim(RepairVictim, ACTION_PROTECT, gen, handle, "lookup after the COMMIT of the repair");
+  end
+  expect_command(OP_POLICY_READ, err_id_args(RepairVictim), CODE_OK, "POLICY_READ of the repaired row");
+  repeat (500) @(posedge clk);
+  repair_traffic_stop();
+  expect_log("at the end");
+  report_events();
+endtask
+
+static task automatic test_repair_delete();
+  sa_handle_t handle;
+  logic [7:0] gen;
+  cpl_t cpl;
+  sel_res_t res;
+
+  ref_repair_built = 1'b1;
+  repair_setup(handle);
+  gen = ref_model::ref_current(RepairVictim).gen;
+  repair_traffic_start();
+  repeat (200) @(posedge clk);
+  poison_victim_row();
+
+  expect_command(OP_POLICY_DELETE, repair_delete_args(RepairVictim, gen), CODE_OK,
+                 "POLICY_DELETE of the poisoned row");
+  expect_victim_ecc(RepairVictim, 2, "lookup between the delete and its COMMIT");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the delete");
+  for (int unsigned k = 0; k < 4; k++) begin
+    err_lookup(ChannelOut, request_in(victim_policy(RepairVictim, ACTION_BYPASS, '0)), res);
+    check(!res.matched && res.reason == REASON_NO_MATCH, $sformatf(
+          "lookup after the COMMIT of the delete: %s, expected no match", result_text(res)));
+  end
+
+  err_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_PROTECT, handle)), 1'b1,
+              CODE_OK, "POLICY_ADD of the same id", cpl);
+  check(cpl.data[0][7:0] == gen + 8'd1, $sformatf(
+        "POLICY_ADD after the repair returned generation %0d, expected %0d", cpl.data[0][7:0], gen + 8'd1));
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the add");
+  for (int unsigned k = 0; k < 6; k++) begin
+    expect_victim(RepairVictim, ACTION_PROTECT, gen + 8'd1, handle, "lookup after the add");
+  end
+  repeat (500) @(posedge clk);
+  repair_traffic_stop();
+  expect_log("at the end");
+  report_events();
+endtask
+
+// SLOT_CLEAR of the action row of a policy already gone, then of a counter row
+static task automatic test_repair_clear();
+  sa_handle_t handle;
+  logic [7:0] gen;
+
+  ref_repair_built = 1'b1;
+  repair_setup(handle);
+  repair_traffic_start();
+  repeat (200) @(posedge clk);
+
+  // the delete's COMMIT gives the free id its next generation
+  gen = ref_model::ref_current(RepairVictim).gen + 8'd1;
+  expect_command(OP_POLICY_DELETE, err_id_args(RepairVictim), CODE_OK, "delete of the victim");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the delete");
+  wait_idle();
+  inject_action(RepairVictim, 1'b1);
+  ref_model::ref_poison_action(RepairVictim);
+  ref_model::ref_log_report(TABLE_ACTION, RepairVictim, 1'b1);
+  $display("cycle %0d: double error in the action row of free id %0d", cycle, RepairVictim);
+  wait_event(TABLE_ACTION, 45000, "scrub of the poisoned action row");
+  ref_model::ref_log_require(TABLE_ACTION);
+
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_DISCARD, '0)),
+                 CODE_ECC_ERROR, "POLICY_ADD over the poisoned action row");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT");
+  expect_command(OP_SLOT_CLEAR, row_clear_args(1, RepairVictim, gen), CODE_OK,
+                 "SLOT_CLEAR of the poisoned action row");
+  expect_command(OP_SLOT_CLEAR, row_clear_args(1, RepairVictim, gen), CODE_NOT_POISONED,
+                 "second SLOT_CLEAR of the action row");
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_DISCARD, '0)), CODE_OK,
+                 "POLICY_ADD after the clear");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the add");
+  for (int unsigned k = 0; k < 6; k++) begin
+    expect_victim(RepairVictim, ACTION_DISCARD, gen, '0, "lookup after the add");
+  end
+
+  inject_table(TABLE_COUNTER, RepairCounterVictim, 1'b1);
+  ref_model::ref_poison_counter(RepairCounterVictim);
+  ref_model::ref_log_report(TABLE_COUNTER, RepairCounterVictim);
+  for (int unsigned k = 0; k < 4; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_BYPASS, ref_model::ref_current(RepairCounterVictim).gen,
+                  '0, "lookup with a poisoned counter row");
+  end
+  repair_traffic_quiet();
+  expect_command(OP_SLOT_CLEAR, row_clear_args(2, RepairCounterVictim, 0), CODE_OK,
+                 "SLOT_CLEAR of the poisoned counter row");
+  for (int unsigned k = 0; k < 3; k++) begin
+    expect_victim(RepairCounterVictim, ACTION_BYPASS, ref_model::ref_current(RepairCounterVictim).gen,
+                  '0, "lookup after the clear");
+  end
+  err_drain("after the counter clear");
+  expect_command(OP_COUNTER_READ, counter_read_args(RepairCounterVictim, 1'b0), CODE_OK,
+                 "COUNTER_READ after the clear");
+  load_feed_pause = 1'b0;
+  repeat (500) @(posedge clk);
+  repair_traffic_stop();
+  expect_log("at the end");
+  report_events();
+endtask
