@@ -432,7 +432,8 @@ static task automatic flip_everything(output int unsigned flipped);
       flipped++;
     end
   end
-  dut.u_tss.u_stash.stash_q = stash;
+  // nonblocking for Verilator, as in inject_stash
+  dut.u_tss.u_stash.stash_q <= stash;
   @(posedge clk);
   for (int unsigned id = 0; id < load_ids; id++) begin
     if (word_state(1024'(action_word(id)), ActionDataWidth) == WordClean) begin
