@@ -1066,6 +1066,16 @@ Tests
        table of live keys. At the end every distinct key is checked once against that
        table.
      - SA_ADD, SA_DELETE, SA hash, SA lookups and commits
+   * - ``sa_event_bound``
+     - An outbound SA with soft and hard packet limits of 2 while checks on eight inbound
+       SAs run at one a cycle and their commits come back faster than the block applies
+       them, so a commit is on offer in every cycle (the test counts the cycles without
+       one and wants none). The second allocation is answered in cycle t. The test polls
+       ``EVQ_LEVEL`` from the allocation on, and every poll asked for from t + 2 must count
+       ``SA_SOFT_LIMIT`` and every poll from t + 39 ``SA_HARD_LIMIT`` as well (the bound of
+       37 cycles, and 2 cycles for the register read). Both events carry the SA's handle,
+       soft first, and ``EVENT_DROPS`` stays 0.
+     - Lifetime events
 
 Figures
 -------
@@ -1372,6 +1382,12 @@ flops, at a falling edge so that no write of the design can race them:
    * - SA state and check replica
      - ``dut.u_seq.u_update.u_master`` and ``dut.u_seq.u_check.u_replica``
      - one code word per SA index
+   * - Command queue
+     - ``dut.u_csr.u_cmdq.u_fifo.u_ram.g_array.mem_q``
+     - 812 bits per entry, flips in bits 15 to 0
+   * - Completion and event queue
+     - ``dut.u_csr.u_evq.u_fifo.u_ram.g_array.mem_q``
+     - 170 bits per entry, flips in bits 15 to 0
 
 The testbench decodes words with the code of ``sme_ecc_pkg`` to find where a policy's
 entries are, to tell a single from a double error, and to scan the banks and the stash
@@ -1569,7 +1585,77 @@ Named cases
        prints ``FIGURE scrub_pass_cycles`` and ``scrub_pass_ms`` for the slowest table and
        fails above 400,000 cycles (1 ms). ``make test-scrub-measure`` runs it.
 
-Errors in the command and completion queues are not injected.
+Repairs and the event paths
+---------------------------
+
+These tests cover the repair of uncorrectable action and counter rows by command, the
+report queues of sme_act, sme_seq and sme_sad, the event merge and the uncorrectable
+queue entries. The repair tests keep the model informed and run random lookups on both
+channels at 60 % while they work. The specification marks the whole-row writes of
+POLICY_MODIFY, POLICY_DELETE and SLOT_CLEAR of an action or counter row as not built, so
+``err_repair_codes`` checks the codes that it gives for now, and the three tests of the
+finished repair set ``ref_repair_built`` in the model and stay in as known failures until
+the inserter runs them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``err_repair_codes``
+     - Policy 20's action row turns uncorrectable under lookups. Its lookups answer
+       ``ECC`` and the log holds table 2, address 20, with one event. POLICY_MODIFY with
+       bits 28 and 29 and POLICY_DELETE with the generation in ARG2 answer ``ECC_ERROR``
+       (not built). SLOT_CLEAR with table 3 is ``BAD_FIELD``, of a good action or counter
+       row ``NOT_POISONED``, of the poisoned action row and of a poisoned counter row
+       ``NOT_BUILT``. In the quarter-size builds an id beyond the policies is
+       ``BAD_FIELD`` (in gw4 and gw46 the 12-bit field holds no such id).
+   * - ``err_repair_counter``
+     - A poisoned counter row under lookups: COUNTER_READ answers ``ECC_ERROR``, the
+       clearing COUNTER_READ writes the row whole (either code is taken for that read),
+       and a later COUNTER_READ answers ``OK`` with the lookups counted since. POLICY_ADD
+       of a free id whose counter row is poisoned answers ``OK`` and its counts start at 0.
+   * - ``err_repair_modify``
+     - The repair of the specification's example: POLICY_MODIFY without the SA handle bit
+       answers ``ECC_ERROR``, with bits 28 and 29 it answers ``OK``. Until the COMMIT the
+       lookups still answer ``ECC`` but the row's repeat count stays put, and after it
+       they match with protect, the SA and generation in ARG2.
+   * - ``err_repair_delete``
+     - POLICY_DELETE with ARG2 answers ``OK``. After its COMMIT the lookups find no
+       match, and POLICY_ADD of the same id returns generation ARG2 + 1 and its action is
+       seen by the next lookups.
+   * - ``err_repair_clear``
+     - The action row of a deleted policy turns uncorrectable and the scrubber logs it.
+       POLICY_ADD of the id answers ``ECC_ERROR``, SLOT_CLEAR of the row ``OK`` and a
+       second one ``NOT_POISONED``, and the add then returns the generation of the clear
+       and its action is seen. A poisoned counter row cleared by SLOT_CLEAR counts again
+       from 0.
+   * - ``err_event_merge``
+     - Without the model. 33 trials, each with a new SA whose soft and hard packet
+       limits are 1 and a new poisoned empty bank slot. The lookup that reads the slot
+       is sent from 32 cycles before to 32 cycles after the commit that crosses both
+       limits, in steps of 2. Within 120 cycles of both answers the queue must hold
+       exactly the ``ECC_UNCORRECTABLE`` event of the slot and ``SA_SOFT_LIMIT`` then
+       ``SA_HARD_LIMIT``, and ``EVENT_DROPS`` must read 0. The cycle in which both events
+       reach the merge is not seen at the ports, so the sweep is meant to cover it.
+   * - ``err_report_burst``
+     - Without the model. Four action rows read by four lookups in a row, and four check
+       replica rows read by four checks in a row: every address is logged with one event
+       and ``ECC_REPORT_DROPS`` reads 0. 64 checks in a row on one bad replica row add 64
+       (or 65 with a scrub visit) to its repeat count with no drop. Then 300 checks on
+       it run while 40 commits on SAs with bad state rows report in the same cycles, more
+       than one report a cycle: ``ECC_REPORT_DROPS`` must be above 0, the repeat count and
+       the drops must account for every check, and ECC_LOG_CLEAR zeroes the drops. The
+       next check logs the row again with a new event.
+   * - ``err_queue_ecc``
+     - Without the model. 66 NOPs fill the completion queue, so the next commands wait in
+       the command queue's RAM. A POLICY_ADD there with a single error completes ``OK``,
+       one with a double error completes ``ECC_ERROR`` with zero data in its place,
+       was not executed, and sets ``STATUS.BATCH_FAILED``. COMMIT then answers
+       ``BATCH_FAILED``, ABORT clears the mark and the batch pushed again commits. In the
+       completion queue the third of five completions gets a double error and reads as
+       0xC000_0001, 0, 10, 0, 0, 0, the fourth gets a single error and reads as it was
+       written, and POLICY_READ shows the add whose completion was lost.
 
 Status
 ------
