@@ -1076,6 +1076,13 @@ Tests
        37 cycles, and 2 cycles for the register read). Both events carry the SA's handle,
        soft first, and ``EVENT_DROPS`` stays 0.
      - Lifetime events
+   * - ``sa_event_queueing``
+     - Under the same commit stream, eight outbound SAs whose soft and hard packet limits
+       are 1 are allocated back to back, so the further events of up to seven operations
+       wait ahead of the last one's. The k-th answer (k from 0), in cycle t(k), must show
+       its ``SA_SOFT_LIMIT`` in every poll from t(k) + 2 and its ``SA_HARD_LIMIT`` from
+       t(k) + 39 + 32k. All 16 events arrive, soft before hard for each SA.
+     - Lifetime events
 
 Figures
 -------

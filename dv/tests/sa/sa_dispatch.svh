@@ -50,6 +50,7 @@ if (1) begin : sa_area
   `SA_TEST("sa_dual_stack", sa_tests::test_dual_stack())
   `SA_TEST("sa_keys", sa_tests::test_keys())
   `SA_TEST("sa_event_bound", sa_tests::test_event_bound())
+  `SA_TEST("sa_event_queueing", sa_tests::test_event_queueing())
 
 `undef SA_TEST
 end
