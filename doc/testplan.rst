@@ -1646,9 +1646,10 @@ the inserter runs them.
        ``SA_HARD_LIMIT``, and ``EVENT_DROPS`` must read 0. The cycle in which both events
        reach the merge is not seen at the ports, so the sweep is meant to cover it.
    * - ``err_report_burst``
-     - Without the model. Four action rows read by four lookups in a row, and four check
-       replica rows read by four checks in a row: every address is logged with one event
-       and ``ECC_REPORT_DROPS`` reads 0. 64 checks in a row on one bad replica row add 64
+     - Without the model. Four action rows read by four lookups in a row, four check
+       replica rows read by four checks in a row, and four SA hash slots read by four
+       checks in a row (either copy's address is taken): every address is logged, the
+       first two groups each with one event, and ``ECC_REPORT_DROPS`` reads 0. 64 checks in a row on one bad replica row add 64
        (or 65 with a scrub visit) to its repeat count with no drop. Then 300 checks on
        it run while 40 commits on SAs with bad state rows report in the same cycles, more
        than one report a cycle: ``ECC_REPORT_DROPS`` must be above 0, the repeat count and

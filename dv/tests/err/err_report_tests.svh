@@ -229,6 +229,10 @@ static task automatic test_report_burst();
   int unsigned burst = 64;
   int unsigned long_burst = 300;
   int unsigned commits = 40;
+  sa_key_t sad_keys[$];
+  logic [SadWordWidth-1:0] sad_before[SadWays];
+  int unsigned sad_ways[4];
+  int unsigned sad_slots[4];
 
   sa_test_start();
   ob_driver.valid_percent = 100;
@@ -289,6 +293,66 @@ static task automatic test_report_burst();
     check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_SA_REPLICA, 60 + k, 1'b1) == 1,
           $sformatf("replica burst: no single event for the replica row of SA %0d", 60 + k));
   end
+
+  // sme_sad: four SA hash slots read by four checks in a row. A check reads one copy of
+  // its way, so either copy's address may be the one logged.
+  sad_keys.delete();
+  for (int unsigned k = 0; k < 4; k++) begin
+    sa_key_t key;
+    bit clash;
+    do begin
+      key = key_of(15, 32'hc633_c000 + k, random_word());
+      clash = 1'b0;
+      foreach (sad_keys[other]) begin
+        for (int unsigned way = 0; way < SadWays; way++) begin
+          if (sad_row(way, key) == sad_row(way, sad_keys[other])) clash = 1'b1;
+        end
+      end
+    end while (clash);
+    sad_keys.push_back(key);
+    for (int unsigned way = 0; way < SadWays; way++) sad_before[way] = sad_word(way, sad_row(way, key));
+    add_sa_handle(inbound_args(80 + k, key), handle, "SA in the SA hash burst");
+    sad_ways[k] = SadWays;
+    for (int unsigned way = 0; way < SadWays; way++) begin
+      logic [SadWordWidth-1:0] now = sad_word(way, sad_row(way, key));
+      for (int unsigned slot = 0; slot < SadSlots; slot++) begin
+        if (now[slot*SadSlotWidth+:SadSlotWidth] != sad_before[way][slot*SadSlotWidth+:SadSlotWidth]) begin
+          sad_ways[k] = way;
+          sad_slots[k] = slot;
+        end
+      end
+    end
+    if (sad_ways[k] == SadWays) fail_now("SA_ADD wrote neither bucket of its key");
+  end
+  for (int unsigned k = 0; k < 4; k++) inject_sad(sad_ways[k], sad_row(sad_ways[k], sad_keys[k]), sad_slots[k]);
+  tags.delete();
+  for (int unsigned k = 0; k < 4; k++) begin
+    req = '0;
+    req.tag = err_next_check_tag++;
+    req.vrf = sad_keys[k].vrf;
+    req.family = sad_keys[k].family;
+    req.dst_addr = sad_keys[k].dst_addr;
+    req.spi = sad_keys[k].spi;
+    req.seq_low = 1;
+    sa_watched[req.tag] = 1'b1;
+    tags.push_back(req.tag);
+    sa_driver.send(req);
+  end
+  expect_errors(tags, "SA hash burst");
+  repeat (64) @(posedge clk);
+  expect_register(ErrAddrReportDrops, 0, "ECC_REPORT_DROPS after four SA hash slots");
+  for (int unsigned k = 0; k < 4; k++) begin
+    int copy0;
+    int copy1;
+    int unsigned row = sad_ways[k] * SadRows + sad_row(sad_ways[k], sad_keys[k]);
+    log_count(TABLE_SAD, table_address(TABLE_SAD, row, sad_slots[k], 0), copy0);
+    log_count(TABLE_SAD, table_address(TABLE_SAD, row, sad_slots[k], 1), copy1);
+    check(copy0 >= 0 || copy1 >= 0, $sformatf(
+          "SA hash burst: neither copy of way %0d bucket 0x%03x slot %0d is in the log", sad_ways[k],
+          sad_row(sad_ways[k], sad_keys[k]), sad_slots[k]));
+  end
+  entries.delete();
+  take_queue(entries);
 
   // one source alone: checks every cycle, each adding one to the repeat count
   log_count(TABLE_SA_REPLICA, 60, count_before);
