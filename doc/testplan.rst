@@ -1134,6 +1134,13 @@ that crosses several limits was made to post each event. An earlier Verilator ru
 seed-1 tests on gw4 passed except ``sa_events``. The Verilator runs of seeds 2 and 3 of ``sa_reset_traffic`` and
 ``sa_random``, and of ``sa_dual_stack`` and ``sa_keys``, were not made.
 
+``sa_event_bound`` and ``sa_event_queueing`` were added later. They pass on gw4 and gw46 in
+the simulator, and ``make test-sa-sim`` on gw4 passed in full with them. ``make
+test-sa46-sim`` was not run again. In ``sa_event_bound`` the polls counted
+``SA_HARD_LIMIT`` 16 cycles after the answer, against the bound of 37, and in
+``sa_event_queueing`` all 16 events were queued 125 cycles after the first answer.
+``sa_event_bound`` also passed in Verilator on gw4.
+
 On gw46, ``make test-sa46-measure`` gave the same five figures as gw4 (1.0000, 0.7500, 3,
 0.5625 and 0.3750), ``make test-top46-sim-sa_alloc_full_rate.1`` gave 0.7448 allocations
 per cycle, and ``make test-top46-sim-model_dropped_expiry.1`` read the dropped event again
@@ -1668,8 +1675,19 @@ the inserter runs them.
 Status
 ------
 
-Every run passes in ``make test-err-sim``. The Verilator runs (``make test-err-vl``) have
-not been made yet.
+In ``make test-err-sim`` on gw4 every run passes except the four repair tests listed in
+``dv/known_failures.txt``. ``err_repair_codes`` fails because SLOT_CLEAR of an action or
+counter row that holds a correctable word answers ``NOT_BUILT`` where the specification
+refuses it with ``NOT_POISONED``. ``err_repair_modify``, ``err_repair_delete`` and
+``err_repair_clear`` fail at their first repair command, which the block does not run
+yet. The new tests give the same verdicts on gw4 and gw46 in the simulator, and on gw4 in
+Verilator (``make test-top-vl-TEST.1``). The Verilator run of ``err_report_burst`` was
+made before its SA hash group was added. The rest of ``make test-err-vl`` has not been
+run.
+
+In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
+and the first report of a word gave its log entry a repeat count of 0. The clearing
+COUNTER_READ of an uncorrectable counter row answered ``ECC_ERROR`` and repaired the row.
 
 The slowest scrub pass under full load is that of the SA state, 262,143 cycles (0.655 ms),
 against the limit of 400,000 cycles (``make test-scrub-measure``). The SA check replica and
