@@ -1138,7 +1138,7 @@ seed-1 tests on gw4 passed except ``sa_events``. The Verilator runs of seeds 2 a
 the simulator, and ``make test-sa-sim`` on gw4 passed in full with them. ``make
 test-sa46-sim`` was not run again. In ``sa_event_bound`` the polls counted
 ``SA_HARD_LIMIT`` 16 cycles after the answer, against the bound of 37, and in
-``sa_event_queueing`` all 16 events were queued 125 cycles after the first answer.
+``sa_event_queueing`` the poll made 125 cycles after the first answer counted all 16 events.
 ``sa_event_bound`` also passed in Verilator on gw4.
 
 On gw46, ``make test-sa46-measure`` gave the same five figures as gw4 (1.0000, 0.7500, 3,
