@@ -1139,7 +1139,7 @@ the simulator, and ``make test-sa-sim`` on gw4 passed in full with them. ``make
 test-sa46-sim`` was not run again. In ``sa_event_bound`` the polls counted
 ``SA_HARD_LIMIT`` 16 cycles after the answer, against the bound of 37, and in
 ``sa_event_queueing`` the poll made 125 cycles after the first answer counted all 16 events.
-``sa_event_bound`` also passed in Verilator on gw4.
+Both also passed in Verilator on gw4.
 
 On gw46, ``make test-sa46-measure`` gave the same five figures as gw4 (1.0000, 0.7500, 3,
 0.5625 and 0.3750), ``make test-top46-sim-sa_alloc_full_rate.1`` gave 0.7448 allocations
@@ -1681,8 +1681,7 @@ counter row that holds a correctable word answers ``NOT_BUILT`` where the specif
 refuses it with ``NOT_POISONED``. ``err_repair_modify``, ``err_repair_delete`` and
 ``err_repair_clear`` fail at their first repair command, which the block does not run
 yet. The new tests give the same verdicts on gw4 and gw46 in the simulator, and on gw4 in
-Verilator (``make test-top-vl-TEST.1``). The Verilator run of ``err_report_burst`` was
-made before its SA hash group was added. The rest of ``make test-err-vl`` has not been
+Verilator (``make test-top-vl-TEST.1``). The rest of ``make test-err-vl`` has not been
 run.
 
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
