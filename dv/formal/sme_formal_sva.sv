@@ -23,6 +23,10 @@ module sme_formal_fifo_sva #(
   int unsigned      held;
   logic             stalled_q;
 
+  // An error test that corrupts a stored entry clears this, because the entry then
+  // leaves with other data than it came in with.
+  bit               data_checked = 1'b1;
+
   assign push = push_valid_i && push_ready_o;
   assign pop  = pop_valid_o && pop_ready_i;
 
@@ -46,7 +50,8 @@ module sme_formal_fifo_sva #(
     else $error("assertion FifoHeld failed");
   FifoNoPopEmpty : assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o |-> held != 0)
     else $error("assertion FifoNoPopEmpty failed");
-  FifoOrder : assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> pop_data_o == expected_head)
+  FifoOrder : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop && data_checked |-> pop_data_o == expected_head)
     else $error("assertion FifoOrder failed");
   FifoHeadInTime : assert property (@(posedge clk_i) disable iff (!rst_ni) stalled_q |-> pop_valid_o)
     else $error("assertion FifoHeadInTime failed");
