@@ -41,7 +41,7 @@ rtl/act/sme_act_counter.sv
 rtl/act/sme_act_maint.sv
 rtl/act/sme_act.sv
 rtl/ins/sme_ins_order.sv
-rtl/ins/sme_ins_path.sv
+rtl/ins/sme_ins_tree.sv
 rtl/ins/sme_ins_journal.sv
 rtl/ins/sme_ins_mnt_client.sv
 rtl/ins/sme_ins_choose.sv

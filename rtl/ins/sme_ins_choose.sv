@@ -1,9 +1,9 @@
-// Slot choices of the placement engine: free slot, victim and stash slot
+// Slot choices of the placement engine: free slot, next search node and stash slot
 //
 // The free slot comes from the most specific tuple that has one in either of its buckets, and
 // within that tuple from the bucket with more free slots (bank 2t on a tie), lowest slot first.
-// The victim is the first candidate at or after the rotated start, and the stash slot the lowest
-// free one. All three are combinational on the placement engine's probe snapshot.
+// The next search node is the lowest candidate slot, and the stash slot the lowest free one.
+// All three are combinational on the placement engine's probe snapshot.
 module sme_ins_choose
   import sme_pkg::*;
   import sme_ins_pkg::*;
@@ -15,8 +15,8 @@ module sme_ins_choose
     output logic                                            choice_found_o,
     output slot_loc_t                                       choice_loc_o,
 
-    // victim
-    input  logic         [ BankSlots-1:0]                   rotated_i,
+    // next search node
+    input  logic         [ BankSlots-1:0]                   candidates_i,
     output logic                                            pick_found_o,
     output logic         [BankSlotWidth-1:0]                pick_offset_o,
 
@@ -71,12 +71,12 @@ module sme_ins_choose
     choice_loc_o.slot = slot;
   end
 
-  // Victim: first candidate after the rotation
+  // Next node: lowest candidate
   always_comb begin
-    pick_found_o  = |rotated_i;
+    pick_found_o  = |candidates_i;
     pick_offset_o = '0;
     for (int i = BankSlots - 1; i >= 0; i--) begin
-      if (rotated_i[i]) begin
+      if (candidates_i[i]) begin
         pick_offset_o = BankSlotWidth'(i);
       end
     end

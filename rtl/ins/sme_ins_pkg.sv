@@ -7,8 +7,6 @@ package sme_ins_pkg;
   // bank slots flattened as bank * BucketSlots + slot
   localparam int unsigned BankSlots = NumBanks * BucketSlots;
   localparam int unsigned BankSlotWidth = $clog2(BankSlots);
-  localparam int unsigned PathDepthWidth = $clog2(MaxMoves + 1);
-  localparam int unsigned PathIndexWidth = $clog2(MaxMoves);
   localparam int unsigned JournalDepth = 64;
   localparam int unsigned JournalCountWidth = $clog2(JournalDepth + 1);
   localparam int unsigned JournalIndexWidth = $clog2(JournalDepth);
@@ -21,9 +19,16 @@ package sme_ins_pkg;
   localparam int unsigned PlaceAttempts = 4;
   localparam int unsigned AttemptWidth = $clog2(PlaceAttempts + 1);
 
-  // random walks per entry, over all its attempts
+  // move searches per entry, over all its attempts
   localparam int unsigned PlaceSearches = 3;
   localparam int unsigned SearchCountWidth = $clog2(PlaceSearches + 1);
+
+  // breadth-first move search: victims examined per search and moves per path
+  localparam int unsigned SearchNodes = 128;
+  localparam int unsigned SearchDepth = 8;
+  localparam int unsigned NodeIndexWidth = $clog2(SearchNodes);
+  localparam int unsigned NodeCountWidth = $clog2(SearchNodes + 1);
+  localparam int unsigned NodeDepthWidth = $clog2(SearchDepth + 1);
 
   typedef struct packed {
     logic [BankWidth-1:0]       bank;

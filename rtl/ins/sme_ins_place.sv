@@ -1,10 +1,11 @@
 // Cuckoo placement of one policy's entries
 //
 // Each entry from the expander is probed and written into a free slot of its most specific
-// compatible tuple. Without one, we search a move path by reading and probing victims, never
-// writing, and then execute it from its free end backwards, so every moved entry is written at
-// its new place before its old slot is reused. An entry that fits no tuple, or finds no path in
-// PlaceSearches random walks of at most MaxMoves victim reads each, goes to the stash, and one
+// compatible tuple. Without one, we search breadth-first for a move path, never writing: the
+// victims nearest the new entry are read and probed first, one bucket read serving every victim
+// of that bucket, until a victim with a free slot turns up. The path is executed from its free
+// end backwards, so every moved entry is written at its new place before its old slot is reused.
+// An entry with no path among SearchNodes victims and SearchDepth moves goes to the stash, and one
 // that cannot go there either ends the policy with full_o.
 `include "sme_assert.svh"
 
@@ -51,10 +52,10 @@ module sme_ins_place
     PL_PROBE,
     PL_CHOOSE,
     PL_DECIDE,
-    PL_ROTATE,
-    PL_PICK,
-    PL_VICTIM_READ,
-    PL_VICTIM_PROBE,
+    PL_GROW,
+    PL_NODE,
+    PL_NODE_READ,
+    PL_NODE_PROBE,
     PL_MOVE_READ,
     PL_MOVE_WRITE,
     PL_STALE_CLEAR,
@@ -62,15 +63,11 @@ module sme_ins_place
     PL_STASH_CHOOSE,
     PL_STASH_WRITE,
     PL_RETRY,
-    PL_RESTART,
     PL_NEXT,
     PL_FAIL,
     PL_DRAIN,
     PL_DONE
   } place_state_e;
-
-  localparam logic [15:0] LfsrTaps = 16'hB400;
-  localparam logic [15:0] LfsrSeed = 16'h1D2B;
 
   place_state_e                                             state_q;
   place_state_e                                             state_d;
@@ -86,15 +83,14 @@ module sme_ins_place
   logic         [          NumTuples-1:0]                   compat_new_q;
   logic         [       AttemptWidth-1:0]                   attempts_q;
   logic                                                     search_allowed;
-  logic         [   SearchCountWidth-1:0]                   walks_q;
-  logic         [     PathDepthWidth-1:0]                   reads_q;
-  logic                                                     walk_over;
+  logic         [   SearchCountWidth-1:0]                   searches_q;
 
-  // probe snapshot of the current search node (the new entry or the last victim)
+  // probe snapshot of the current search node (the new entry or a victim)
   logic                                                     node_victim_q;
   logic         [          BankWidth-1:0]                   node_bank_q;
   logic         [       BankRowWidth-1:0]                   node_row_q;
   logic         [          NumTuples-1:0]                   compat_node_q;
+  entry_t                                                   victim_q;
   logic         [           NumBanks-1:0][BankRowWidth-1:0] rows_q;
   logic         [          BankSlots-1:0]                   free_q;
   logic         [          BankSlots-1:0]                   cand_q;
@@ -106,25 +102,32 @@ module sme_ins_place
   logic                                                     choice_found_q;
   slot_loc_t                                                choice_loc_q;
 
-  // victim pick
-  logic         [                   15:0]                   lfsr_q;
-  logic         [          BankSlots-1:0]                   excluded_q;
-  logic         [          BankSlots-1:0]                   rotated_q;
-  logic         [      BankSlotWidth-1:0]                   rotation_q;
-  logic                                                     pick_found;
-  logic         [      BankSlotWidth-1:0]                   pick_offset;
-  logic         [      BankSlotWidth-1:0]                   pick_index;
-  slot_loc_t                                                pick_loc;
-  logic         [      BankSlotWidth-1:0]                   pick_index_q;
-  slot_loc_t                                                pick_loc_q;
-  entry_t                                                   victim_q;
+  // search queue
+  logic         [          BankSlots-1:0]                   grow_q;
+  logic                                                     grow_found;
+  logic         [      BankSlotWidth-1:0]                   grow_index;
+  logic                                                     grow_last;
+  logic                                                     grow_allowed;
+  logic         [     NodeCountWidth-1:0]                   head_q;
+  logic         [     NodeIndexWidth-1:0]                   current_q;
+  logic         [     NodeDepthWidth-1:0]                   current_depth_q;
+  logic                                                     queue_empty;
+  logic                                                     take_node;
+  logic         [     NodeCountWidth-1:0]                   node_reads_q;
+
+  // last bucket read by the search
+  logic                                                     bucket_valid_q;
+  logic         [          BankWidth-1:0]                   bucket_bank_q;
+  logic         [       BankRowWidth-1:0]                   bucket_row_q;
+  entry_t       [        BucketSlots-1:0]                   bucket_entry_q;
+  logic         [        BucketSlots-1:0]                   bucket_bad_q;
+  logic                                                     bucket_hit;
 
   // path execution
-  slot_loc_t                                                free_target_q;
-  slot_loc_t                                                new_target_q;
-  logic         [     PathDepthWidth-1:0]                   exec_index_q;
+  logic         [     NodeIndexWidth-1:0]                   exec_q;
+  slot_loc_t                                                target_q;
+  logic                                                     moved_q;
   entry_t                                                   move_q;
-  slot_loc_t                                                move_target;
   logic                                                     stash_found;
   logic         [     StashSlotWidth-1:0]                   stash_index;
   logic         [     StashSlotWidth-1:0]                   stash_slot_q;
@@ -134,14 +137,17 @@ module sme_ins_place
   logic         [ExpansionCountWidth-1:0]                   placed_q;
   logic         [ExpansionCountWidth-1:0]                   stashed_q;
 
-  // path stack
-  logic                                                     path_clear;
-  logic                                                     path_push;
-  logic                                                     path_pop;
-  logic         [     PathDepthWidth-1:0]                   path_depth;
-  logic         [          BankSlots-1:0]                   on_path;
-  logic         [     PathIndexWidth-1:0]                   path_read_index;
-  slot_loc_t                                                path_read_slot;
+  // search tree
+  logic                                                     tree_clear;
+  logic                                                     tree_push;
+  slot_loc_t                                                tree_push_slot;
+  logic         [     NodeCountWidth-1:0]                   tree_count;
+  logic                                                     tree_full;
+  logic         [          BankSlots-1:0]                   on_tree;
+  logic         [     NodeIndexWidth-1:0]                   tree_index;
+  slot_loc_t                                                tree_slot;
+  logic         [     NodeIndexWidth-1:0]                   tree_parent;
+  logic         [     NodeDepthWidth-1:0]                   tree_depth;
 
   // maintenance client
   logic                                                     mnt_issue;
@@ -159,47 +165,56 @@ module sme_ins_place
   logic                                                     take;
   logic                                                     probe_done;
   logic                                                     placed;
-  logic                                                     excluded_set;
+
+  if (SearchDepth > MaxMoves) begin : g_depth_check
+    $error("sme_ins_place: a search path may exceed the move bound of one insert");
+  end
 
   assign entry_ready_o = (state_q == PL_TAKE) || (state_q == PL_DRAIN);
   assign take = entry_valid_i && entry_ready_o;
 
-  assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1 && 32'(walks_q) < PlaceSearches;
-  assign walk_over = !pick_found || 32'(reads_q) == MaxMoves;
-  assign pick_index = pick_offset + rotation_q;
-  assign pick_loc = slot_at(pick_index, rows_q);
-  assign probe_done = mnt_done && (state_q == PL_PROBE || state_q == PL_VICTIM_PROBE);
+  assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1 && 32'(searches_q) < PlaceSearches;
+  assign probe_done = mnt_done && (state_q == PL_PROBE || state_q == PL_NODE_PROBE);
 
   assign read_entry = mnt_rsp_i.read_entry[read_slot_q];
   assign read_uncorrectable = mnt_rsp_i.read_uncorrectable[read_slot_q];
 
   // ---------------------------------------------------------------------------
-  // Path stack
+  // Search tree
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    unique case (state_q)
-      PL_MOVE_READ: path_read_index = PathIndexWidth'(exec_index_q - 1'b1);
-      PL_MOVE_WRITE, PL_STALE_CLEAR: path_read_index = PathIndexWidth'(exec_index_q);
-      default: path_read_index = '0;
-    endcase
-  end
+  assign tree_index = (state_q inside {PL_MOVE_READ, PL_MOVE_WRITE}) ? exec_q :
+                                                                       head_q[NodeIndexWidth-1:0];
+  assign tree_push_slot = slot_at(grow_index, rows_q);
 
-  sme_ins_path u_path (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (path_clear),
-      .push_i      (path_push),
-      .push_slot_i (pick_loc),
-      .pop_i       (path_pop),
-      .depth_o     (path_depth),
-      .rows_i      (rows_q),
-      .on_path_o   (on_path),
-      .read_index_i(path_read_index),
-      .read_slot_o (path_read_slot)
+  sme_ins_tree u_tree (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (tree_clear),
+      .push_i       (tree_push),
+      .push_slot_i  (tree_push_slot),
+      .push_parent_i(current_q),
+      .push_depth_i (current_depth_q + 1'b1),
+      .count_o      (tree_count),
+      .rows_i       (rows_q),
+      .on_tree_o    (on_tree),
+      .read_index_i (tree_index),
+      .read_slot_o  (tree_slot),
+      .read_parent_o(tree_parent),
+      .read_depth_o (tree_depth)
   );
 
-  assign move_target = (exec_index_q == path_depth) ? free_target_q : path_read_slot;
+  assign tree_full   = 32'(tree_count) == SearchNodes;
+  assign queue_empty = head_q == tree_count;
+  assign bucket_hit  = bucket_valid_q && bucket_bank_q == tree_slot.bank &&
+                       bucket_row_q == tree_slot.row;
+  assign take_node   = state_q == PL_NODE && !queue_empty && bucket_hit;
+
+  // A victim grows the tree only below the depth bound and by slots not yet in it
+  assign grow_allowed = 32'(current_depth_q) < SearchDepth && !tree_full &&
+                        |(cand_q & ~on_tree);
+  assign grow_last = !grow_found || (grow_q & (grow_q - 1'b1)) == '0 ||
+                     32'(tree_count) + 1 == SearchNodes;
 
   sme_ins_choose u_choose (
       .free_i        (free_q),
@@ -207,9 +222,9 @@ module sme_ins_place
       .order_i       (order_i),
       .choice_found_o(choice_found),
       .choice_loc_o  (choice_loc),
-      .rotated_i     (rotated_q),
-      .pick_found_o  (pick_found),
-      .pick_offset_o (pick_offset),
+      .candidates_i  (grow_q),
+      .pick_found_o  (grow_found),
+      .pick_offset_o (grow_index),
       .stash_free_i  (stash_free_q),
       .stash_found_o (stash_found),
       .stash_index_o (stash_index)
@@ -236,18 +251,16 @@ module sme_ins_place
     state_d        = state_q;
     mnt_issue      = 1'b0;
     mnt_next       = '0;
-    path_clear     = 1'b0;
-    path_push      = 1'b0;
-    path_pop       = 1'b0;
+    tree_clear     = 1'b0;
+    tree_push      = 1'b0;
     placed         = 1'b0;
-    excluded_set   = 1'b0;
 
     mnt_next.epoch = epoch_q;
 
     unique case (state_q)
       PL_IDLE: begin
         if (start_i) begin
-          path_clear = 1'b1;
+          tree_clear = 1'b1;
           state_d    = PL_TAKE;
         end
       end
@@ -274,45 +287,45 @@ module sme_ins_place
       PL_DECIDE: begin
         if (choice_found_q) begin
           state_d = node_victim_q ? PL_MOVE_READ : PL_WRITE_NEW;
-        end else if (node_victim_q || (search_allowed && |cand_q)) begin
-          state_d = PL_ROTATE;
+        end else if (node_victim_q) begin
+          state_d = grow_allowed ? PL_GROW : PL_NODE;
+        end else if (search_allowed && |cand_q) begin
+          state_d = PL_GROW;
         end else begin
           state_d = PL_STASH_CHOOSE;
         end
       end
 
-      PL_ROTATE: begin
-        state_d = PL_PICK;
-      end
-
-      // A walk that ends at a dead end or the move bound starts over from the new entry with a
-      // different rotation, so that the stash is kept for entries that cannot be placed at all
-      PL_PICK: begin
-        if (walk_over) begin
-          state_d = search_allowed ? PL_RESTART : PL_STASH_CHOOSE;
-        end else begin
-          path_push = 1'b1;
-          state_d   = PL_VICTIM_READ;
+      // One new node a cycle, in slot order, so that the nodes of a bucket sit together and
+      // share one read
+      PL_GROW: begin
+        tree_push = grow_found && !tree_full;
+        if (grow_last) begin
+          state_d = PL_NODE;
         end
       end
 
-      PL_VICTIM_READ: begin
+      PL_NODE: begin
+        if (queue_empty) begin
+          state_d = PL_STASH_CHOOSE;
+        end else if (!bucket_hit) begin
+          state_d = PL_NODE_READ;
+        end else if (!bucket_bad_q[tree_slot.slot]) begin
+          state_d = PL_NODE_PROBE;
+        end
+      end
+
+      PL_NODE_READ: begin
         mnt_next.op   = MNT_READ;
-        mnt_next.bank = pick_loc_q.bank;
-        mnt_next.row  = pick_loc_q.row;
+        mnt_next.bank = tree_slot.bank;
+        mnt_next.row  = tree_slot.row;
         mnt_issue     = !mnt_busy;
         if (mnt_done) begin
-          if (read_uncorrectable) begin
-            path_pop     = 1'b1;
-            excluded_set = 1'b1;
-            state_d      = PL_ROTATE;
-          end else begin
-            state_d = PL_VICTIM_PROBE;
-          end
+          state_d = PL_NODE;
         end
       end
 
-      PL_VICTIM_PROBE: begin
+      PL_NODE_PROBE: begin
         mnt_next.op    = MNT_PROBE;
         mnt_next.entry = victim_q;
         mnt_issue      = !mnt_busy;
@@ -323,13 +336,13 @@ module sme_ins_place
 
       PL_MOVE_READ: begin
         mnt_next.op   = MNT_READ;
-        mnt_next.bank = path_read_slot.bank;
-        mnt_next.row  = path_read_slot.row;
+        mnt_next.bank = tree_slot.bank;
+        mnt_next.row  = tree_slot.row;
         mnt_issue     = !mnt_busy;
         if (mnt_done) begin
           if (!read_uncorrectable) begin
             state_d = PL_MOVE_WRITE;
-          end else if (exec_index_q != path_depth) begin
+          end else if (moved_q) begin
             state_d = PL_STALE_CLEAR;
           end else begin
             state_d = PL_RETRY;
@@ -340,15 +353,15 @@ module sme_ins_place
       PL_MOVE_WRITE: begin
         mnt_next.op         = MNT_WRITE;
         mnt_next.write_mode = WRITE_FULL;
-        mnt_next.bank       = move_target.bank;
-        mnt_next.row        = move_target.row;
-        mnt_next.slot       = StashSlotWidth'(move_target.slot);
+        mnt_next.bank       = target_q.bank;
+        mnt_next.row        = target_q.row;
+        mnt_next.slot       = StashSlotWidth'(target_q.slot);
         mnt_next.entry      = move_q;
         mnt_issue           = !mnt_busy;
         if (mnt_done) begin
           if (mnt_rsp_i.write_refused) begin
             state_d = PL_RETRY;
-          end else if (exec_index_q == PathDepthWidth'(1)) begin
+          end else if (tree_depth == NodeDepthWidth'(1)) begin
             state_d = PL_WRITE_NEW;
           end else begin
             state_d = PL_MOVE_READ;
@@ -360,9 +373,9 @@ module sme_ins_place
       PL_STALE_CLEAR: begin
         mnt_next.op         = MNT_WRITE;
         mnt_next.write_mode = WRITE_CLEAR;
-        mnt_next.bank       = path_read_slot.bank;
-        mnt_next.row        = path_read_slot.row;
-        mnt_next.slot       = StashSlotWidth'(path_read_slot.slot);
+        mnt_next.bank       = target_q.bank;
+        mnt_next.row        = target_q.row;
+        mnt_next.slot       = StashSlotWidth'(target_q.slot);
         mnt_issue           = !mnt_busy;
         if (mnt_done) begin
           state_d = PL_RETRY;
@@ -372,9 +385,9 @@ module sme_ins_place
       PL_WRITE_NEW: begin
         mnt_next.op         = MNT_WRITE;
         mnt_next.write_mode = WRITE_FULL;
-        mnt_next.bank       = new_target_q.bank;
-        mnt_next.row        = new_target_q.row;
-        mnt_next.slot       = StashSlotWidth'(new_target_q.slot);
+        mnt_next.bank       = target_q.bank;
+        mnt_next.row        = target_q.row;
+        mnt_next.slot       = StashSlotWidth'(target_q.slot);
         mnt_next.entry      = new_q;
         mnt_issue           = !mnt_busy;
         if (mnt_done) begin
@@ -409,22 +422,17 @@ module sme_ins_place
       end
 
       PL_RETRY: begin
-        path_clear = 1'b1;
+        tree_clear = 1'b1;
         state_d    = (32'(attempts_q) + 1 == PlaceAttempts) ? PL_FAIL : PL_PROBE;
       end
 
-      PL_RESTART: begin
-        path_clear = 1'b1;
-        state_d    = PL_PROBE;
-      end
-
       PL_NEXT: begin
-        path_clear = 1'b1;
+        tree_clear = 1'b1;
         state_d    = last_q ? PL_DONE : PL_TAKE;
       end
 
       PL_FAIL: begin
-        path_clear = 1'b1;
+        tree_clear = 1'b1;
         state_d    = last_q ? PL_DONE : PL_DRAIN;
       end
 
@@ -450,16 +458,20 @@ module sme_ins_place
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= PL_IDLE;
-      last_q        <= 1'b0;
-      attempts_q    <= '0;
-      walks_q       <= '0;
-      reads_q       <= '0;
-      node_victim_q <= 1'b0;
-      lfsr_q        <= LfsrSeed;
-      full_q        <= 1'b0;
-      placed_q      <= '0;
-      stashed_q     <= '0;
+      state_q         <= PL_IDLE;
+      last_q          <= 1'b0;
+      attempts_q      <= '0;
+      searches_q      <= '0;
+      node_victim_q   <= 1'b0;
+      head_q          <= '0;
+      current_q       <= '0;
+      current_depth_q <= '0;
+      node_reads_q    <= '0;
+      bucket_valid_q  <= 1'b0;
+      moved_q         <= 1'b0;
+      full_q          <= 1'b0;
+      placed_q        <= '0;
+      stashed_q       <= '0;
     end else begin
       state_q <= state_d;
 
@@ -472,29 +484,46 @@ module sme_ins_place
       if (take) begin
         last_q     <= entry_last_i;
         attempts_q <= '0;
-        walks_q    <= '0;
+        searches_q <= '0;
       end
 
       if (state_q == PL_RETRY) begin
         attempts_q <= attempts_q + 1'b1;
       end
 
-      if (state_q == PL_DECIDE && state_d == PL_ROTATE && !node_victim_q) begin
-        walks_q <= walks_q + 1'b1;
-      end
-
-      if (path_clear) begin
-        reads_q <= '0;
-      end else if (mnt_issue && state_q == PL_VICTIM_READ) begin
-        reads_q <= reads_q + 1'b1;
+      if (state_q == PL_DECIDE && state_d == PL_GROW && !node_victim_q) begin
+        searches_q <= searches_q + 1'b1;
       end
 
       if (probe_done) begin
-        node_victim_q <= state_q == PL_VICTIM_PROBE;
+        node_victim_q <= state_q == PL_NODE_PROBE;
       end
 
-      if (state_q == PL_ROTATE) begin
-        lfsr_q <= lfsr_q[0] ? ((lfsr_q >> 1) ^ LfsrTaps) : (lfsr_q >> 1);
+      // queue
+      if (tree_clear) begin
+        head_q          <= '0;
+        current_depth_q <= '0;
+        node_reads_q    <= '0;
+        bucket_valid_q  <= 1'b0;
+      end else begin
+        if (state_q == PL_NODE && !queue_empty && bucket_hit) begin
+          head_q          <= head_q + 1'b1;
+          current_q       <= head_q[NodeIndexWidth-1:0];
+          current_depth_q <= tree_depth;
+        end
+        if (mnt_issue && state_q == PL_NODE_READ) begin
+          node_reads_q <= node_reads_q + 1'b1;
+        end
+        if (state_q == PL_NODE_READ && mnt_done) begin
+          bucket_valid_q <= 1'b1;
+        end
+      end
+
+      // execution
+      if (state_q == PL_DECIDE && choice_found_q) begin
+        moved_q <= 1'b0;
+      end else if (state_q == PL_MOVE_WRITE && mnt_done) begin
+        moved_q <= 1'b1;
       end
 
       if (placed) begin
@@ -526,7 +555,7 @@ module sme_ins_place
     for (int unsigned t = 0; t < NumTuples; t++) begin
       group_full[t] = &{mnt_rsp_i.probe_group[2*t], mnt_rsp_i.probe_group[2*t+1]};
     end
-    if (state_q == PL_VICTIM_PROBE) begin
+    if (state_q == PL_NODE_PROBE) begin
       allowed_banks = tuple_banks(compat_node_q);
       allowed_banks[node_bank_q] = 1'b0;
     end else begin
@@ -556,9 +585,6 @@ module sme_ins_place
       free_q       <= allowed_slots & ~mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
       cand_q       <= allowed_slots & mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
       stash_free_q <= ~mnt_rsp_i.stash_occupied & ~mnt_rsp_i.stash_uncorrectable;
-      excluded_q   <= '0;
-    end else if (excluded_set) begin
-      excluded_q[pick_index_q] <= 1'b1;
     end
 
     if (state_q == PL_CHOOSE) begin
@@ -566,40 +592,36 @@ module sme_ins_place
       choice_loc_q   <= choice_loc;
     end
 
+    if (state_q == PL_DECIDE) begin
+      grow_q <= cand_q & ~on_tree;
+    end else if (tree_push) begin
+      grow_q[grow_index] <= 1'b0;
+    end
+
+    if (state_q == PL_NODE_READ && mnt_done) begin
+      bucket_bank_q  <= tree_slot.bank;
+      bucket_row_q   <= tree_slot.row;
+      bucket_entry_q <= mnt_rsp_i.read_entry;
+      bucket_bad_q   <= mnt_rsp_i.read_uncorrectable;
+    end
+
+    if (take_node) begin
+      victim_q      <= bucket_entry_q[tree_slot.slot];
+      compat_node_q <= compat_tuples(bucket_entry_q[tree_slot.slot].lens, tuples_i);
+      node_bank_q   <= tree_slot.bank;
+      node_row_q    <= tree_slot.row;
+    end
+
     if (state_q == PL_DECIDE && choice_found_q) begin
-      if (node_victim_q) begin
-        free_target_q <= choice_loc_q;
-        exec_index_q  <= path_depth;
-        new_target_q  <= path_read_slot;
-      end else begin
-        new_target_q <= choice_loc_q;
-      end
-    end
-
-    if (state_q == PL_ROTATE) begin
-      rotated_q  <= BankSlots'({cand_q & ~excluded_q & ~on_path, cand_q & ~excluded_q & ~on_path} >>
-                               lfsr_q[BankSlotWidth-1:0]);
-      rotation_q <= lfsr_q[BankSlotWidth-1:0];
-    end
-
-    if (state_q == PL_PICK) begin
-      pick_index_q <= pick_index;
-      pick_loc_q   <= pick_loc;
-    end
-
-    if (state_q == PL_VICTIM_READ && mnt_done) begin
-      victim_q      <= read_entry;
-      node_bank_q   <= pick_loc_q.bank;
-      node_row_q    <= pick_loc_q.row;
-      compat_node_q <= compat_tuples(read_entry.lens, tuples_i);
+      exec_q   <= current_q;
+      target_q <= choice_loc_q;
+    end else if (state_q == PL_MOVE_WRITE && mnt_done) begin
+      exec_q   <= tree_parent;
+      target_q <= tree_slot;
     end
 
     if (state_q == PL_MOVE_READ && mnt_done) begin
       move_q <= read_entry;
-    end
-
-    if (state_q == PL_MOVE_WRITE && mnt_done) begin
-      exec_index_q <= exec_index_q - 1'b1;
     end
 
     if (state_q == PL_STASH_CHOOSE) begin
@@ -607,7 +629,7 @@ module sme_ins_place
     end
 
     if (mnt_issue) begin
-      read_slot_q <= (state_q == PL_MOVE_READ) ? path_read_slot.slot : pick_loc_q.slot;
+      read_slot_q <= tree_slot.slot;
     end
   end
 
@@ -623,58 +645,58 @@ module sme_ins_place
   `SME_ASSERT_KNOWN(StartKnown, start_i)
   `SME_ASSERT_KNOWN(StateKnown, state_q)
   `SME_ASSERT(StartWhenIdle, start_i |-> state_q == PL_IDLE)
-  `SME_ASSERT(PathWithinBound, 32'(path_depth) <= MaxMoves)
-  `SME_ASSERT(WalksWithinBound, 32'(walks_q) <= PlaceSearches)
-  `SME_ASSERT(ReadsWithinBound, 32'(reads_q) <= MaxMoves)
-  `SME_ASSERT(PushNotOnPath, path_push |-> !on_path[pick_index])
+  `SME_ASSERT(SearchesWithinBound, 32'(searches_q) <= PlaceSearches)
+  `SME_ASSERT(ReadsWithinBound, 32'(node_reads_q) <= SearchNodes)
+  `SME_ASSERT(HeadWithinTree, head_q <= tree_count)
+  `SME_ASSERT(PushNotInTree, tree_push |-> !on_tree[grow_index])
+  `SME_ASSERT(PushBelowDepthBound, tree_push |-> 32'(current_depth_q) < SearchDepth)
   `SME_ASSERT(NoRetireOp, mnt_req_valid_o |-> mnt_req_o.op != MNT_RETIRE)
   `SME_ASSERT(
       SearchNeverWrites,
-      mnt_req_valid_o && mnt_req_o.op == MNT_WRITE |-> !(state_q inside {PL_VICTIM_READ, PL_VICTIM_PROBE, PL_PROBE}))
+      mnt_req_valid_o && mnt_req_o.op == MNT_WRITE |-> !(state_q inside {PL_NODE_READ, PL_NODE_PROBE, PL_PROBE}))
   // A victim sits in its own row of its own bank
   `SME_ASSERT(
       VictimRowConsistent,
-      probe_done && state_q == PL_VICTIM_PROBE |-> mnt_rsp_i.probe_row[node_bank_q] == node_row_q)
+      probe_done && state_q == PL_NODE_PROBE |-> mnt_rsp_i.probe_row[node_bank_q] == node_row_q)
   // Uncorrectable words are never moved
   `SME_ASSERT(
       MoveFromCleanRead,
       state_q == PL_MOVE_READ && mnt_done && read_uncorrectable |=> state_q != PL_MOVE_WRITE)
+  `SME_ASSERT(NodeFromCleanRead, take_node && bucket_bad_q[tree_slot.slot] |=> state_q == PL_NODE)
 
 `ifndef SYNTHESIS
-  // Shadow record of the current path, per table slot, kept apart from the path stack so that
-  // the revisit rule is checked independently of the membership logic above. A slot may join a
-  // path once, a move may only take its entry from a slot that no earlier move of the path has
+  // Shadow record of the current search, per table slot, kept apart from the tree so that the
+  // revisit rule is checked independently of the membership logic above. A slot may join a
+  // tree once, a move may only take its entry from a slot that no earlier move of the path has
   // written, each move writes either the free end or the slot the previous move emptied, and
   // the entry a move reads back is the one the search saw in that slot.
   localparam int unsigned SlotSpace = NumBanks * BankRows * BucketSlots;
 
   int unsigned shadow_serial;
-  int unsigned shadow_pushed       [SlotSpace];
-  int unsigned shadow_written      [SlotSpace];
+  int unsigned shadow_pushed       [  SlotSpace];
+  int unsigned shadow_written      [  SlotSpace];
+  slot_loc_t   shadow_free;
   slot_loc_t   shadow_source;
   slot_loc_t   shadow_last_source;
   logic        shadow_moved;
-  entry_t      shadow_victim       [ MaxMoves];
+  entry_t      shadow_victim       [SearchNodes];
   logic        revisit;
   logic        victim_changed;
   logic        source_overwritten;
   logic        target_out_of_order;
-  slot_loc_t   move_write_target;
 
   function automatic int unsigned shadow_index(slot_loc_t loc);
     return (int'(loc.bank) * BankRows + int'(loc.row)) * BucketSlots + int'(loc.slot);
   endfunction
 
-  assign move_write_target = state_q == PL_WRITE_NEW ? new_target_q : move_target;
-  assign revisit = path_push && shadow_pushed[shadow_index(pick_loc)] == shadow_serial;
-  assign source_overwritten = mnt_issue && state_q == PL_MOVE_READ && shadow_written[shadow_index(
-      path_read_slot
-  )] == shadow_serial;
+  assign revisit = tree_push && shadow_pushed[shadow_index(tree_push_slot)] == shadow_serial;
+  assign source_overwritten = mnt_issue && state_q == PL_MOVE_READ &&
+      shadow_written[shadow_index(tree_slot)] == shadow_serial;
   assign victim_changed = state_q == PL_MOVE_READ && mnt_done && !read_uncorrectable &&
-      read_entry != shadow_victim[PathIndexWidth'(exec_index_q - 1'b1)];
+      read_entry != shadow_victim[exec_q];
   assign target_out_of_order = mnt_issue && (state_q == PL_MOVE_WRITE ||
       (state_q == PL_WRITE_NEW && shadow_moved)) &&
-      (shadow_moved ? move_write_target != shadow_last_source : move_write_target != free_target_q);
+      (shadow_moved ? target_q != shadow_last_source : target_q != shadow_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -684,28 +706,31 @@ module sme_ins_place
         shadow_pushed[i]  <= 0;
         shadow_written[i] <= 0;
       end
-    end else if (path_clear) begin
+    end else if (tree_clear) begin
       shadow_serial <= shadow_serial + 1;
       shadow_moved  <= 1'b0;
     end else begin
-      if (path_push) begin
-        shadow_pushed[shadow_index(pick_loc)] <= shadow_serial;
+      if (tree_push) begin
+        shadow_pushed[shadow_index(tree_push_slot)] <= shadow_serial;
       end
-      if (state_q == PL_VICTIM_READ && mnt_done && !read_uncorrectable) begin
-        shadow_victim[PathIndexWidth'(path_depth-1'b1)] <= read_entry;
+      if (take_node) begin
+        shadow_victim[head_q[NodeIndexWidth-1:0]] <= bucket_entry_q[tree_slot.slot];
+      end
+      if (state_q == PL_DECIDE && choice_found_q && node_victim_q) begin
+        shadow_free <= choice_loc_q;
       end
       if (mnt_issue && state_q == PL_MOVE_READ) begin
-        shadow_source <= path_read_slot;
+        shadow_source <= tree_slot;
       end
       if (mnt_issue && state_q == PL_MOVE_WRITE) begin
-        shadow_written[shadow_index(move_target)] <= shadow_serial;
+        shadow_written[shadow_index(target_q)] <= shadow_serial;
         shadow_last_source <= shadow_source;
         shadow_moved <= 1'b1;
       end
     end
   end
 
-  `SME_ASSERT(PathNeverRevisits, !revisit)
+  `SME_ASSERT(TreeNeverRevisits, !revisit)
   `SME_ASSERT(MoveSourceNotOverwritten, !source_overwritten)
   `SME_ASSERT(MoveTargetInOrder, !target_out_of_order)
   `SME_ASSERT(MoveWritesRecordedVictim, !victim_changed)
