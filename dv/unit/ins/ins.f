@@ -4,7 +4,7 @@ rtl/pkg/sme_pkg.sv
 rtl/ins/sme_ins_pkg.sv
 rtl/ins/sme_ins_order.sv
 rtl/ins/sme_ins_journal.sv
-rtl/ins/sme_ins_path.sv
+rtl/ins/sme_ins_tree.sv
 rtl/ins/sme_ins_mnt_client.sv
 rtl/ins/sme_ins_choose.sv
 rtl/ins/sme_ins_walk.sv

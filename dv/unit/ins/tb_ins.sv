@@ -220,12 +220,14 @@ module tb_ins;
   end
 
   // Cost of each entry of a POLICY_ADD, from the cycle that takes it from the expander to the
-  // next take or the completion. We count maintenance requests and the cycles in which sme_ins
-  // waits on no other unit. The bounds are those of the design notes, and the largest counts
-  // are printed at the end so that the margin can be seen.
-  localparam int unsigned Walks = 3;
-  localparam int unsigned EntryOps = 2 * Walks * (2 * MaxMoves + 1) + 2;
-  localparam int unsigned OwnCyclesPerOp = 3;
+  // next take or the completion. We count maintenance requests, search nodes and the cycles in
+  // which sme_ins waits on no other unit. The bounds are those of the design notes, and the
+  // largest counts are printed at the end so that the margin can be seen.
+  localparam int unsigned SearchOps = 2 * sme_ins_pkg::SearchNodes + 1;
+  localparam int unsigned MoveOps = 2 * sme_ins_pkg::SearchDepth + 1;
+  localparam int unsigned EntryOps = sme_ins_pkg::PlaceSearches * (SearchOps + MoveOps) + 2;
+  localparam int unsigned OwnCyclesPerOp = 4;
+  localparam int unsigned OwnCyclesPerNode = 2;
   localparam int unsigned OwnCyclesPerEntry = 24;
 
   bit          mnt_in_flight;
@@ -236,6 +238,9 @@ module tb_ins;
   bit          waiting;
   int unsigned entry_ops;
   int unsigned entry_own;
+  int unsigned entry_nodes;
+  int unsigned entry_budget;
+  int unsigned largest_entry_nodes;
   int unsigned largest_entry_ops;
   int unsigned largest_own_excess;
 
@@ -245,12 +250,17 @@ module tb_ins;
       tb_error($sformatf("one entry took %0d maintenance operations, bound %0d", entry_ops,
                          EntryOps));
     end
-    if (entry_own > OwnCyclesPerOp * entry_ops + OwnCyclesPerEntry) begin
-      tb_error($sformatf("one entry took %0d cycles of its own for %0d operations", entry_own,
-                         entry_ops));
+    if (entry_nodes > sme_ins_pkg::PlaceSearches * sme_ins_pkg::SearchNodes) begin
+      tb_error($sformatf("one entry took %0d search nodes", entry_nodes));
     end
-    excess = entry_own > OwnCyclesPerOp * entry_ops ? entry_own - OwnCyclesPerOp * entry_ops : 0;
+    entry_budget = OwnCyclesPerOp * entry_ops + OwnCyclesPerNode * entry_nodes;
+    if (entry_own > entry_budget + OwnCyclesPerEntry) begin
+      tb_error($sformatf("one entry took %0d cycles of its own for %0d operations and %0d nodes",
+                         entry_own, entry_ops, entry_nodes));
+    end
+    excess = entry_own > entry_budget ? entry_own - entry_budget : 0;
     if (entry_ops > largest_entry_ops) largest_entry_ops = entry_ops;
+    if (entry_nodes > largest_entry_nodes) largest_entry_nodes = entry_nodes;
     if (excess > largest_own_excess) largest_own_excess = excess;
   endfunction
 
@@ -273,11 +283,13 @@ module tb_ins;
       if (running_op == OP_POLICY_ADD && accepted != completed && r2p_entry_valid &&
           r2p_entry_ready) begin
         entry_open = 1'b1;
-        entry_ops  = 0;
-        entry_own  = 0;
+        entry_ops   = 0;
+        entry_own   = 0;
+        entry_nodes = 0;
       end
       if (entry_open) begin
         if (mnt_req_valid && mnt_req_ready) entry_ops++;
+        if (u_dut.u_place.tree_push) entry_nodes++;
         if (!waiting) entry_own++;
       end
 
@@ -1486,8 +1498,8 @@ module tb_ins;
     end_test();
   endtask
 
-  // The third entry of a policy finds no path within the bound and no stash slot. The first went
-  // in with moves and the second to the last stash slot; both are taken out again.
+  // The third entry of a policy finds no path within the depth bound and no stash slot. The first
+  // went in with moves and the second to the last stash slot; both are taken out again.
   task automatic test_move_bound_rollback();
     code_e     got;
     entry_t    snapshot    [  NumBanks] [BankRows][BucketSlots];
@@ -1509,9 +1521,10 @@ module tb_ins;
     if (got != CODE_TABLE_FULL) begin
       tb_error("policy placed although the table is full");
     end
-    if (u_tss.read_run_max != MaxMoves) begin
-      tb_error($sformatf(
-               "longest search read %0d victims, expected %0d", u_tss.read_run_max, MaxMoves));
+    if (u_tss.read_run_max < sme_ins_pkg::SearchDepth ||
+        u_tss.read_run_max > sme_ins_pkg::SearchNodes + sme_ins_pkg::SearchDepth) begin
+      tb_error($sformatf("one entry read %0d buckets, expected at least one per level of %0d",
+                         u_tss.read_run_max, sme_ins_pkg::SearchDepth));
     end
     moved = moved_fillers(snapshot);
     if (moved == 0) begin
@@ -1526,6 +1539,118 @@ module tb_ins;
     do_check(1'b1);
     do_commit();
     do_abort();
+    do_commit();
+    end_test();
+  endtask
+
+  // The nearest free slot of a ladder lies exactly SearchDepth moves away, and then one move
+  // further. With k full rungs, a free slot in the bank-15 bucket of rung k needs 2k moves, and
+  // with that bucket full too, the empty bucket after it needs 2k + 1.
+  task automatic test_search_depth_bound();
+    code_e     got;
+    selector_t sel;
+    entry_t    snapshot[NumBanks][BankRows][BucketSlots];
+    int        rungs;
+    start_test("search_depth_bound");
+    rungs = sme_ins_pkg::SearchDepth / 2;
+    sel   = any_selector(98);
+
+    build_ladder(rungs, -1);
+    /*verilator unroll_disable*/
+    for (int s = 0; s < BucketSlots; s++) begin
+      place_filler(filler_entry(), 14, rungs, s, rungs);
+      if (s < BucketSlots - 1) begin
+        place_filler(filler_entry(), 15, rungs, s, rungs + 1);
+      end
+    end
+    u_tss.force_row(14, prefix_key(sel), 0);
+    u_tss.force_row(15, prefix_key(sel), 0);
+    snapshot = u_tss.bank_entry;
+    do_add(88, sel, 50, ACTION_BYPASS, '0, 1'b0, got);
+    if (got != CODE_OK || last_cpl.data[2] != 0) begin
+      tb_error($sformatf("entry with a path of %0d moves went to the stash", 2 * rungs));
+    end
+    if (moved_fillers(snapshot) != 2 * rungs) begin
+      tb_error($sformatf("%0d entries moved, expected %0d", moved_fillers(snapshot), 2 * rungs));
+    end
+    do_check(1'b1);
+
+    reset_all();
+    build_ladder(rungs + 1, -1);
+    u_tss.force_row(14, prefix_key(sel), 0);
+    u_tss.force_row(15, prefix_key(sel), 0);
+    snapshot = u_tss.bank_entry;
+    do_add(89, sel, 50, ACTION_BYPASS, '0, 1'b0, got);
+    if (got != CODE_OK || last_cpl.data[2] != 1) begin
+      tb_error($sformatf("entry whose nearest free slot is %0d moves away not in the stash",
+                         2 * rungs + 1));
+    end
+    if (moved_fillers(snapshot) != 0) begin
+      tb_error("entries moved for an entry that went to the stash");
+    end
+    do_check(1'b1);
+    do_commit();
+    end_test();
+  endtask
+
+  // One short path hides among decoys that lead into a ring of 40 full buckets. The exit victims
+  // sit in slot 1, just after another candidate, so the old random walk picked each with a chance
+  // of 1 in 64 and spent every wrong turn in the ring. The breadth-first search finds the path of
+  // three moves at its third level.
+  task automatic test_hidden_path();
+    code_e     got;
+    selector_t sel;
+    entry_t    exit_entry[3];
+    entry_t    snapshot  [NumBanks][BankRows][BucketSlots];
+    start_test("hidden_path");
+
+    // ring
+    /*verilator unroll_disable*/
+    for (int r = 100; r < 120; r++) begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < BucketSlots; s++) begin
+        place_filler(filler_entry(), 14, r, s, r);
+        place_filler(filler_entry(), 15, r, s, r == 119 ? 100 : r + 1);
+      end
+    end
+
+    // the new entry's buckets, then one exit victim per level
+    exit_entry[0] = filler_entry();
+    exit_entry[1] = filler_entry();
+    exit_entry[2] = filler_entry();
+    /*verilator unroll_disable*/
+    for (int s = 0; s < BucketSlots; s++) begin
+      if (s == 1) begin
+        place_filler(exit_entry[0], 14, 50, s, 60);
+        place_filler(exit_entry[1], 15, 60, s, 61);
+        place_filler(exit_entry[2], 14, 61, s, 62);
+      end else begin
+        place_filler(filler_entry(), 14, 50, s, 100);
+        place_filler(filler_entry(), 15, 60, s, 100);
+        place_filler(filler_entry(), 14, 61, s, 100);
+      end
+      place_filler(filler_entry(), 15, 50, s, 100);
+      if (s < BucketSlots - 1) begin
+        place_filler(filler_entry(), 15, 62, s, 63);
+      end
+    end
+
+    sel = any_selector(97);
+    u_tss.force_row(14, prefix_key(sel), 50);
+    u_tss.force_row(15, prefix_key(sel), 50);
+    snapshot = u_tss.bank_entry;
+    do_add(87, sel, 50, ACTION_BYPASS, '0, 1'b0, got);
+    if (got != CODE_OK || last_cpl.data[2] != 0) begin
+      tb_error("entry went to the stash although a path of three moves existed");
+    end
+    if (u_tss.bank_entry[15][62][BucketSlots-1] != exit_entry[2] ||
+        u_tss.bank_entry[14][61][1] != exit_entry[1] || u_tss.bank_entry[15][60][1] != exit_entry[0]) begin
+      tb_error("the exit victims are not where the path of three moves puts them");
+    end
+    if (moved_fillers(snapshot) != 3) begin
+      tb_error($sformatf("%0d entries moved, expected 3", moved_fillers(snapshot)));
+    end
+    do_check(1'b1);
     do_commit();
     end_test();
   endtask
@@ -1822,7 +1947,7 @@ module tb_ins;
     end
     @(negedge clk);
     cmd_valid = 1'b0;
-    while (u_tss.reads < 40) begin
+    while (u_tss.reads < 4) begin
       @(negedge clk);
     end
     if (completed != accepted - 1 || !busy) begin
@@ -2197,6 +2322,8 @@ module tb_ins;
     test_cuckoo_moves();
     test_move_bound_rollback();
     test_revisit_rule();
+    test_hidden_path();
+    test_search_depth_bound();
     test_uncorrectable_victim();
     test_poison_during_move();
     test_write_refusals();
@@ -2207,8 +2334,9 @@ module tb_ins;
     test_wide_port_groups();
     test_random_ops(400);
     test_cuckoo_fill(2100);
-    $display("largest entry of an add: %0d maintenance operations, %0d cycles of its own beyond %0d per operation",
-             largest_entry_ops, largest_own_excess, OwnCyclesPerOp);
+    $display("largest entry of an add: %0d maintenance operations, %0d search nodes, %0d cycles of its own beyond %0d per operation and %0d per node",
+             largest_entry_ops, largest_entry_nodes, largest_own_excess, OwnCyclesPerOp,
+             OwnCyclesPerNode);
     if (failures != 0) begin
       $fatal(1, "%0d tests failed", failures);
     end
