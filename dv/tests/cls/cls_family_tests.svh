@@ -345,6 +345,8 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
   int unsigned held;
   int unsigned entries;
   longint unsigned started;
+  longint unsigned add_started, longest_add = 0, near_cycles = 0;
+  int unsigned near_adds = 0;
   ref_policy_t pending[$];
   ref_policy_t placed[$];
   cpl_t cpl;
@@ -368,7 +370,9 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
       foreach (pending[k]) begin
         held = committed_entries + batch_entries;
         entries = int'(ref_entry_count(pending[k].selector));
+        add_started = cycle;
         add_run(pending[k], cpl);
+        fill_add_time(cycle - add_started, held, target, longest_add, near_adds, near_cycles);
         attempts++;
         if (held < target) attempts_to_target++;
         if (cpl.code == CODE_TABLE_FULL) begin
@@ -429,6 +433,7 @@ task automatic fill_rule_set(input string name, input ref_policy_t policies[$],
            "%.5f",
            attempts_to_target == 0 ? 0.0 : real'(rejected_to_target) / real'(attempts_to_target)
            ));
+    fill_time_figures(name, longest_add, near_adds, near_cycles);
     figure({name, "_stash_no_tuple"}, $sformatf("%0d", stash_committed[StashNoTuple]));
     figure({name, "_stash_group_full"}, $sformatf("%0d", stash_committed[StashGroupFull]));
     figure({name, "_stash_buckets"}, $sformatf("%0d", stash_committed[StashBuckets]));

@@ -438,6 +438,25 @@ endfunction
 // fill if that came earlier, so both the fill at the first refusal and the refusal
 // rate below the target are measured. With +fill_stop=P the adds stop at P percent
 // of the bank entries instead, which checks only that nothing is refused below P.
+// Longest add, and the mean add over the adds made while the table held 80 % to 85 %
+function automatic void fill_add_time(input longint unsigned took, input int unsigned held,
+                                      input int unsigned target, inout longint unsigned longest,
+                                      inout int unsigned near_adds, inout longint unsigned near_cycles);
+  if (took > longest) longest = took;
+  if (held >= (ExpandedEntries * 80) / 100 && held < target) begin
+    near_adds++;
+    near_cycles += took;
+  end
+endfunction
+
+function automatic void fill_time_figures(input string name, input longint unsigned longest,
+                                          input int unsigned near_adds,
+                                          input longint unsigned near_cycles);
+  figure({name, "_longest_add_cycles"}, $sformatf("%0d", longest));
+  figure({name, "_cycles_per_add_80_to_85"}, near_adds == 0 ? "none" :
+         $sformatf("%0d over %0d adds", near_cycles / near_adds, near_adds));
+endfunction
+
 task automatic test_fill(input string name = "cls_fill", input family_e family = FAMILY_IPV4);
   int unsigned batch = 32;
   int unsigned stop_percent = 0;
@@ -456,7 +475,8 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
   int unsigned entries;
   longint unsigned started;
   longint unsigned add_started;
-  longint unsigned longest_add = 0;
+  longint unsigned longest_add = 0, near_cycles = 0;
+  int unsigned near_adds = 0;
   ref_policy_t pending[$];
   ref_policy_t placed[$];
   cpl_t cpl;
@@ -490,7 +510,7 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
         entries = int'(ref_entry_count(pending[k].selector));
         add_started = cycle;
         add_run(pending[k], cpl);
-        if (cycle - add_started > longest_add) longest_add = cycle - add_started;
+        fill_add_time(cycle - add_started, held, target, longest_add, near_adds, near_cycles);
         attempts++;
         if (held < target) attempts_to_target++;
         if (cpl.code == CODE_TABLE_FULL) begin
@@ -538,7 +558,7 @@ task automatic test_fill(input string name = "cls_fill", input family_e family =
            "%.5f",
            attempts_to_target == 0 ? 0.0 : real'(rejected_to_target) / real'(attempts_to_target)
            ));
-    figure({name, "_longest_add_cycles"}, $sformatf("%0d", longest_add));
+    fill_time_figures(name, longest_add, near_adds, near_cycles);
     check(held >= target, $sformatf(
           "filled %0d of %0d expanded entries, target %0d", held, ExpandedEntries, target));
     check(
