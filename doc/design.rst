@@ -120,21 +120,38 @@ Commands write only the staging epoch, not-E:
 
 * POLICY_ADD expands the policy in sme_r2p and places each entry into a free slot of a
   compatible tuple, trying the most specific tuple first. A tuple whose masked-key group
-  already fills both buckets (8 entries) is skipped. Failing a free slot, sme_ins searches a
-  cuckoo move path of up to 128 moves, reading only, and then executes it from its free end
-  backwards. The search is a random walk that reads at most 128 victims. A walk that ends at
-  a dead end or at that bound starts again from the new entry, and an entry gets three walks
-  in all, retries included, because the stash is better kept for entries that have no place
-  at all. Each move writes the entry's new copy before clearing the old one, and a lookup
-  reads every bank in one cycle, so no lookup in flight misses a moving entry. The search
-  never uses a slot already on its path, because a path that returns to a slot overwrites an
-  entry when executed backwards. sme_ins_path keeps a registered mask of the current node's
-  slots that lie on the path, and the victim pick leaves them all out in one step. Each move
-  reads its slot again and writes what it finds, which is the entry the search saw, and the
-  protocol model does the same. The re-read catches a word that turned uncorrectable after
-  the search. Such a word stays where it is, the copy that the previous move left behind is
-  cleared, and the entry is placed again from a new probe. Entries that fit nowhere go to
-  the stash, and a policy that cannot be placed at all is rolled back and refused.
+  already fills both buckets (8 entries) is skipped. Failing a free slot, sme_ins searches
+  breadth-first for a cuckoo move path, reading only, and then executes it from its free end
+  backwards. The search starts from the occupied slots of the new entry's buckets. Each
+  victim is read and then probed under every tuple it fits, except in its own bank, and its
+  occupied slots that are not yet in the search join the queue one level deeper. The first
+  victim whose probe shows a free slot ends the search, so the path found is a shortest one.
+  sme_ins_tree keeps the search in flops as an array of up to 128 nodes (``SearchNodes``),
+  each with its slot, its parent and its depth, and the array is also the queue. Paths are at
+  most 8 moves long (``SearchDepth``), well inside the 128-move bound of one insert, and a
+  victim at depth 8 is probed for a free slot but adds no nodes. Because nodes join in slot
+  order, the nodes of one bucket sit together in the queue, and one bucket read serves all of
+  them. As an example, a victim whose only other bucket is full adds 4 nodes that cost one
+  read and four probes. The tree also registers, for the rows of the current probe, which
+  slots are already nodes, so a slot joins at most once and no path returns to a slot. That
+  matters because a path that visits a slot twice overwrites an entry when executed
+  backwards. A search that runs out of nodes, or of levels, sends the entry to the stash.
+  The search is deterministic, so we do not repeat it on an unchanged table. An entry gets
+  three searches in all, and only a failed move execution starts a new one.
+
+  Each move writes the entry's new copy before clearing the old one, and a lookup reads
+  every bank in one cycle, so no lookup in flight misses a moving entry. The execution
+  follows the parent links from the last victim up to the first. Each move reads its slot
+  again and writes what it finds, which is the entry the search saw, and the protocol model
+  does the same. The re-read catches a word that turned uncorrectable after the search. Such
+  a word stays where it is, the copy that the previous move left behind is cleared, and the
+  entry is placed again from a new probe. A victim whose bucket reads uncorrectable during
+  the search is skipped. Entries that fit nowhere go to the stash, and a policy that cannot
+  be placed at all is rolled back and refused.
+
+  Note that the maintenance engine of sme_tss takes one operation at a time, so the search
+  cannot keep several bucket reads in flight. The bucket read shared by a bucket's nodes is
+  what the inserter can save on its own side.
 * POLICY_DELETE re-expands the stored descriptor, finds each entry by a probe and clears
   its staging valid bit.
 * POLICY_MODIFY rewrites the staging action copy, and a priority change rewrites the
@@ -161,13 +178,15 @@ Time of one add
 ---------------
 
 Every step of the search and of a move execution is one maintenance operation, so we bound
-a POLICY_ADD by counting them. One entry gets at most three walks of 257 operations each
-(the probe of the new entry, then a read and a probe for each of at most 128 victims) and
-at most three move executions of 257 operations each (a read and a write per move, then
-the write of the new entry). A fresh attempt follows only a move execution that finds a
-word turned uncorrectable or a write that the table refuses. The fourth attempt may only
-take a free slot or the stash, which costs a probe and a write. Apart from waiting on the
-port, the entry spends at most three cycles per operation and 24 more.
+a POLICY_ADD by counting them. One search costs at most 257 operations: the probe of the new
+entry, then a read and a probe for each of at most 128 victims. One move execution costs at
+most 17: a read and a write for each of at most 8 moves, then the write of the new entry. An
+entry gets at most three searches and three move executions. A fresh attempt follows only a
+move execution that finds a word turned uncorrectable or a write that the table refuses,
+and the fourth attempt may only take a free slot or the stash, which costs a probe and a
+write. Apart from waiting on the port, the entry spends at most four cycles per operation,
+two per search node and 24 more. A node costs one cycle to join the tree and one to leave
+the queue.
 
 An operation of the inserter waits at most 25 cycles at the maintenance port. The scrubber
 can take at most one operation ahead of it, and an operation is answered 9 to 12 cycles
@@ -179,22 +198,25 @@ entry on top.
 
    * - Case
      - Operations per entry
+     - Search nodes per entry
      - Cycles per entry
      - Cycles for 256 entries
    * - Any
-     - 1,544
-     - 43,256
-     - 11.1 million (28 ms)
+     - 824
+     - 384
+     - 24,688
+     - 6.3 million (15.8 ms)
    * - No word turns uncorrectable during the add
-     - 1,028
-     - 28,808
-     - 7.4 million (18 ms)
+     - 274
+     - 128
+     - 8,226
+     - 2.1 million (5.3 ms)
 
-``make test-ins`` checks the operation and cycle counts of every entry of every add in the
-unit testbench against the first row, with the waiting cycles left out, and prints the
-largest entry it saw. Near a full table, an entry that ends in the stash has used all three
-walks, so a large policy added then takes millions of cycles, and software must allow for
-that in its command time-out.
+``make test-ins`` checks the operation, node and cycle counts of every entry of every add in
+the unit testbench against the first row, with the waiting cycles left out, and prints the
+largest entry it saw. Near a full table, an entry that ends in the stash has run one full
+search of up to 257 operations, so a large policy added then can take a few million cycles,
+and software must allow for that in its command time-out.
 
 The SA side
 ===========

@@ -59,6 +59,9 @@ Draws
      - m043 to m046
      - seq life
 
+Row m030 of sme_ins left the table together with its file, the move path stack, which the
+breadth-first search replaced.
+
 Mutants
 -------
 
@@ -100,7 +103,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:502``
+     - ``rtl/ins/sme_ins_place.sv:531``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -305,14 +308,6 @@ Mutants
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``
      - ``test-csr``
-     - killed
-   * - m030
-     - ins
-     - ``rtl/ins/sme_ins_path.sv:36``
-     - data
-     - ``depth_q <= depth_q + 1'b1;``
-     - ``depth_q <= depth_q + 1'b0;``
-     - ``test-ins``
      - killed
    * - m031
      - sad

@@ -730,7 +730,7 @@ module sme_ins_place
     end
   end
 
-  `SME_ASSERT(TreeNeverRevisits, !revisit)
+  `SME_ASSERT(PathNeverRevisits, !revisit)
   `SME_ASSERT(MoveSourceNotOverwritten, !source_overwritten)
   `SME_ASSERT(MoveTargetInOrder, !target_out_of_order)
   `SME_ASSERT(MoveWritesRecordedVictim, !victim_changed)
