@@ -70,3 +70,21 @@ TOP46_RUNS += $(CLS46_RUNS)
 test-cls-sim: $(addprefix test-top-sim-,$(CLS_RUNS))
 test-cls-vl: $(addprefix test-top-vl-,$(CLS_RUNS))
 test-cls46-sim: $(addprefix test-top46-sim-,$(CLS46_RUNS))
+
+# Fill figures of every rule-set family on seeds 1 to 3 of both builds. Each run takes
+# 10 to 50 minutes, so this target stays out of make ci. The recipe prints each run's
+# verdict and FIGURE lines, and fails when a run has no PASS line or a FAIL line.
+FILL_FAMILIES := cls_fill cls_fill_host cls_fill_subnet cls_fill_range
+FILL_SEED_RUNS := $(foreach test,$(FILL_FAMILIES),$(addprefix $(test).,1 2 3))
+FILL46_SEED_RUNS := $(FILL_SEED_RUNS) cls_fill_v6.1 cls_fill_v6.2 cls_fill_v6.3
+FILL_SEED_LOGS := $(FILL_SEED_RUNS:%=$(LOG_DIR)/%_sim.log) \
+  $(FILL46_SEED_RUNS:%=$(LOG_DIR)/%_gw46_sim.log)
+
+.PHONY: fill-seeds
+fill-seeds: $(addprefix test-top-sim-,$(FILL_SEED_RUNS)) \
+  $(addprefix test-top46-sim-,$(FILL46_SEED_RUNS))
+	@status=0; for log in $(FILL_SEED_LOGS); do \
+	  echo "== $$(basename $$log .log)"; \
+	  grep -E '^(PASS|FAIL|FIGURE) ' $$log || echo "FAIL: no verdict"; \
+	  if ! grep -q '^PASS ' $$log || grep -q '^FAIL ' $$log; then status=1; fi; \
+	done; exit $$status
