@@ -20,11 +20,11 @@ package sme_ins_pkg;
   localparam int unsigned AttemptWidth = $clog2(PlaceAttempts + 1);
 
   // move searches per entry, over all its attempts
-  localparam int unsigned PlaceSearches = 3;
+  localparam int unsigned PlaceSearches = 2;
   localparam int unsigned SearchCountWidth = $clog2(PlaceSearches + 1);
 
   // breadth-first move search: victims examined per search and moves per path
-  localparam int unsigned SearchNodes = 128;
+  localparam int unsigned SearchNodes = 384;
   localparam int unsigned SearchDepth = 8;
   localparam int unsigned NodeIndexWidth = $clog2(SearchNodes);
   localparam int unsigned NodeCountWidth = $clog2(SearchNodes + 1);
