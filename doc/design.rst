@@ -126,7 +126,7 @@ Commands write only the staging epoch, not-E:
   victim is read and then probed under every tuple it fits, except in its own bank, and its
   occupied slots that are not yet in the search join the queue one level deeper. The first
   victim whose probe shows a free slot ends the search, so the path found is a shortest one.
-  sme_ins_tree keeps the search in flops as an array of up to 128 nodes (``SearchNodes``),
+  sme_ins_tree keeps the search in flops as an array of up to 384 nodes (``SearchNodes``),
   each with its slot, its parent and its depth, and the array is also the queue. Paths are at
   most 8 moves long (``SearchDepth``), well inside the 128-move bound of one insert, and a
   victim at depth 8 is probed for a free slot but adds no nodes. Because nodes join in slot
@@ -137,7 +137,9 @@ Commands write only the staging epoch, not-E:
   matters because a path that visits a slot twice overwrites an entry when executed
   backwards. A search that runs out of nodes, or of levels, sends the entry to the stash.
   The search is deterministic, so we do not repeat it on an unchanged table. An entry gets
-  three searches in all, and only a failed move execution starts a new one.
+  two searches in all, and only a failed move execution starts the second. We sized the
+  search by the range-heavy fill on seed 2 of gw4, where 128 nodes gave the first refusal at
+  79.4 % and 384 nodes at 82.9 % (``make test-top-sim-cls_fill_range.2``).
 
   Each move writes the entry's new copy before clearing the old one, and a lookup reads
   every bank in one cycle, so no lookup in flight misses a moving entry. The execution
@@ -178,13 +180,13 @@ Time of one add
 ---------------
 
 Every step of the search and of a move execution is one maintenance operation, so we bound
-a POLICY_ADD by counting them. One search costs at most 257 operations: the probe of the new
-entry, then a read and a probe for each of at most 128 victims. One move execution costs at
+a POLICY_ADD by counting them. One search costs at most 769 operations: the probe of the new
+entry, then a read and a probe for each of at most 384 victims. One move execution costs at
 most 17: a read and a write for each of at most 8 moves, then the write of the new entry. An
-entry gets at most three searches and three move executions. A fresh attempt follows only a
+entry gets at most two searches and two move executions. A fresh attempt follows only a
 move execution that finds a word turned uncorrectable or a write that the table refuses,
-and the fourth attempt may only take a free slot or the stash, which costs a probe and a
-write. Apart from waiting on the port, the entry spends at most four cycles per operation,
+and the third and fourth attempts may only take a free slot or the stash, which costs a
+probe and a write each. Apart from waiting on the port, the entry spends at most four cycles per operation,
 two per search node and 24 more. A node costs one cycle to join the tree and one to leave
 the queue.
 
@@ -202,20 +204,20 @@ entry on top.
      - Cycles per entry
      - Cycles for 256 entries
    * - Any
-     - 824
-     - 384
-     - 24,688
-     - 6.3 million (15.8 ms)
+     - 1,576
+     - 768
+     - 47,264
+     - 12.1 million (30 ms)
    * - No word turns uncorrectable during the add
-     - 274
-     - 128
-     - 8,226
-     - 2.1 million (5.3 ms)
+     - 786
+     - 384
+     - 23,586
+     - 6.0 million (15 ms)
 
 ``make test-ins`` checks the operation, node and cycle counts of every entry of every add in
 the unit testbench against the first row, with the waiting cycles left out, and prints the
 largest entry it saw. Near a full table, an entry that ends in the stash has run one full
-search of up to 257 operations, so a large policy added then can take a few million cycles,
+search of up to 769 operations, so a large policy added then can take millions of cycles,
 and software must allow for that in its command time-out.
 
 The SA side

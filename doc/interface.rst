@@ -1375,7 +1375,7 @@ first. A tuple whose group of the entry already holds 8 entries is skipped. The 
 a free slot of its buckets in the first remaining tuple that has one. Failing that,
 POLICY_ADD searches the remaining tuples for a path of moves of other entries that frees a
 slot, and an entry that finds none goes to the stash. The search is breadth-first over at
-most 128 other entries and takes paths of at most 8 moves, inside the 128 moves that one
+most 384 other entries and takes paths of at most 8 moves, inside the 128 moves that one
 insert may make. It finds a shortest path that lies within those limits but can miss a
 longer one, so software cannot predict which entries reach the stash once the table is
 nearly full. The 64 stash entries are shared by all policies.

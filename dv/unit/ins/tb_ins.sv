@@ -225,7 +225,8 @@ module tb_ins;
   // largest counts are printed at the end so that the margin can be seen.
   localparam int unsigned SearchOps = 2 * sme_ins_pkg::SearchNodes + 1;
   localparam int unsigned MoveOps = 2 * sme_ins_pkg::SearchDepth + 1;
-  localparam int unsigned EntryOps = sme_ins_pkg::PlaceSearches * (SearchOps + MoveOps) + 2;
+  localparam int unsigned EntryOps = sme_ins_pkg::PlaceSearches * (SearchOps + MoveOps) +
+      (sme_ins_pkg::PlaceAttempts - sme_ins_pkg::PlaceSearches) * 2;
   localparam int unsigned OwnCyclesPerOp = 4;
   localparam int unsigned OwnCyclesPerNode = 2;
   localparam int unsigned OwnCyclesPerEntry = 24;
