@@ -66,6 +66,9 @@ Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the tabl
 line went when the report queues of sme_seq, sme_sad and sme_act moved into
 ``rtl/ecc/sme_ecc_report_merge.sv``.
 
+Row m030 of sme_ins left the table together with its file, the move path stack, which the
+breadth-first search replaced.
+
 Mutants
 -------
 
@@ -107,7 +110,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:502``
+     - ``rtl/ins/sme_ins_place.sv:531``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -296,14 +299,6 @@ Mutants
      - ``assign slot_index = args[ArgSlotIndex];``
      - ``assign slot_index = args[ArgSlotIndex-1];``
      - ``test-csr``
-     - killed
-   * - m030
-     - ins
-     - ``rtl/ins/sme_ins_path.sv:36``
-     - data
-     - ``depth_q <= depth_q + 1'b1;``
-     - ``depth_q <= depth_q + 1'b0;``
-     - ``test-ins``
      - killed
    * - m031
      - sad
