@@ -1,9 +1,10 @@
 // Error log: table and address of the first occurrence of each uncorrectable word
 //
-// Reports are registered, then compared in one cycle against the logged entries and against the
-// other reports of the same cycle. A new address takes the next free entry, in source order, and
-// owes one ECC_UNCORRECTABLE event. A logged address only counts up. Entries fill in order and
-// are freed all at once by clear_i, so the read port lists them in order of first occurrence.
+// Reports are registered and then compared, one cycle against the logged entries, against each
+// other and against the reports being placed in that cycle. The next cycle places them from the
+// registered match vectors: a new address takes the next free entry, in source order, and owes one
+// ECC_UNCORRECTABLE event, and a logged address only counts up. Entries fill in order and are
+// freed all at once by clear_i, so the read port lists them in order of first occurrence.
 `include "sme_assert.svh"
 
 module sme_ecc_log
@@ -56,6 +57,16 @@ module sme_ecc_log
   logic  [      NumSources-1:0]                       in_valid_q;
   site_t [      NumSources-1:0]                       in_site_q;
 
+  // compare stage
+  logic  [      NumSources-1:0][         Entries-1:0] entry_match;
+  logic  [      NumSources-1:0][      NumSources-1:0] same_match;
+  logic  [      NumSources-1:0][      NumSources-1:0] prior_match;
+  logic  [      NumSources-1:0]                       cmp_valid_q;
+  site_t [      NumSources-1:0]                       cmp_site_q;
+  logic  [      NumSources-1:0][         Entries-1:0] cmp_entry_q;
+  logic  [      NumSources-1:0][      NumSources-1:0] cmp_same_q;
+  logic  [      NumSources-1:0][      NumSources-1:0] cmp_prior_q;
+
   // entries
   logic  [      LevelWidth-1:0]                       level_q;
   site_t [         Entries-1:0]                       site_q;
@@ -63,16 +74,19 @@ module sme_ecc_log
   logic  [         Entries-1:0]                       pending_q;
   logic  [       FullWidth-1:0]                       full_q;
 
-  // matching
+  // placement
   logic  [      LevelWidth-1:0]                       base_level;
   logic  [         Entries-1:0]                       base_used;
+  logic  [      NumSources-1:0]                       logged;
   logic  [      NumSources-1:0][         Entries-1:0] hit;
-  logic  [      NumSources-1:0][      NumSources-1:0] same;
   logic  [      NumSources-1:0]                       first;
   logic  [      NumSources-1:0]                       allocated;
   logic  [      NumSources-1:0][      LevelWidth-1:0] slot;
   logic  [      NumSources-1:0][         Entries-1:0] repeat_hit;
+  logic  [      NumSources-1:0][         Entries-1:0] placed;
   logic  [      NumSources-1:0]                       refused;
+  logic  [      NumSources-1:0][         Entries-1:0] placed_q;
+  logic  [      NumSources-1:0]                       logged_q;
   logic  [      LevelWidth-1:0]                       level_d;
   logic  [         Entries-1:0]                       fill;
   site_t [         Entries-1:0]                       fill_site;
@@ -107,7 +121,7 @@ module sme_ecc_log
   end
 
   // ---------------------------------------------------------------------------
-  // Match and allocate
+  // Compare
   // ---------------------------------------------------------------------------
 
   // A clear in the same cycle empties the log before this cycle's reports go in.
@@ -117,12 +131,60 @@ module sme_ecc_log
     assign base_used[entry] = LevelWidth'(entry) < base_level;
   end
 
+  // The reports being placed in this cycle are not in site_q yet, so a report that equals one of
+  // them takes that report's entry through prior_match and placed_q in the next cycle.
+  always_comb begin
+    entry_match = '0;
+    same_match  = '0;
+    prior_match = '0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        entry_match[source][entry] = in_valid_q[source] && base_used[entry] &&
+                                     site_q[entry] == in_site_q[source];
+      end
+      for (int unsigned other = 0; other < NumSources; other++) begin
+        prior_match[source][other] = in_valid_q[source] && cmp_valid_q[other] &&
+                                     cmp_site_q[other] == in_site_q[source];
+        if (other < source) begin
+          same_match[source][other] = in_valid_q[source] && in_valid_q[other] &&
+                                      in_site_q[other] == in_site_q[source];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= '0;
+      cmp_entry_q <= '0;
+      cmp_same_q  <= '0;
+      cmp_prior_q <= '0;
+      placed_q    <= '0;
+      logged_q    <= '0;
+    end else begin
+      cmp_valid_q <= in_valid_q;
+      cmp_entry_q <= entry_match;
+      cmp_same_q  <= same_match;
+      cmp_prior_q <= prior_match;
+      placed_q    <= placed;
+      logged_q    <= logged;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmp_site_q <= in_site_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Place
+  // ---------------------------------------------------------------------------
+
   always_comb begin
     logic [LevelWidth-1:0] next_slot;
+    logic                  seen;
 
     next_slot  = base_level;
     hit        = '0;
-    same       = '0;
     first      = '0;
     allocated  = '0;
     slot       = '0;
@@ -130,17 +192,21 @@ module sme_ecc_log
     refused    = '0;
 
     for (int unsigned source = 0; source < NumSources; source++) begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        hit[source][entry] = in_valid_q[source] && base_used[entry] &&
-                             site_q[entry] == in_site_q[source];
-      end
-      for (int unsigned other = 0; other < source; other++) begin
-        same[source][other] = in_valid_q[source] && in_valid_q[other] &&
-                              in_site_q[other] == in_site_q[source];
+      // logged entries, and entries of the reports placed in the previous cycle
+      seen = 1'b0;
+      if (!clear_i) begin
+        hit[source] = cmp_entry_q[source];
+        seen        = cmp_entry_q[source] != '0;
+        for (int unsigned other = 0; other < NumSources; other++) begin
+          if (cmp_prior_q[source][other]) begin
+            hit[source] = hit[source] | placed_q[other];
+            seen        = seen | logged_q[other];
+          end
+        end
       end
 
       // first occurrence: a new entry, or a refusal when the log is full
-      first[source] = in_valid_q[source] && hit[source] == '0 && same[source] == '0;
+      first[source] = cmp_valid_q[source] && !seen && cmp_same_q[source] == '0;
       slot[source] = next_slot;
       allocated[source] = first[source] && 32'(next_slot) < Entries;
       refused[source] = first[source] && !allocated[source];
@@ -151,7 +217,7 @@ module sme_ecc_log
       // a repeat of an address that an earlier source of this cycle brought in
       repeat_hit[source] = hit[source];
       for (int unsigned other = 0; other < source; other++) begin
-        if (same[source][other] && first[other]) begin
+        if (cmp_same_q[source][other] && first[other]) begin
           if (allocated[other]) begin
             repeat_hit[source][IndexWidth'(slot[other])] = 1'b1;
           end else begin
@@ -159,6 +225,17 @@ module sme_ecc_log
           end
         end
       end
+    end
+  end
+
+  // where each report went, for the reports that equal it in the next cycle
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      placed[source] = repeat_hit[source];
+      if (allocated[source]) begin
+        placed[source][IndexWidth'(slot[source])] = 1'b1;
+      end
+      logged[source] = placed[source] != '0;
     end
   end
 
@@ -171,7 +248,7 @@ module sme_ecc_log
     for (int unsigned source = 0; source < NumSources; source++) begin
       if (allocated[source]) begin
         fill[IndexWidth'(slot[source])]      = 1'b1;
-        fill_site[IndexWidth'(slot[source])] = in_site_q[source];
+        fill_site[IndexWidth'(slot[source])] = cmp_site_q[source];
         level_d                              = level_d + 1'b1;
       end
       refusals = refusals + SourceCountWidth'(refused[source]);
@@ -275,6 +352,8 @@ module sme_ecc_log
 
   for (genvar source = 0; source < NumSources; source++) begin : g_check_input
     `SME_ASSERT(ReportKnown, in_valid_q[source] |-> !$isunknown(in_site_q[source]))
+    `SME_ASSERT(PlacedOnce, $onehot0(placed[source]))
+    `SME_ASSERT(PlacedOrRefused, cmp_valid_q[source] |-> logged[source] != refused[source])
   end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_check_entry

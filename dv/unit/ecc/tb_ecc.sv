@@ -146,9 +146,11 @@ module tb_ecc;
   int unsigned                   events_seen;
   int unsigned                   refusals_seen;
 
-  // a report shows in the log two clock edges after it is presented
+  // a report shows in the log three clock edges after it is presented
   logic            [Sources-1:0] stage_valid;
   site_t           [Sources-1:0] stage_site;
+  logic            [Sources-1:0] compare_valid;
+  site_t           [Sources-1:0] compare_site;
 
   function automatic int model_find(site_t site);
     foreach (model_site[index]) if (model_site[index] == site) return index;
@@ -164,11 +166,12 @@ module tb_ecc;
     model_site.delete();
     model_count.delete();
     model_owed.delete();
-    model_full  = 0;
-    stage_valid = '0;
+    model_full    = 0;
+    stage_valid   = '0;
+    compare_valid = '0;
   endtask
 
-  // one clock edge: event taken, clear, then the staged reports in source order
+  // one clock edge: event taken, clear, then the oldest staged reports in source order
   task automatic model_edge(logic taken, logic cleared);
     int owed;
     owed = model_first_owed();
@@ -180,13 +183,13 @@ module tb_ecc;
       model_full = 0;
     end
     for (int unsigned source = 0; source < Sources; source++) begin
-      if (stage_valid[source]) begin
+      if (compare_valid[source]) begin
         int found;
-        found = model_find(stage_site[source]);
+        found = model_find(compare_site[source]);
         if (found >= 0) begin
           if (model_count[found] < CountMax) model_count[found]++;
         end else if (model_site.size() < Entries) begin
-          model_site.push_back(stage_site[source]);
+          model_site.push_back(compare_site[source]);
           model_count.push_back(0);
           model_owed.push_back(1'b1);
         end else begin
@@ -195,6 +198,8 @@ module tb_ecc;
         end
       end
     end
+    compare_valid = stage_valid;
+    compare_site  = stage_site;
     for (int unsigned source = 0; source < Sources; source++) begin
       stage_valid[source] = report_valid[source];
       stage_site[source]  = '{table_id: report_table[source], address: report_address[source]};
