@@ -52,10 +52,28 @@ foreach folder $includes {
 foreach define [setting SYNTH_DEFINES] {
   lappend options -define $define
 }
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend options -parameter $parameter
+  }
+}
+# For a netlist that goes on to layout and a proof, registers keep the polarity of the source and
+# the inner stages are written to guide eqcheck.
+set stage_options {}
+if {[info exists ::env(SYNTH_PROOF)] && $::env(SYNTH_PROOF) eq "1"} {
+  set_design_rules -same_polarity
+  set stage_options [list -stages $out_dir/stages]
+}
+
+# Modules kept whole, so that the cell report counts each of them
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_KEEP)
+}
+
 read_rtl {*}$options {*}$files
 
 read_sdc [setting SYNTH_SDC]
-synthesize -effort [setting SYNTH_EFFORT]
+synthesize -effort [setting SYNTH_EFFORT] {*}$stage_options
 
 # Reports
 set report $out_dir/$top.timing.rpt

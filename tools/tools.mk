@@ -40,3 +40,4 @@ SYNTH_RUN = TMPDIR=/tmp SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_DEFINES='$(3)' SYN
 
 # SYNTH_CHECK <output folder>/<top>: a constraint that did not run, or a missing figure, fails
 SYNTH_CHECK = ! grep -E '(Warning|ERROR): \[SDC-' $(1).log && awk -f tools/synth_figures.awk $(1).timing.rpt
+include tools/pnr.mk
