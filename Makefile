@@ -20,7 +20,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-gw46 model clean
+.PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
 all: ci
 
 # The long jobs go first so that make -j starts them early
@@ -65,6 +65,68 @@ synth-gw46:
 	@mkdir -p $(SYNTH_DIR)/gw46
 	$(call SYNTH_RUN,$(TOP),$(FILELIST_gw46),SME_ASAP7_MACROS,syn/sme_top.sdc,$(SYNTH_DIR)/gw46)
 	@$(call SYNTH_CHECK,$(SYNTH_DIR)/gw46/$(TOP))
+
+# ---------------------------------------------------------------------------
+# pnr: the quarter builds from synthesis through routing, unit by unit, each routed
+# netlist proved equal to its RTL. pnr-BUILD-UNIT runs one layout.
+# ---------------------------------------------------------------------------
+
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_MAX_CELLS := 40000
+PNR_BUILDS := gw4q gw46q
+PNR_UNITS_gw4q := sme_ecc_log
+PNR_UNITS_gw46q := sme_ecc_log
+# a unit whose instance in sme_top overrides its parameters
+PNR_PARAMETERS_sme_ecc_log := NumSources=5 Entries=16
+PNR_LAYOUTS := $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(PNR_UNITS_$(build))))
+
+pnr_build = $(firstword $(subst -, ,$(1)))
+pnr_unit = $(patsubst $(call pnr_build,$(1))-%,%,$(1))
+
+# Every layout runs even when one fails, and the summary names each one that missed.
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@failed=0; for layout in $(PNR_LAYOUTS); do \
+	  nice $(MAKE) --no-print-directory pnr-$$layout || { echo "pnr $$layout: failed"; failed=1; }; \
+	done; exit $$failed
+
+pnr-%: SYNTH_THREADS = $(PNR_THREADS)
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/flow
+	$(call PNR_SYNTH,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/$*/syn,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
+	@$(call SYNTH_CHECK,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*)) | tee $(PNR_DIR)/$*/synth.figures
+	@awk -v limit=$(PNR_MAX_CELLS) '$$2 == "synth_cells" && $$3 > limit \
+	  { print "pnr $*: " $$3 " cells, over the " limit " of one layout"; exit 1 }' $(PNR_DIR)/$*/synth.figures
+	$(call PNR_FLOW,$(PNR_DIR)/$*/flow,$(call pnr_unit,$*),$*,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*).v)
+	$(call PNR_PROVE,$(PNR_DIR)/$*/eq,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(call \
+	  PNR_RESULTS,$(PNR_DIR)/$*/flow,$*)/6_final.v,$(PNR_DIR)/$*/syn/stages,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
+	syn/pnr/figures $(call PNR_REPORTS,$(PNR_DIR)/$*/flow,$*) $(call PNR_LOGS,$(PNR_DIR)/$*/flow,$*)
+
+# ---------------------------------------------------------------------------
+# gate-sim: the synthesized gw4q top runs reg_reset of tb_top, and the reset check of
+# dv/gate starts it from X. It runs outside make ci.
+# ---------------------------------------------------------------------------
+
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_FILES := dv/gate/gate_gw4q.f
+GATE_NETLIST := $(GATE_DIR)/$(TOP).v
+
+$(GATE_NETLIST):
+	@mkdir -p $(GATE_DIR)
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_gw4q),SME_ASAP7_MACROS,syn/sme_top.sdc,$(GATE_DIR))
+	@$(call SYNTH_CHECK,$(GATE_DIR)/$(TOP))
+
+gate-sim: $(GATE_NETLIST)
+	@mkdir -p $(LOG_DIR)
+	@timeout $(RUN_TIMEOUT) $(call GATE_SIM_RUN,$(GATE_FILES),$(GATE_NETLIST),tb_top,+test=reg_reset \
+	  +seed=1 +max_cycles=2000000) > $(LOG_DIR)/gate_reg_reset.log 2>&1 \
+	  || echo "FAIL gate_reg_reset: exit status $$?" >> $(LOG_DIR)/gate_reg_reset.log
+	@timeout $(RUN_TIMEOUT) $(call GATE_SIM_RUN,$(GATE_FILES),$(GATE_NETLIST),tb_gate_reset,) \
+	  > $(LOG_DIR)/gate_reset.log 2>&1 || echo "FAIL gate_reset: exit status $$?" >> $(LOG_DIR)/gate_reset.log
+	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/gate_reg_reset.log $(LOG_DIR)/gate_reset.log
+	@! grep -q '^FAIL ' $(LOG_DIR)/gate_reg_reset.log $(LOG_DIR)/gate_reset.log
+	@grep -q '^PASS reg_reset' $(LOG_DIR)/gate_reg_reset.log
+	@grep -q '^PASS gate_reset' $(LOG_DIR)/gate_reset.log
 
 # ---------------------------------------------------------------------------
 # test: unit and top-level tests, each in the simulator and in Verilator

@@ -1,0 +1,32 @@
+# Layout of one unit or top of a quarter build on ASAP7, from a synthesized netlist.
+# The make target sets PNR_TOP (module), PNR_NAME (build and unit) and PNR_NETLIST.
+
+PNR_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_NAME)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)constraint.sdc)
+
+# RAM tiles of the wrappers
+PNR_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# slack and TNS of each corner, and unrouted nets, into 6_corners.rpt
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
