@@ -37,3 +37,8 @@ PNR_PROVE = rm -rf $(1) && mkdir -p $(1)/in && \
 GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SIM_RUN = $(SIM) $(SIM_FLAGS) -nospecify -f $(1) $(2) $(GATE_CELL_MODELS) --top $(3) --seed 1 $(4)
+
+# PNR_UNIT_COUNT <top> <file list> <units> <output folder>: synthesis with the units kept whole, so
+# that the cell report counts each of them
+PNR_UNIT_COUNT = SYNTH_KEEP='-in_place $(3)' \
+  $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/sme_top.sdc,$(4))
