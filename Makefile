@@ -74,8 +74,11 @@ synth-gw46:
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_MAX_CELLS := 40000
 PNR_BUILDS := gw4q gw46q
-PNR_UNITS_gw4q := sme_ecc_log
-PNR_UNITS_gw46q := sme_ecc_log
+# the units of sme_top, in the order of its instances
+PNR_UNITS := sme_rst_sync sme_csr sme_ins sme_r2p sme_tss sme_pri sme_act sme_sad sme_seq \
+  sme_seq_cmd sme_ecc_log sme_ecc_evt_merge
+PNR_UNITS_gw4q := $(PNR_UNITS)
+PNR_UNITS_gw46q := $(PNR_UNITS)
 # a unit whose instance in sme_top overrides its parameters
 PNR_PARAMETERS_sme_ecc_log := NumSources=5 Entries=16
 PNR_LAYOUTS := $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(PNR_UNITS_$(build))))
@@ -89,6 +92,13 @@ pnr:
 	@failed=0; for layout in $(PNR_LAYOUTS); do \
 	  nice $(MAKE) --no-print-directory pnr-$$layout || { echo "pnr $$layout: failed"; failed=1; }; \
 	done; exit $$failed
+
+# synth-units-BUILD: the build's top with every unit kept whole, for the cells of each unit
+synth-units-%: SYNTH_THREADS = $(PNR_THREADS)
+synth-units-%:
+	@mkdir -p $(PNR_DIR)/units-$*
+	$(call PNR_UNIT_COUNT,$(TOP),$(FILELIST_$*),$(PNR_UNITS),$(PNR_DIR)/units-$*)
+	@$(call SYNTH_CHECK,$(PNR_DIR)/units-$*/$(TOP))
 
 pnr-%: SYNTH_THREADS = $(PNR_THREADS)
 pnr-%:

@@ -15,7 +15,11 @@ PNR_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The register file tiles carry over 200 pins on M4 along their long edges. With a halo of 2 um
+# the router left over 2,000 spacing violations beside them in sme_csr, so each tile gets room
+# to escape its pins.
+export MACRO_PLACE_HALO = 6 6
 
 # Setup at the slow corner, hold at the fast one
 export CORNER = WC
@@ -23,7 +27,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 45
+# sme_pri has 4,893 ports, which need a die of about 470 um around, so its cells fill only 15%
+# of the core. The same figure serves every unit.
+export CORE_UTILIZATION = 15
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
