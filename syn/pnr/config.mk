@@ -21,11 +21,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # to escape its pins.
 export MACRO_PLACE_HALO = 6 6
 
-# Setup at the slow corner, hold at the fast one
+# Both corners, each checked for setup and hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold is repaired to 10 ps before routing, because routing took up to 2 ps of hold slack at BC
+# from sme_pri, which then missed by 1.5 ps.
+export HOLD_SLACK_MARGIN = 10
 
 # sme_pri has 4,893 ports, which need a die of about 470 um around, so its cells fill only 15%
 # of the core. The same figure serves every unit.
