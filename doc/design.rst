@@ -661,3 +661,59 @@ buffers grow to 254 entries of 136 bits each. That is about 69,000 flops in gw46
 about 4,700 in gw4. The expander still writes one prefix a cycle into each buffer and then
 emits one entry a cycle, so the expansion of any policy takes at most 254 + 256 cycles plus
 a few, far below the time its entries take to place.
+
+Timing and layout
+=================
+
+Everything runs on one clock of 2,500 ps. Synthesis of the full-size builds times against
+``syn/sme_top.sdc`` at the ASAP7 slow corner. Inputs arrive 30% of the period after the edge
+and outputs are due 30% of the period before the next one, with 50 ps as the early figure on
+both sides and 50 ps of clock uncertainty. The reset input only feeds the reset synchronizer,
+so it is a false path there.
+
+The error log
+-------------
+
+The error log used to compare the five report sources against its 16 entries and against each
+other, and then place them, in the cycle after the reports were registered. That was the worst
+path of the gw4 synthesis, so we split it. The compare stage registers three match vectors per
+source: the logged entries it equals, the earlier sources of the same cycle it equals, and the
+reports being placed in that cycle that it equals. The place stage then allocates from these
+vectors alone. A report that equals one placed in the cycle before cannot find it in the entries
+yet, so the place stage also keeps, for one cycle, the entry that each source went to, and the
+match vector picks it up from there. A report now reaches the log three clock edges after the
+unit presents it, one more than before. Reports held in the compare stage during
+``ECC_LOG_CLEAR`` go into the emptied log, like those that arrive in the same cycle.
+
+Layout
+------
+
+``make pnr`` lays out the quarter builds gw4q and gw46q on ASAP7 with the stock
+OpenROAD-flow-scripts. One layout may hold at most 40,000 cells after synthesis. Both quarter
+builds are far larger, so we lay them out unit by unit, each unit synthesized as its own top
+with the parameters of its instance in ``sme_top``. All layouts share ``syn/pnr/config.mk`` and
+``syn/pnr/constraint.sdc``, and ``make pnr-BUILD-UNIT`` runs one of them.
+
+Setup and hold are both timed at the slow corner (WC, 0.63 V, 100 C) and at the fast one (BC,
+0.77 V, 25 C), on the routed and extracted design. The port budgets are those of the synthesis
+constraints. They count from a virtual copy of the clock that layout keeps aligned with the
+unit's own clock tree, because the neighbours' registers sit on the same tree in ``sme_top``.
+Counted from the ideal edge instead, every input of ``sme_seq_cmd`` missed hold by the tree's
+insertion delay, and hold repair ran out of buffers. Hold is repaired to a margin of 10 ps before
+routing, because routing took up to 2 ps of hold slack at BC. Inside ``sme_top`` a unit's reset
+comes from the synchronizer's flop, so the layout times it as data, and recovery and removal
+are checked on it.
+
+RAMs over 4,096 bits are tiles of ``fakeram7_256x256``, ``fakeram7_2048x39`` or
+``fakeregfile_128x64`` behind the RAM wrappers, which the config lists in ``ADDITIONAL_LEFS``
+and ``ADDITIONAL_LIBS``. A register file tile has over 200 pins on M4 along its long edges,
+so each tile gets a halo of 6 um to escape them. The core is sized for 15% utilization, because
+``sme_pri`` has 4,893 ports and needs a die of about 470 um around for them.
+
+The flow's own reports time all corners as one, so ``syn/pnr/corners.tcl`` runs after the final
+report and writes the worst setup and hold slack and the TNS of each corner, and the signal
+nets that have no wire, to ``6_corners.rpt``. ``syn/pnr/figures`` reads that file, the detailed
+route log and the final cell report, prints the figures and fails when one is missing or a line
+cannot be parsed. A layout passes when every net is routed, the router leaves no DRC violation
+and no slack is negative at either corner. Each routed netlist is then proved equal to its RTL,
+from a reset of two cycles, with the RAM tiles compared at their pins.
