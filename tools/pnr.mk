@@ -9,9 +9,11 @@ PNR_THREADS ?= 3
 PNR_SYNTH = SYNTH_PROOF=1 SYNTH_PARAMETERS='$(4)' $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/pnr/constraint.sdc,$(3))
 
 # PNR_FLOW <work folder> <top> <name> <netlist>: the stock flow to the final report. The virtual
-# clock of the port delays follows the tree (align_virtual_clocks -follow).
-PNR_FLOW = env -u MAKEFLAGS -u MFLAGS PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# clock of the port delays follows the tree through pnr_align.tcl, a floorplan hook. The flow's
+# scripts erase PNR_ALIGN_VIRTUAL_CLOCKS from the environment, so that variable has no effect.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk WORK_HOME=$(1) PNR_TOP=$(2) PNR_NAME=$(3) \
+  POST_FLOORPLAN_TCL=$(ROOT)/tools/pnr_align.tcl \
   PNR_NETLIST=$(4) OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_THREADS) \
   > $(1)/flow.log 2>&1 || (tail -30 $(1)/flow.log; false)
 
