@@ -121,6 +121,7 @@ GATE_DIR := $(BUILD_DIR)/gate
 GATE_FILES := dv/gate/gate_gw4q.f
 GATE_NETLIST := $(GATE_DIR)/$(TOP).v
 
+$(GATE_NETLIST): SYNTH_THREADS = $(PNR_THREADS)
 $(GATE_NETLIST):
 	@mkdir -p $(GATE_DIR)
 	$(call SYNTH_RUN,$(TOP),$(FILELIST_gw4q),SME_ASAP7_MACROS,syn/sme_top.sdc,$(GATE_DIR))
