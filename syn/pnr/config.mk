@@ -1,0 +1,42 @@
+# Layout of one unit or top of a quarter build on ASAP7, from a synthesized netlist.
+# The make target sets PNR_TOP (module), PNR_NAME (build and unit) and PNR_NETLIST.
+
+PNR_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_NAME)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)constraint.sdc)
+
+# RAM tiles of the wrappers
+PNR_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# The register file tiles carry over 200 pins on M4 along their long edges. With a halo of 2 um
+# the router left over 2,000 spacing violations beside them in sme_csr, so each tile gets room
+# to escape its pins.
+export MACRO_PLACE_HALO = 6 6
+
+# Both corners, each checked for setup and hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold is repaired to 10 ps before routing, because routing took up to 2 ps of hold slack at BC
+# from sme_pri, which then missed by 1.5 ps.
+export HOLD_SLACK_MARGIN = 10
+
+# sme_pri has 4,893 ports, which need a die of about 470 um around, so its cells fill only 15%
+# of the core. The same figure serves every unit.
+export CORE_UTILIZATION = 15
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# slack and TNS of each corner, and unrouted nets, into 6_corners.rpt
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
