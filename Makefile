@@ -30,7 +30,7 @@ include tools/tools.mk
 all: ci
 
 # The long jobs go first so that make -j starts them early
-ci: mutants elab lint test formal
+ci: test mutants elab lint formal
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
@@ -156,7 +156,8 @@ include model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 
-test: $(TEST_TARGETS)
+# The top-level tests go first, because their Verilator builds and fills take longest.
+test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
 	@dv/summarize $(BUILD_DIR)/logs
 
 clean:

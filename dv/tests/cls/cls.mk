@@ -29,23 +29,21 @@ CLS_TESTS := \
 
 CLS_RUNS := $(addsuffix .1,$(CLS_TESTS))
 
-# The gw4 top runs about ten times slower in Verilator than in the simulator, so the
-# Verilator fill stops at half the bank entries to stay within the run time limit.
-# The fill figures come from the simulator run.
-TOP_VL_ARGS_cls_fill := +fill_stop=50
-TOP_VL_ARGS_cls_fill_host := +fill_stop=50
-TOP_VL_ARGS_cls_fill_subnet := +fill_stop=20
-TOP_VL_ARGS_cls_fill_range := +fill_stop=50
+# Every fill runs to its end in Verilator and checks the fill target. A fill takes 1 to 6.5
+# million cycles, up to about half an hour, so the fills start first and get a longer run
+# time limit.
+TOP_LONG_RUNS += cls_fill.1 cls_fill_host.1 cls_fill_subnet.1 cls_fill_range.1 cls_fill_v6.1
+test-top-vl-cls_fill% test-top46-vl-cls_fill%: RUN_TIMEOUT := 5400
 
-# For the same reason the Verilator run of cls_renumber fills the table to 40 % before
-# the renumbering, and the 80 % run is the simulator's.
+# The Verilator run of cls_renumber fills the table to 40 % before the renumbering, to keep
+# make test short, and the 80 % run is the simulator's.
 TOP_VL_ARGS_cls_renumber := +renumber_fill=40
 
 # The fills run on past the first refusal up to 85 %, which takes longer than the
 # default watchdog allows. Near full, one POLICY_ADD may take up to the bound that the
-# design notes give for a 256-entry add (about 11.1 million cycles), so the command
+# design notes give for a 256-entry add (about 12.1 million cycles), so the command
 # timeout sits above it.
-FILL_ARGS := +max_cycles=40000000 +command_timeout=11200000
+FILL_ARGS := +max_cycles=40000000 +command_timeout=12200000
 TOP_ARGS_cls_fill := $(FILL_ARGS)
 TOP_ARGS_cls_fill_host := $(FILL_ARGS)
 TOP_ARGS_cls_fill_subnet := $(FILL_ARGS)

@@ -30,8 +30,10 @@ top_args = +test=$(call top_test,$(1)) +seed=$(call top_seed,$(1)) $(TOP_ARGS_$(
 .PHONY: test-top test-top-sim test-top-vl test-top46 test-top46-sim test-top46-vl
 test-top: test-top-vl test-top46-vl $$(addprefix test-top-sim-,$$(TOP_SIM_RUNS)) \
   $$(addprefix test-top46-sim-,$$(TOP46_SIM_RUNS))
-test-top-vl: $$(addprefix test-top-vl-,$$(TOP_RUNS))
-test-top46-vl: $$(addprefix test-top46-vl-,$$(TOP46_RUNS))
+# The runs of TOP_LONG_RUNS go first, so that make -j starts them early.
+top_order = $(filter $(TOP_LONG_RUNS),$(1)) $(filter-out $(TOP_LONG_RUNS),$(1))
+test-top-vl: $$(addprefix test-top-vl-,$$(call top_order,$$(TOP_RUNS)))
+test-top46-vl: $$(addprefix test-top46-vl-,$$(call top_order,$$(TOP46_RUNS)))
 test-top-sim: $$(addprefix test-top-sim-,$$(TOP_RUNS))
 test-top46-sim: $$(addprefix test-top46-sim-,$$(TOP46_RUNS))
 test-top46: test-top46-vl
