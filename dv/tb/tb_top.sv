@@ -700,6 +700,7 @@ module tb_top;
     end \
   end
 
+  `include "tb_cover.svh"
   `include "tb_top_sa.svh"
   `include "ctrl/ctrl_dispatch.svh"
   `include "cls/cls_dispatch.svh"
