@@ -30,7 +30,7 @@ include tools/tools.mk
 all: ci
 
 # The long jobs go first so that make -j starts them early
-ci: mutants elab lint test formal
+ci: mutants elab lint test formal coverage
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
@@ -82,6 +82,7 @@ TEST_TARGETS :=
 include model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 test: $(TEST_TARGETS)
 	@dv/summarize $(BUILD_DIR)/logs
