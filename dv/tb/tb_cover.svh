@@ -39,6 +39,17 @@
     end
   end
 
+  // results that waited on ready before they were taken
+  logic cover_ob_waited = 1'b0;
+  logic cover_ib_waited = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (ob_res_valid && ob_res_ready)) cover_ob_waited <= 1'b0;
+    else if (ob_res_valid) cover_ob_waited <= 1'b1;
+    if (!rst_n || (ib_res_valid && ib_res_ready)) cover_ib_waited <= 1'b0;
+    else if (ib_res_valid) cover_ib_waited <= 1'b1;
+  end
+
   // AXI shadow of the staging words and of the words read
   logic [11:0] cover_aw_queue[$];
   logic [35:0] cover_w_queue[$];
@@ -105,11 +116,11 @@
       bins discard = {ACTION_DISCARD};
       bins protect = {ACTION_PROTECT};
     }
-    stalled: coverpoint ob_res_ready iff (ob_res_valid) {
-      bins held = {1'b0};
-      bins taken = {1'b1};
+    waited: coverpoint cover_ob_waited iff (ob_res_valid && ob_res_ready) {
+      bins at_once = {1'b0};
+      bins held = {1'b1};
     }
-    action_stalled: cross action, stalled;
+    action_waited: cross action, waited;
     esn: coverpoint ob_res.seq[63:32] != 0 iff (ob_res_valid && ob_res_ready
                                                 && ob_res.reason == REASON_MATCH
                                                 && ob_res.action == ACTION_PROTECT) {
@@ -132,11 +143,11 @@
       bins discard = {ACTION_DISCARD};
       bins protect = {ACTION_PROTECT};
     }
-    stalled: coverpoint ib_res_ready iff (ib_res_valid) {
-      bins held = {1'b0};
-      bins taken = {1'b1};
+    waited: coverpoint cover_ib_waited iff (ib_res_valid && ib_res_ready) {
+      bins at_once = {1'b0};
+      bins held = {1'b1};
     }
-    action_stalled: cross action, stalled;
+    action_waited: cross action, waited;
   endgroup
 
   // SA checks and commits
