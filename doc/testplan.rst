@@ -1607,6 +1607,184 @@ Where the specification leaves the outcome open, the tests accept what is listed
   as in the classifier tests, because the generation that a later add of such an id gets
   is open. The block gives it the generation it had before.
 
+Coverage
+========
+
+Every Verilator build of a testbench, unit or top level, counts line and branch coverage
+of the RTL and the testbench's cover points, and every Verilator run of ``make test``
+writes its own file to ``build/coverage/runs``. ``make coverage`` runs ``make test`` and
+then ``dv/coverage/report``, which merges the files with ``verilator_coverage``, keeps the
+line and branch points of ``rtl/``, and takes the two figures from ``verilator_coverage``
+as the share of source lines whose points were all hit. It fails below 90 % of either,
+when a cover point of ``dv/tb/tb_cover.svh`` was never hit, and when a run file, a summary
+line or a point cannot be read. Coverage adds no simulation runs of its own.
+``make coverage-report`` judges the files already in place without running the tests.
+The annotated sources land in ``build/coverage/annotated/line`` and ``.../branch``, where
+a missed line is marked ``%000000``.
+
+A module's points are merged over its instances, its testbenches and both builds. A line
+counts as covered when any instance in any run executed it, as in the usual module view
+of code coverage. Unit runs and top-level runs of gw4 and gw46 all add to the same points.
+
+Exclusions
+----------
+
+Every exclusion stands in ``dv/coverage/exclusions.txt`` as a file and a line range, and a
+column where one point of a line is meant, with its reason in the comment line above it. The report fails on an entry without a reason and
+on one that matches no point, so an entry cannot outlive the line it was written for.
+
+Cover points
+------------
+
+The cover points sit in ``dv/tb/tb_cover.svh``, included by ``tb_top``. They are sampled
+from the ports, from a shadow of the staging words and of the register reads that the
+testbench keeps from the AXI handshakes, and, for ``CoverFlipUnderLoad``,
+``CoverRollbackUnderLoad`` and ``CoverWalkUncorrectable``, from signals inside the top. Verilator neither evaluates ``binsof`` nor returns a
+covergroup's coverage, so the groups use plain bins and plain crosses, and the report
+reads every bin's hit count from the merged file. Each bin of the groups counts as one
+cover point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group or property
+     - Bins or condition
+   * - ``cover_ob_result_cg``
+     - Every outbound reason (``MATCH``, ``NO_MATCH``, ``ECC``, ``SA_STOPPED``,
+       ``SA_STALE``, ``SA_ERROR``), every action of a ``MATCH``, and a protect number below and above
+       2^32. The actions are crossed with a result taken at once and one that waited on
+       ready.
+   * - ``cover_ib_result_cg``
+     - Every inbound reason (``MATCH``, ``NO_MATCH``, ``ECC``, ``IB_MISMATCH``,
+       ``IB_CLEAR``), and every action of a ``MATCH``, crossed as above.
+   * - ``cover_sa_result_cg``
+     - Every verdict, ``PASS`` and ``REPLAY`` of a number whose high half is not zero and
+       whose low half is below 256 (the low half wrapped inside the window), and held and
+       taken results.
+   * - ``cover_commit_cg``
+     - Every commit status, held and taken responses.
+   * - ``cover_completion_cg``
+     - Every completion code but ``BAD_ID`` and ``NOT_BUILT``, every defined opcode and an
+       undefined one, OK and refused for each command that can be refused, and every
+       event type. ``BAD_ID`` cannot be reached (see the control path's limits), and every
+       build holds every unit, so no command answers ``NOT_BUILT``.
+   * - ``cover_policy_add_cg``
+     - A POLICY_ADD push with a source and with a destination port range of 0-65535,
+       1-65534 and a single port, and with the address range 0.0.0.1 to 255.255.255.254
+       as source and as destination.
+   * - ``cover_reset_cg``
+     - A reset while lookups, SA checks and commits are in flight.
+   * - ``CoverObResultsFull``, ``CoverIbResultsFull``, ``CoverSaResultsFull``
+     - 32 lookups or checks of one channel outstanding.
+   * - ``CoverCommitRefused``
+     - A commit held off by ``commit_req_ready_o`` while commits are in flight.
+   * - ``CoverCommandOverflow``, ``CoverEventQueueFull``, ``CoverEventDropped``,
+       ``CoverEventDrops``, ``CoverIrqRaised``
+     - A push answered with SLVERR, EVQ_LEVEL read as 64, EVENT_DROPPED read as set,
+       EVENT_DROPS read above 0, and ``irq_o`` rising.
+   * - ``CoverAxiFirstCycle``, ``CoverLookupFirstCycle``, ``CoverCheckFirstCycle``,
+       ``CoverCommitFirstCycle``
+     - A request valid on the AXI port, a selector channel, the SA channel and the commit
+       channel in the first cycle after a reset.
+   * - ``CoverFlipUnderLoad``
+     - The epoch flips while both selector channels are valid and have lookups in flight.
+   * - ``CoverRollbackUnderLoad``
+     - The inserter rolls a policy back while both selector channels are valid.
+   * - ``CoverWalkUncorrectable``
+     - An entry walk of the inserter ends on an uncorrectable word.
+   * - ``CoverCommitStoppedInFlight``
+     - A commit answered ``STOPPED`` with more commits in flight behind it.
+
+Status
+------
+
+``make coverage`` has not yet run to the end. In every Verilator run of a classifier,
+error or SA test the concurrent property ``MatchOwnEpoch`` of
+``dv/formal/sme_formal_sva.sv`` fails within about 20,000 cycles, the run stops before it
+writes its coverage file, and ``make test`` counts the run as failed. A run that ends with
+``$fatal``, as a known failure does, writes no coverage file either, so a listed test adds
+nothing to the figures.
+
+To measure the testbench and the report before that is fixed, the short top-level runs of
+``TOP_RUNS`` and ``TOP46_RUNS`` (all but the fill tests, ``cls_renumber`` and
+``err_scrub_measure``) were made once more from the same builds with
+``+verilator+error+limit+100000000``, so a failing property is printed but does not stop
+the run. Their logs and coverage files were kept apart from those of ``make test``
+(``LOG_DIR`` and ``COVERAGE_DIR`` set on the command line), and their verdicts count for
+nothing. The figures below merge the 124 of those runs that had ended when the measurement
+was taken with the unit runs that had finished (``common``, ``csr``, ``ecc`` and ``hash``).
+They come from ``make coverage-report`` over those files and are not the figures of
+``make coverage``.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``rtl/``)
+     - Lines
+     - Branches
+   * - ``act``
+     - 95.0 % (133 of 140)
+     - 99.1 % (226 of 228)
+   * - ``common``
+     - 100.0 % (60 of 60)
+     - 100.0 % (107 of 107)
+   * - ``csr``
+     - 100.0 % (156 of 156)
+     - 99.4 % (153 of 154)
+   * - ``ecc``
+     - 100.0 % (78 of 78)
+     - 97.6 % (41 of 42)
+   * - ``hash``
+     - 100.0 % (62 of 62)
+     - 100.0 % (17 of 17)
+   * - ``ins``
+     - 96.3 % (596 of 619)
+     - 96.1 % (492 of 512)
+   * - ``life``
+     - 95.9 % (47 of 49)
+     - 92.3 % (48 of 52)
+   * - ``pri``
+     - 100.0 % (22 of 22)
+     - 93.5 % (29 of 31)
+   * - ``r2p``
+     - 97.5 % (79 of 81)
+     - 100.0 % (74 of 74)
+   * - ``sad``
+     - 86.5 % (256 of 296)
+     - 83.2 % (258 of 310)
+   * - ``seq``
+     - 85.9 % (317 of 369)
+     - 96.8 % (215 of 222)
+   * - ``tss``
+     - 98.3 % (171 of 174)
+     - 100.0 % (157 of 157)
+   * - all
+     - 93.87 % (1,977 of 2,106)
+     - 95.33 % (1,817 of 1,906)
+
+The 124 runs hold every control test, the classifier tests but the four that fail
+(``cls_cross_product`` and ``cls_random_wildcard``, which are known failures,
+``cls_throughput``, which had fewer than two commits in its window on both builds, and the
+long runs left out above), the three IPv6 tests, and the error tests up to ``err_slot_clear``
+on both builds and from ``err_load`` to ``err_sa_state`` on gw4. No SA test had run.
+
+117 of the 146 cover points were hit. Of the 29 missed, 20 belong to the SA side (the SA
+and commit channels, the outbound SA reasons and numbers above 2^32, the SA events and
+``SA_MODIFY`` answered OK), which only the SA tests drive. 6 are the crosses of an action
+with a result that waited on ready. As first written, those crosses paired ready low with
+a handshake and could never be hit, so they now take whether the result waited before it
+was taken. That version has been linted but not yet run. The other 3 are the inbound result
+queue at 32 and ``EVENT_DROPPED`` and ``EVENT_DROPS`` read as set.
+
+The largest misses are in ``sad`` (the SA hash maintenance, 31 lines of
+``sme_sad_mnt``) and ``seq`` (the SA commands of ``sme_seq_cmd`` and ``sme_seq_compute``),
+which the SA tests exercise. ``act``, ``ins``, ``life``, ``pri``, ``r2p``, ``sad``,
+``seq`` and ``tss`` are counted here from the top-level runs alone, because their unit runs
+had not been made.
+
 Formal proofs
 =============
 
