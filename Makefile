@@ -30,7 +30,7 @@ include tools/tools.mk
 all: ci
 
 # The long jobs go first so that make -j starts them early
-ci: test mutants elab lint formal
+ci: test mutants elab lint formal coverage
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
@@ -155,6 +155,7 @@ TEST_TARGETS :=
 include model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 # The top-level tests go first, because their Verilator builds and fills take longest.
 test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
