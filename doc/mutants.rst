@@ -150,7 +150,7 @@ Mutants
      - killed
    * - m009
      - ins
-     - ``rtl/ins/sme_ins_retire.sv:243``
+     - ``rtl/ins/sme_ins_retire.sv:253``
      - control
      - ``if (state_q == R_IDLE) begin``
      - ``if (state_q != R_IDLE) begin``
@@ -206,7 +206,7 @@ Mutants
      - killed
    * - m017
      - ins
-     - ``rtl/ins/sme_ins.sv:327``
+     - ``rtl/ins/sme_ins.sv:330``
      - data
      - ``entries_open_q     <= 1'b0;``
      - ``entries_open_q     <= 1'b1;``
@@ -262,7 +262,7 @@ Mutants
      - killed
    * - m024
      - ins
-     - ``rtl/ins/sme_ins_cmd.sv:233``
+     - ``rtl/ins/sme_ins_cmd.sv:238``
      - data
      - ``finish      = 1'b1;``
      - ``finish      = 1'b0;``

@@ -123,8 +123,7 @@ module sme_csr_check
   assign bad_slot = slot_stash ? slot_index >= StashSlots
                                : slot_row >= BankRows || slot_index >= BucketSlots;
 
-  // Clears of action and counter rows are refused with NOT_BUILT while the inserter cannot run
-  // them, so that none reaches it as a bank slot clear.
+  // Action and counter rows take the policy id in place of the slot fields
   assign slot_table = args[ArgFlags][2:1];
   assign slot_row_clear = slot_table == SlotTableAction || slot_table == SlotTableCounter;
   assign bad_slot_table = slot_table == SlotTableReserved ||
@@ -174,8 +173,7 @@ module sme_csr_check
         code_o = bad_id ? CODE_BAD_ID : CODE_OK;
       end
       OP_SLOT_CLEAR: begin
-        code_o = bad_slot_table || !slot_row_clear && bad_slot ? CODE_BAD_FIELD :
-                 slot_row_clear ? CODE_NOT_BUILT : CODE_OK;
+        code_o = bad_slot_table || !slot_row_clear && bad_slot ? CODE_BAD_FIELD : CODE_OK;
       end
       OP_SA_ADD: begin
         code_o = bad_sa_index ? CODE_BAD_ID : bad_sa_family ? CODE_BAD_FIELD : CODE_OK;

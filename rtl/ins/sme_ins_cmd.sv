@@ -79,6 +79,8 @@ module sme_ins_cmd
     ST_RETIRE
   } cmd_state_e;
 
+  localparam logic [1:0] SlotTableClassifier = 2'd0;
+
   cmd_state_e                                  state_q;
   cmd_state_e                                  state_d;
 
@@ -188,7 +190,10 @@ module sme_ins_cmd
             OP_POLICY_ADD, OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_POLICY_READ, OP_COUNTER_READ: begin
               state_d = ST_POLICY;
             end
-            OP_SLOT_CLEAR:   state_d = ST_SLOT_READ;
+            // action and counter rows are cleared by the policy engine, which owns the act port
+            OP_SLOT_CLEAR: begin
+              state_d = cmd_i.args[0][2:1] == SlotTableClassifier ? ST_SLOT_READ : ST_POLICY;
+            end
             OP_TUPLE_SET:    state_d = ST_TUPLE_WRITE;
             OP_COMMIT: begin
               if (batch_failed_q) begin

@@ -5,6 +5,8 @@
 // read the action row first, check an outbound protect policy's SA handle with the SA command
 // engine, expand the selector through sme_r2p and hand the entries to the placement engine (add)
 // or the entry walk (delete, modify, rollback), and write the descriptor and the action copy last.
+// A delete or modify whose action row reads back uncorrectable writes the row whole at the end
+// instead, and SLOT_CLEAR of an action or counter row runs here as well.
 `include "sme_assert.svh"
 
 module sme_ins_policy
@@ -28,6 +30,7 @@ module sme_ins_policy
     output code_e                                     code_o,
     output logic    [CplDataWords-1:0][         31:0] data_o,
     output logic                                      other_present_o,
+    output logic                                      repaired_o,
     output logic    [PolicyIdWidth-1:0]               policy_id_o,
     output logic    [    PrioWidth-1:0]               prio_o,
 
@@ -75,6 +78,7 @@ module sme_ins_policy
 
   typedef enum logic [3:0] {
     P_IDLE,
+    P_SLOT_TABLE,
     P_ROW_READ,
     P_DESC_READ,
     P_HCHECK,
@@ -99,6 +103,7 @@ module sme_ins_policy
 
   localparam int unsigned TooManyCount = MaxExpansion + 1;
   localparam int unsigned SaIndexLsb = SaGenWidth;
+  localparam logic [1:0] SlotTableCounter = 2'd2;
 
   policy_state_e                                         state_q;
   policy_state_e                                         state_d;
@@ -106,6 +111,8 @@ module sme_ins_policy
   pass_e                                                 pass_d;
 
   action_row_t                                           row_q;
+  logic                                                  repair_q;
+  logic                                                  repair_d;
   selector_t                                             selector_q;
   logic          [     PolicyGenWidth-1:0]               gen_q;
   logic          [ExpansionCountWidth-1:0]               count_q;
@@ -151,6 +158,10 @@ module sme_ins_policy
   logic                                                  change_sa;
   logic                                                  change_prio;
   logic                                                  counter_clear;
+  logic          [     PolicyGenWidth-1:0]               arg_gen;
+  logic                                                  slot_clear;
+  logic          [      PolicyIdWidth-1:0]               slot_policy_id;
+  logic                                                  slot_counter;
   selector_t                                             arg_selector;
 
   // an address field is four words, most significant first, and a narrow address is the top
@@ -185,6 +196,12 @@ module sme_ins_policy
   assign change_sa     = args_i[0][29];
   assign change_prio   = args_i[0][30];
   assign counter_clear = args_i[0][31];
+  assign arg_gen       = args_i[2][PolicyGenWidth-1:0];
+
+  // SLOT_CLEAR of a row names the table in ARG0 and the policy in ARG1
+  assign slot_clear     = opcode_i == OP_SLOT_CLEAR;
+  assign slot_policy_id = args_i[1][PolicyIdWidth-1:0];
+  assign slot_counter   = args_i[0][2:1] == SlotTableCounter;
 
   always_comb begin
     arg_selector.dir         = dir_e'(args_i[0][20]);
@@ -246,6 +263,7 @@ module sme_ins_policy
   always_comb begin
     state_d        = state_q;
     pass_d         = pass_q;
+    repair_d       = repair_q;
     finish         = 1'b0;
     finish_code    = CODE_OK;
     finish_data    = '0;
@@ -255,14 +273,24 @@ module sme_ins_policy
     place_start    = 1'b0;
     walk_start     = 1'b0;
 
-    act_next.id    = policy_id;
+    act_next.id    = slot_clear ? slot_policy_id : policy_id;
     act_next.epoch = stage_epoch_i;
 
     unique case (state_q)
       P_IDLE: begin
         if (start_i) begin
-          state_d = (start_opcode_i == OP_COUNTER_READ) ? P_COUNTER_READ : P_ROW_READ;
+          repair_d = 1'b0;
+          unique case (start_opcode_i)
+            OP_COUNTER_READ: state_d = P_COUNTER_READ;
+            OP_SLOT_CLEAR:   state_d = P_SLOT_TABLE;
+            default:         state_d = P_ROW_READ;
+          endcase
         end
+      end
+
+      // The argument registers load as we start, so the table is picked a cycle later
+      P_SLOT_TABLE: begin
+        state_d = slot_counter ? P_COUNTER_READ : P_ROW_READ;
       end
 
       // Action row: presence, generation and the ECC check of the command's own row
@@ -271,8 +299,31 @@ module sme_ins_policy
         act_issue   = !act_busy;
         if (act_done) begin
           if (act_rsp_i.uncorrectable) begin
-            finish      = 1'b1;
-            finish_code = CODE_ECC_ERROR;
+            // Repairs skip the presence check, because presence is in the lost row. A modify
+            // must give both the action and the SA handle, since nothing of the row survives.
+            unique case (opcode_i)
+              OP_SLOT_CLEAR: begin
+                repair_d = 1'b1;
+                state_d  = P_COPY_WRITE;
+              end
+              OP_POLICY_DELETE: begin
+                repair_d = 1'b1;
+                state_d  = P_DESC_READ;
+              end
+              OP_POLICY_MODIFY: begin
+                if (change_action && change_sa) begin
+                  repair_d = 1'b1;
+                  state_d  = (change_prio || modify_may_check) ? P_DESC_READ : P_COPY_WRITE;
+                end else begin
+                  finish      = 1'b1;
+                  finish_code = CODE_ECC_ERROR;
+                end
+              end
+              default: begin
+                finish      = 1'b1;
+                finish_code = CODE_ECC_ERROR;
+              end
+            endcase
           end else begin
             unique case (opcode_i)
               OP_POLICY_ADD: begin
@@ -285,6 +336,10 @@ module sme_ins_policy
                   pass_d  = PASS_PLACE;
                   state_d = P_EXPAND;
                 end
+              end
+              OP_SLOT_CLEAR: begin
+                finish      = 1'b1;
+                finish_code = CODE_NOT_POISONED;
               end
               OP_POLICY_DELETE, OP_POLICY_MODIFY: begin
                 if (!rsp_stage_present) begin
@@ -462,6 +517,16 @@ module sme_ins_policy
             end
           end
         endcase
+        if (repair_q) begin
+          act_next.op           = ACT_OP_WRITE_ROW;
+          act_next.copy         = '0;
+          act_next.copy.present = opcode_i == OP_POLICY_MODIFY;
+          act_next.copy.gen     = arg_gen;
+          if (opcode_i == OP_POLICY_MODIFY) begin
+            act_next.copy.action = arg_action;
+            act_next.copy.sa     = arg_sa;
+          end
+        end
         act_issue = !act_busy;
         if (act_done) begin
           if (opcode_i == OP_POLICY_ADD) begin
@@ -476,18 +541,28 @@ module sme_ins_policy
         act_next.op = ACT_OP_COUNTER_CLEAR;
         act_issue   = !act_busy;
         if (act_done) begin
-          finish         = 1'b1;
-          finish_data[0] = 32'(gen_q);
-          finish_data[1] = 32'(count_q);
-          finish_data[2] = 32'(stashed_q);
+          finish = 1'b1;
+          if (opcode_i == OP_POLICY_ADD) begin
+            finish_data[0] = 32'(gen_q);
+            finish_data[1] = 32'(count_q);
+            finish_data[2] = 32'(stashed_q);
+          end
         end
       end
 
+      // SLOT_CLEAR reads a counter row without clearing it, to refuse a correct one
       P_COUNTER_READ: begin
         act_next.op    = ACT_OP_COUNTER_READ;
-        act_next.clear = counter_clear;
+        act_next.clear = counter_clear && !slot_clear;
         act_issue      = !act_busy;
-        if (act_done) begin
+        if (act_done && slot_clear) begin
+          if (act_rsp_i.uncorrectable) begin
+            state_d = P_COUNTER_CLEAR;
+          end else begin
+            finish      = 1'b1;
+            finish_code = CODE_NOT_POISONED;
+          end
+        end else if (act_done) begin
           finish = 1'b1;
           if (act_rsp_i.uncorrectable) begin
             finish_code = CODE_ECC_ERROR;
@@ -518,6 +593,7 @@ module sme_ins_policy
     if (!rst_ni) begin
       state_q        <= P_IDLE;
       pass_q         <= PASS_PLACE;
+      repair_q       <= 1'b0;
       r2p_start_q    <= 1'b0;
       act_valid_q    <= 1'b0;
       act_wait_q     <= 1'b0;
@@ -526,6 +602,7 @@ module sme_ins_policy
     end else begin
       state_q     <= state_d;
       pass_q      <= pass_d;
+      repair_q    <= repair_d;
       r2p_start_q <= state_q == P_EXPAND && state_d == P_COUNT;
 
       if (act_issue) begin
@@ -596,7 +673,9 @@ module sme_ins_policy
   assign done_o             = finish;
   assign code_o             = finish_code;
   assign data_o             = finish_data;
-  assign other_present_o    = row_q.copy[!stage_epoch_i].present;
+  // a repair writes the committed copy absent, so a repaired delete is counted down at once
+  assign other_present_o    = !repair_q && row_q.copy[!stage_epoch_i].present;
+  assign repaired_o         = repair_q && opcode_i != OP_SLOT_CLEAR;
   assign policy_id_o        = policy_id;
   assign prio_o             = arg_prio;
 
@@ -656,6 +735,9 @@ module sme_ins_policy
   `SME_ASSERT(HcheckOneOutstanding, !(hcheck_valid_q && hcheck_wait_q))
   `SME_ASSERT(HcheckResponseExpected, hcheck_rsp_valid_i |-> hcheck_wait_q)
   `SME_ASSERT(HcheckCodeKnown, hcheck_rsp_valid_i |-> !$isunknown(hcheck_code_i))
+  `SME_ASSERT(RepairOnlyForRowWrites,
+              repair_q && state_q != P_IDLE |->
+              opcode_i inside {OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_SLOT_CLEAR})
   `SME_ASSERT(HcheckOnlyForStaging,
               hcheck_valid_o |-> opcode_i inside {OP_POLICY_ADD, OP_POLICY_MODIFY})
 

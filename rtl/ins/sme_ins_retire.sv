@@ -3,8 +3,9 @@
 // Once no lookup of the old epoch is left, we send one retire per bank row (all 16 banks at
 // once) and one for the stash, then walk the journal of policy ids the batch touched. Each
 // journaled action row is read first: an id that the batch deleted is freed with the next
-// generation in both copies, and every other row gets the action retire. ABORT runs the same
-// scans with revert set, which copies the committed epoch back over the staged one.
+// generation in both copies, and every other row gets the action retire. A repair writes the
+// committed copy absent, so a repaired id that ends absent is freed on its journal mark. ABORT
+// runs the same scans with revert set, which copies the committed epoch back over the staged one.
 `include "sme_assert.svh"
 
 module sme_ins_retire
@@ -27,6 +28,7 @@ module sme_ins_retire
     // journal
     input  logic                     journal_add_i,
     input  logic [PolicyIdWidth-1:0] journal_id_i,
+    input  logic                     journal_repaired_i,
     output logic                     staged_o,
 
     // table maintenance
@@ -75,6 +77,8 @@ module sme_ins_retire
 
   logic                                  journal_clear;
   logic          [    PolicyIdWidth-1:0] journal_id;
+  logic                                  journal_repaired;
+  logic                                  scan_repaired;
   logic          [JournalCountWidth-1:0] journal_count;
   logic                                  journal_overflow;
   logic                                  scan_end;
@@ -101,15 +105,17 @@ module sme_ins_retire
   // ---------------------------------------------------------------------------
 
   sme_ins_journal u_journal (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .add_i     (journal_add_i),
-      .add_id_i  (journal_id_i),
-      .clear_i   (journal_clear),
-      .index_i   (JournalIndexWidth'(scan_q)),
-      .id_o      (journal_id),
-      .count_o   (journal_count),
-      .overflow_o(journal_overflow)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .add_i         (journal_add_i),
+      .add_id_i      (journal_id_i),
+      .add_repaired_i(journal_repaired_i),
+      .clear_i       (journal_clear),
+      .index_i       (JournalIndexWidth'(scan_q)),
+      .id_o          (journal_id),
+      .repaired_o    (journal_repaired),
+      .count_o       (journal_count),
+      .overflow_o    (journal_overflow)
   );
 
   assign staged_o = (journal_count != '0) || journal_overflow;
@@ -118,6 +124,10 @@ module sme_ins_retire
   assign scan_id = journal_overflow ? PolicyIdWidth'(scan_q) : journal_id;
   assign scan_end = journal_overflow ? (32'(scan_q) == NumPolicies) :
                                        (JournalCountWidth'(scan_q) == journal_count);
+
+  // The walk over every id has no marks, so a repaired id deleted in an overflowed batch is not
+  // freed and keeps the generation it was given.
+  assign scan_repaired = !journal_overflow && journal_repaired;
 
   assign mnt_done = mnt_wait_q && mnt_rsp_valid_i;
   assign act_busy = act_valid_q || act_wait_q;
@@ -184,7 +194,7 @@ module sme_ins_retire
           end else begin
             // present in either epoch before, and absent after the scan
             released = (new_present || old_present) && !(revert_q ? old_present : new_present);
-            state_d  = (!revert_q && old_present && !new_present) ? R_FREE : R_RETIRE;
+            state_d  = (!revert_q && (old_present || scan_repaired) && !new_present) ? R_FREE : R_RETIRE;
           end
         end
       end

@@ -283,7 +283,10 @@ module tb_csr;
       end
       8'h09: begin
         if (a[0][2:1] == 2'd3) code = 8'h02;
-        else if (a[0][2:1] != 2'd0) code = 32'(a[1][11:0]) >= NumPolicies ? 8'h02 : 8'h0B;
+        else if (a[0][2:1] != 2'd0) begin
+          if (32'(a[1][11:0]) >= NumPolicies) code = 8'h02;
+          else forward = 1'b1;
+        end
         else if (a[0][0] ? a[3] > 32'd63 : (a[2] >= BankRows || a[3] > 32'd3)) code = 8'h02;
         else forward = 1'b1;
       end
