@@ -228,10 +228,9 @@ package sme_ref_pkg;
   bit poisoned_descriptors[int unsigned];
   prefix_entry_t lost_entries[policy_ref_t][$];
 
-  // The whole-row writes of POLICY_MODIFY, POLICY_DELETE and SLOT_CLEAR on an
-  // uncorrectable action or counter row are not built yet, and those commands answer
-  // ECC_ERROR or NOT_BUILT. A test of the finished repair sets ref_repair_built.
-  bit ref_repair_built = 1'b0;
+  // Clear this to predict the answers of a design without the whole-row writes of
+  // POLICY_MODIFY, POLICY_DELETE and SLOT_CLEAR, which are ECC_ERROR or NOT_BUILT.
+  bit ref_repair_built = 1'b1;
 
   // A repaired action row has its committed copy absent, so lookups of the committed
   // lists up to this version still fail closed on the policy's entries.

@@ -304,11 +304,13 @@ static task automatic test_double_action();
   random_lookups(1000);
   err_drain("bad action row");
   expect_command(OP_POLICY_READ, err_id_args(victim), CODE_ECC_ERROR, "read of the bad row");
-  expect_command(OP_POLICY_DELETE, err_id_args(victim), CODE_ECC_ERROR, "delete of the bad row");
+  expect_command(OP_POLICY_MODIFY, err_modify_args(victim, 3), CODE_ECC_ERROR, "modify of the bad row");
   expect_command(OP_COMMIT, '0, CODE_BATCH_FAILED, "commit");
   expect_command(OP_ABORT, '0, CODE_OK, "abort");
-  expect_command(OP_POLICY_MODIFY, err_modify_args(victim, 3), CODE_ECC_ERROR, "modify of the bad row");
-  expect_command(OP_ABORT, '0, CODE_OK, "abort");
+
+  // a delete writes the bad row whole, with generation 0 from ARG2
+  expect_command(OP_POLICY_DELETE, err_id_args(victim), CODE_OK, "delete of the bad row");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the delete");
   expect_command(OP_POLICY_READ, err_id_args((victim + 1) % 16), CODE_OK, "read of another row");
   report_events();
 endtask
