@@ -590,11 +590,26 @@ keeps discarding until the COMMIT's retire copies the new copy over it, and noth
 reported any more because the word is correct. The scrubber sees the write like any other
 maintenance write to its row and drops a write-back it may have pending.
 
-``WRITE_ROW`` is what POLICY_MODIFY and POLICY_DELETE of a policy with an uncorrectable action
-row and SLOT_CLEAR of an action row must send. sme_ins does not send it yet, so these commands
-still complete with ``ECC_ERROR`` on such a row (known issue). ``act_row_repair`` in
-``make test-act`` poisons a row under lookups, repairs it with ``WRITE_ROW`` and checks the
-results of both epochs.
+In sme_ins the policy engine sends ``WRITE_ROW``. When the first read of POLICY_MODIFY or
+POLICY_DELETE finds the row uncorrectable, we skip the presence check, run the descriptor read,
+SA handle check and entry walk as usual, and end with ``WRITE_ROW`` in place of the copy write.
+The generation comes from ARG2, because the row's own is lost. SLOT_CLEAR of an action or
+counter row also runs in the policy engine, since it owns the act port. It reads the row first
+to refuse a correct one with ``NOT_POISONED``, then sends ``WRITE_ROW`` with an absent copy or
+the counter clear.
+
+A repair leaves the committed copy absent, so the retire could not tell a repaired delete from
+a policy added and deleted in the same batch, which keeps its generation. The journal therefore
+marks every id repaired in the batch, and the retire frees a marked id that ends absent with
+the next generation, as the specification requires. An overflowed journal carries no marks, so
+a repaired delete in a batch that touches more than 64 ids keeps the generation of ARG2 (known
+issue). The present count used by TUPLE_SET also assumes that a repaired policy was present,
+because presence was in the lost row. A repaired delete of an id that was free therefore counts
+down one policy too many.
+
+``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
+``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
+``err_repair_delete`` and ``err_repair_clear`` run the commands end to end.
 
 A step takes 5 cycles when no lookups arrive, so a pass over all 4,096 rows takes 20,481
 cycles. With lookups in three of every four cycles and maintenance ops back to back, a pass

@@ -952,9 +952,8 @@ Repairing an uncorrectable action row
 A policy's action row holds both epochs' copies of its action, SA handle and generation in
 one word. When that word is uncorrectable, every lookup that matches the policy returns
 discard with reason ``ECC`` and reports the row, and POLICY_READ completes with
-``ECC_ERROR``. Software repairs the row with POLICY_MODIFY or POLICY_DELETE (*not built*:
-both still complete with ``ECC_ERROR`` on such a row). Both then write the row whole, without
-reading it, and the write clears the poison:
+``ECC_ERROR``. Software repairs the row with POLICY_MODIFY or POLICY_DELETE. Both then write
+the row whole, without reading it, and the write clears the poison:
 
 * The staging copy gets what the command gives. For POLICY_MODIFY it is present, with the
   action of ARG0 bits 17:16 and the SA handle of ARG3, so both bit 28 and bit 29 must be
@@ -1167,8 +1166,7 @@ row, ARG3 the slot (0 to 3 in a bucket, 0 to 63 in the stash); a value out of ra
 Otherwise the slot is written empty. Software re-adds the lost policy before clearing its
 poisoned slot.
 
-For an action or counter row (*not built*: after the checks of this paragraph such a command
-completes with ``NOT_BUILT``), ARG1 bits 11:0 hold the policy id, and an id not below the
+For an action or counter row, ARG1 bits 11:0 hold the policy id, and an id not below the
 number of policies is ``BAD_FIELD``. A row that holds a correctable word is refused with
 ``NOT_POISONED``. Otherwise an action row is written with both copies absent and the
 generation of ARG2 bits 7:0, and a counter row with both counters zero. The command changes

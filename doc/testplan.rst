@@ -1622,11 +1622,9 @@ Repairs and the event paths
 These tests cover the repair of uncorrectable action and counter rows by command, the
 report queues of sme_act, sme_seq and sme_sad, the event merge and the uncorrectable
 queue entries. The repair tests keep the model informed and run random lookups on both
-channels at 60 % while they work. The specification marks the whole-row writes of
-POLICY_MODIFY, POLICY_DELETE and SLOT_CLEAR of an action or counter row as not built, so
-``err_repair_codes`` checks the codes that it gives for now, and the three tests of the
-finished repair set ``ref_repair_built`` in the model and stay in as known failures until
-the inserter runs them.
+channels at 60 % while they work. ``err_repair_codes`` was written for the build without
+the whole-row writes and still checks the answers of that build, so it is a known failure.
+The model predicts the finished repair unless ``ref_repair_built`` is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -1692,14 +1690,12 @@ the inserter runs them.
 Status
 ------
 
-In ``make test-err-sim`` on gw4 every run passes except the four repair tests listed in
-``dv/known_failures.txt``. ``err_repair_codes`` fails because SLOT_CLEAR of an action or
-counter row that holds a correctable word answers ``NOT_BUILT`` where the specification
-refuses it with ``NOT_POISONED``. ``err_repair_modify``, ``err_repair_delete`` and
-``err_repair_clear`` fail at their first repair command, which the block does not run
-yet. The new tests give the same verdicts on gw4 and gw46 in the simulator, and on gw4 in
-Verilator (``make test-top-vl-TEST.1``). The rest of ``make test-err-vl`` has not been
-run.
+``err_repair_modify``, ``err_repair_delete`` and ``err_repair_clear`` pass on gw4 and gw46
+in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1``, seed 1).
+``err_repair_codes`` fails on both, as listed in ``dv/known_failures.txt``, because it
+expects ``ECC_ERROR`` and ``NOT_BUILT`` where the repairs now answer ``OK``. The whole of
+``make test-err-sim`` and the Verilator runs have not been repeated since the repair was
+built.
 
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
