@@ -605,7 +605,7 @@ the next generation, as the specification requires. An overflowed journal carrie
 a repaired delete in a batch that touches more than 64 ids keeps the generation of ARG2 (known
 issue). The present count used by TUPLE_SET also assumes that a repaired policy was present,
 because presence was in the lost row. A repaired delete of an id that was free therefore counts
-down one policy too many.
+down one policy too many, and a repaired modify that is aborted leaves an absent policy counted.
 
 ``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
 ``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
