@@ -420,10 +420,13 @@ static task automatic test_check_slot_clear();
               "SLOT_CLEAR last stash slot", entry);
   run_command(OP_SLOT_CLEAR, 16'h0d14, slot_args(1, 0, 0, 0), CODE_NOT_POISONED,
               "SLOT_CLEAR first stash slot", entry);
+  // ARG0 bits 2:1 select the table, and the bits above them are ignored
   args = slot_args(0, 2, 1, 2);
-  args[0] = 32'hffff_fffe;
+  args[0] = 32'hffff_fff8;
   run_command(OP_SLOT_CLEAR, 16'h0d15, args, CODE_NOT_POISONED,
-              "SLOT_CLEAR with ARG0 bits above 0 set", entry);
+              "SLOT_CLEAR with ARG0 bits above the table field set", entry);
+  args[0] = 32'h0000_0006;
+  run_command(OP_SLOT_CLEAR, 16'h0d16, args, CODE_BAD_FIELD, "SLOT_CLEAR of table 3", entry);
   expect_status(StatusIdle, "STATUS after SLOT_CLEAR");
 endtask
 
