@@ -1,6 +1,6 @@
 // tb_top and the reset check on the synthesized gw4q netlist. The netlist and the kit's cell
-// models are added by the make target. dv/gate comes first so that its err_dispatch.svh stands in
-// for the error area.
+// models are added by the make target. dv/gate comes first so that its err_dispatch.svh and
+// tb_cover.svh stand in for the error area and the cover points.
 +incdir+dv/gate
 +incdir+rtl/common
 +incdir+dv/tb
