@@ -366,7 +366,7 @@ Mutants
      - killed
    * - m039
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:116``
+     - ``rtl/ecc/sme_ecc_log.sv:130``
      - control
      - ``for (genvar entry = 0; entry < Entries; entry++) begin : g_used``
      - ``for (genvar entry = 0; entry <= Entries; entry++) begin : g_used``
@@ -374,7 +374,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m039.eqy
    * - m040
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:103``
+     - ``rtl/ecc/sme_ecc_log.sv:117``
      - data
      - ``address: report_address_i[source]``
      - ``address: report_address_i[source+1]``

@@ -815,19 +815,17 @@ Limits
 * Channel alternation is checked in ``cls_throughput`` only, where both channels are
   always valid.
 * A result later than 24 cycles is checked only for order, unless it was due at 24.
-* The gw4 top runs about ten times slower in Verilator, so the Verilator run of
-  ``cls_fill`` stops at half the bank entries (``+fill_stop=50``) and does not measure
-  the figures. The Verilator runs of ``cls_fill_host`` and ``cls_fill_range`` stop the
-  same way, and ``cls_fill_subnet`` at 20 %, and only check that nothing is refused up
-  to there.
+* Every fill test runs to its end in Verilator in ``make test``, one seed of each family on
+  each build, and checks the fill target. The other seeds run in the simulator under
+  ``make fill-seeds``, outside ``make ci``.
 * The site-to-site subnet family has one entry per policy, so its 4,096 policies fill a
   quarter of the bank entries and it cannot reach the 85 % of the fill target. Its test
   requires every policy of the rule set to be held, with no refusal.
 * The tuple rule runs on the whole rule set before the first add, while the fill stops
   at the first refusal or at 85 %, so the tuples are chosen for a few more policies than
   are added.
-  For the same reason the Verilator run of ``cls_renumber`` fills the table to 40 %
-  (``+renumber_fill=40``), and the 80 % fill runs in the simulator only.
+* The Verilator run of ``cls_renumber`` fills the table to 40 % (``+renumber_fill=40``)
+  to keep ``make test`` short, and the 80 % fill runs in the simulator only.
 * ``model_path_revisit`` builds the state of the counterexample but cannot see where the
   block placed each entry, so it does not know which move path the insert of F tried.
   The specification leaves open which covering tuple and which bucket an entry goes to.
