@@ -56,14 +56,14 @@ module sme_secded_dec
       end
     end
 
-    // Error position
-    always_comb begin
-      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
-        data_flip[bit_index] = syndrome == Columns[bit_index][Parity-1:0];
-      end
-      for (int unsigned row = 0; row < Parity; row++) begin
-        check_flip[row] = syndrome == Parity'(2 ** row);
-      end
+    // Error position: one comparator per data and check bit. They are generated rather than
+    // looped so that a cycle-based simulator evaluates each as one compare instead of a loop
+    // of indexed writes into a wide vector.
+    for (genvar bit_index = 0; bit_index < Width; bit_index++) begin : g_data_flip
+      assign data_flip[bit_index] = syndrome == Columns[bit_index][Parity-1:0];
+    end
+    for (genvar row = 0; row < Parity; row++) begin : g_check_flip
+      assign check_flip[row] = syndrome == Parity'(2 ** row);
     end
 
     assign data_o[DataLsb+:Width]  = segment_data ^ data_flip;
