@@ -32,7 +32,6 @@ CLS_RUNS := $(addsuffix .1,$(CLS_TESTS))
 # Every fill runs to its end in Verilator and checks the fill target. A fill takes 1 to 6.5
 # million cycles, up to about half an hour, so the fills start first and get a longer run
 # time limit.
-TOP_LONG_RUNS += cls_fill.1 cls_fill_host.1 cls_fill_subnet.1 cls_fill_range.1 cls_fill_v6.1
 test-top-vl-cls_fill% test-top46-vl-cls_fill%: RUN_TIMEOUT := 5400
 
 # The Verilator run of cls_renumber fills the table to 40 % before the renumbering, to keep
