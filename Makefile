@@ -158,8 +158,10 @@ include model/model.mk
 -include dv/coverage/coverage.mk
 
 # The top-level tests go first, because their Verilator builds and fills take longest.
+# Only the runs of this make are judged, so logs left by earlier runs or by targets outside
+# make test count for nothing, and a run that wrote no log fails.
 test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
-	@dv/summarize $(BUILD_DIR)/logs
+	@status=0; dv/summarize --runs $(RUN_LIST) $(LOG_DIR) || status=$$?; rm -f $(RUN_LIST); exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -174,15 +176,20 @@ clean:
 
 LOG_DIR := $(BUILD_DIR)/logs
 
+# Each run adds its log name to the run list of this make, which make test judges.
+RUN_LIST := $(LOG_DIR)/.runs-$(shell date +%Y%m%d-%H%M%S-%N)
+
 # Wall-clock limit of one run. The fill tests run millions of cycles and take over ten minutes
 # when make -j loads every core, so the limit sits well above that; a hang is caught earlier by
-# the testbench's cycle watchdog.
+# the testbench's cycle watchdog. A run that ignores the time-out's TERM is killed a minute later.
 RUN_TIMEOUT ?= 3600
+RUN_KILL_AFTER := 60
 
 define sim_test
 	@mkdir -p $(LOG_DIR)
-	@timeout $(RUN_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) > $(LOG_DIR)/$(1).log 2>&1 \
-	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
+	@echo $(1) >> $(RUN_LIST)
+	@timeout --kill-after=$(RUN_KILL_AFTER) $(RUN_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) \
+	  > $(LOG_DIR)/$(1).log 2>&1 || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
 
@@ -195,9 +202,10 @@ endef
 define vl_test
 	@mkdir -p $(LOG_DIR)
 	@mkdir -p $(COVERAGE_DIR)/runs
-	@timeout $(RUN_TIMEOUT) $(2)/V$(3) +verilator+seed+$(4) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(COVERAGE_DIR)/runs/$(1).dat $(5) > $(LOG_DIR)/$(1).log 2>&1 \
-	  || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
+	@echo $(1) >> $(RUN_LIST)
+	@timeout --kill-after=$(RUN_KILL_AFTER) $(RUN_TIMEOUT) $(2)/V$(3) +verilator+seed+$(4) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/$(1).dat $(5) \
+	  > $(LOG_DIR)/$(1).log 2>&1 || echo "FAIL $(1): exit status $$?" >> $(LOG_DIR)/$(1).log
 	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/$(1).log || echo "no verdict: $(1)"
 endef
 
