@@ -62,12 +62,17 @@ Both simulators run the same commands for a seed, but processes that draw from t
 random stream in the same time step may take their numbers in another order, so random
 lookup traffic and cycle counts can differ a little between them.
 
-``make test`` then gives each log one verdict. A run passes when its log holds a ``PASS``
-line and no ``FAIL`` line. A run without a verdict, with an exit status other than 0 or
-over an hour of wall clock is a failure, and so is a build error, which leaves no verdict. A run is a known
-failure, which does not fail ``make test``, only when the testbench fails a test listed in
-``dv/known_failures.txt`` and exits with status 1. A listed test that crashes or times out
-is therefore still a failure.
+Each run adds its log name to a list kept for one call of make, and ``make test`` then
+gives every log on that list one verdict. Logs left in ``build/logs`` by earlier calls or
+by targets outside ``make test`` (``make fill-seeds``, ``make gate-sim``, single runs) are
+not judged. A run passes when its log holds a ``PASS`` line and no ``FAIL`` line. A run
+without a log or a verdict, with an exit status other than 0, or over its wall-clock limit
+(an hour, 90 minutes for the fills in Verilator) is a failure, and so is a build error,
+which stops make. A run is a known failure, which does not fail ``make test``, only when
+the testbench fails a test listed in ``dv/known_failures.txt``, exits with status 1, and no
+assertion of the RTL or of ``dv/formal/sme_formal_sva.sv`` failed in it. A listed test that
+crashes, times out or trips an assertion is therefore still a failure, and a listed test
+that passes is noted in the summary so that its entry can go.
 
 Control path
 ============
@@ -287,7 +292,8 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        running, also after a reset in the middle of the sweep, and are taken within 8
        cycles of the STATUS read showing INIT_DONE. Each lookup gets its result, except
        one taken four cycles before a reset, which gets none. ``sa_req_ready_o`` and
-       ``commit_req_ready_o`` stay low throughout.
+       ``commit_req_ready_o`` are low in reset. After the reset they are not checked,
+       because the specification does not say when those channels accept.
      - Reset and initialization, Ports
      - passes
    * - ``random``
@@ -376,12 +382,15 @@ Running
 -------
 
 ``CLS_TESTS`` in ``dv/tests/cls/cls.mk`` lists the classifier tests, each run on seed 1,
-and ``make test-ref`` runs the model self-test in both simulators.
+and ``make test-ref`` runs the model self-test in the simulator only. The self-test holds
+no RTL, and its Verilator build ran the machine out of memory beside the top-level build.
 
-gw46 runs the same testbench from ``dv/tests/top/top46.f``, in the simulator only. Every
-classifier test runs there too, together with the IPv6 tests of ``CLS_V6_TESTS``, which
-need a dual-stack build and fail on gw4. ``make test-cls46-sim`` runs them, ``make
-test-top46-sim-TEST.SEED`` runs one, and the logs are named ``TEST.SEED_gw46_sim.log``.
+gw46 runs the same testbench from ``dv/tests/top/top46.f``. Every classifier test runs
+there too, together with the IPv6 tests of ``CLS_V6_TESTS``, which need a dual-stack build
+and fail on gw4. ``make test`` runs all of them in Verilator (``make test-cls46-vl``) and
+the entries of ``TOP46_SIM_RUNS`` in the simulator. ``make test-cls46-sim`` runs every one
+in the simulator, ``make test-top46-sim-TEST.SEED`` runs one, and the logs are named
+``TEST.SEED_gw46_vl.log`` and ``TEST.SEED_gw46_sim.log``.
 On gw46 the verdict line names the test with ``_gw46`` added (``PASS cls_fill_gw46``), so
 a known failure can be listed for one build only. Sizes come from the configuration
 package: the fill targets are shares of ``NumBanks x BankRows x 4`` entries (16,384 in
@@ -661,8 +670,9 @@ Status
 ------
 
 Status is the result of ``make test-cls-sim``, ``make test-cls-vl`` and ``make test-ref``
-on the current RTL. Every
-test passes in both simulators except two, which are listed in ``dv/known_failures.txt``.
+as recorded before the breadth-first move search and the action row repair joined the RTL.
+These area runs have not been repeated and recorded here since. Every
+test passed in both simulators except two, which are listed in ``dv/known_failures.txt``.
 After the move to ``tb_top`` the tests up to ``cls_fill`` and the two below passed again
 in both simulators, apart from the same two, with the SA channels held idle.
 ``model_path_revisit`` gave TABLE_FULL for policy 2 in all three rounds, with
@@ -689,13 +699,14 @@ refusal with none refused below 85 %, and ``cls_fill_subnet`` held all 4,096 pol
   bank entries), for the same reason. Entries with short source prefixes and wide
   destination ports of one VRF and direction share a single key in tuple 7.
 
-The family tests pass on seed 1. On seed 2, ``cls_fill_host`` gives 1.0038 at the first
-refusal, while ``cls_fill_range`` gives 0.7991 with 83 of 1,203 adds refused below 85 %
-and fails. Its refusals come when the stash is full of entries that the shadow placed in
-a group with room, so buckets ran out rather than groups. The rule's trial counts groups
-and tuple loads but not that groups of one tuple share buckets. With the tuples chosen
-for this family, the entries with wildcard ports (about a third of them) fit only the
-copies of the all-wildcard tuple, whose keys are the VRF and the direction alone.
+The family tests passed on seed 1. On seed 2, before the breadth-first move search,
+``cls_fill_host`` gave 1.0038 at the first refusal, while ``cls_fill_range`` gave 0.7991
+with 83 of 1,203 adds refused below 85 % and failed. Its refusals came when the stash is
+full of entries that the shadow placed in a group with room, so buckets ran out rather than
+groups. The rule's trial counts groups and tuple loads but not that groups of one tuple
+share buckets. With the tuples chosen for this family, the entries with wildcard ports
+(about a third of them) fit only the copies of the all-wildcard tuple, whose keys are the
+VRF and the direction alone.
 
 ``cls_cross_product`` and ``cls_random_wildcard`` stay as they are, on the tuples after
 reset. Under those tuples every entry of the two ``cls_cross_product`` policies is
@@ -728,7 +739,7 @@ Figures
      - 24 and 24
      - ``make test-top-sim-cls_latency.1``
    * - Fill of the 16,384 bank entries at the first TABLE_FULL (``cls_fill_first_full``)
-     - at least 0.85
+     - at least 0.85 (printed only, see below)
      - 0.8680
      - ``make test-top-sim-cls_fill.1``
    * - Adds refused below 85 % fill (``cls_fill_rejected_below_target``)
@@ -789,17 +800,24 @@ The Verilator runs give the same throughput, latency and stall figures. On gw46
 same acceptance (0.7500, at least 3 in 4 cycles), latency (24 and 24) and stall (32)
 figures as gw4.
 
+Not every target in the table is checked by its test. The fill tests fail when the
+entries held stay below 85 % of the bank entries or when 0.1 % or more of the adds below
+85 % are refused, but the fill at the first TABLE_FULL is printed only, so a first refusal
+below 0.85 passes as long as the refused share stays under 0.001. ``cls_stall`` checks that
+no outbound lookup is taken during the stall and that the inbound channel gets 3 in every
+4 cycles, and prints ``cls_stall_outstanding`` without comparing it with 32.
+
 Limits
 ------
 
 * TABLE_FULL is predicted only when more entries of one policy than there are stash
   slots have no tuple. Any other TABLE_FULL is taken from the block.
-* No errors are injected, so the ECC reason, ECC_ERROR, the ECC event and SLOT_CLEAR of a
-  poisoned slot are not exercised. The model expects NOT_POISONED for every SLOT_CLEAR
-  in range.
-* The SA rules of the model run only in its self-test, because the SA channels are not
-  built. The high-half inference is implemented as written. With a top below 255 and a
-  high half of 0 it gives a high half of 2^32-1 for numbers just below the window.
+* The classifier tests inject no errors, so they do not reach the ECC reason, ECC_ERROR,
+  the ECC event or SLOT_CLEAR of a poisoned slot, which the error tests cover. Here the
+  model expects NOT_POISONED for every SLOT_CLEAR in range.
+* The high-half inference of the model is implemented as written. With a top below 255 and
+  a high half of 0 it gives a high half of 2^32-1 for numbers just below the window. The
+  SA tests below run the model's SA rules at the top.
 * Where the specification is open, the tests take this reading: the generation of every
   id is 0 after reset. "Nothing staged" means no staging command completed with OK since
   the last COMMIT or ABORT. A result whose action is not protect carries SA handle 0,
@@ -825,7 +843,9 @@ Limits
   at the first refusal or at 85 %, so the tuples are chosen for a few more policies than
   are added.
 * The Verilator run of ``cls_renumber`` fills the table to 40 % (``+renumber_fill=40``)
-  to keep ``make test`` short, and the 80 % fill runs in the simulator only.
+  to keep ``make test`` short. The 80 % fill runs only by hand
+  (``make test-top-sim-cls_renumber.1``), because no entry of ``TOP_SIM_RUNS`` names it,
+  so ``make test`` does not renumber at 80 %.
 * ``model_path_revisit`` builds the state of the counterexample but cannot see where the
   block placed each entry, so it does not know which move path the insert of F tried.
   The specification leaves open which covering tuple and which bucket an entry goes to.
@@ -851,7 +871,10 @@ The SA tests drive ``sme_top`` through the SA channel, the commit channel, the o
 selector channel and the AXI4-Lite port. Every verdict, commit response, outbound result,
 completion and event is checked against the reference model. ``tb_top_sa.svh`` holds the SA
 request driver ``sme_sa_driver`` and the crypto engine model ``sme_crypto_bfm``, and checks the
-channel rules in every test of ``tb_top``. The tests themselves are in ``dv/tests/sa``.
+channel rules in every test of ``tb_top``. Two of them, that an SA result or a commit response
+held by backpressure stays valid and unchanged, are checked inside the crypto engine model,
+whose error count only the SA tests read (``sa_finish``), so the classifier and error tests do
+not fail on them. The tests themselves are in ``dv/tests/sa``.
 
 Crypto engine model
 -------------------
@@ -919,7 +942,9 @@ simulator and ``make test-sa-vl`` in Verilator. A single run is
 ``TOP46_RUNS``, and ``make test-sa46-sim`` runs them on gw46 (a single run is
 ``make test-top46-sim-TEST.SEED``). The tests build SA keys from a 128-bit address, of
 which gw4 keeps the top 32 bits, and put an IPv4 outer destination in the top word, so the
-same stimulus serves both builds. ``make test-sa-measure`` runs ``sa_throughput`` and prints its figures.
+same stimulus serves both builds. ``make test-sa-measure`` runs ``sa_throughput`` in the
+simulator and prints its figures. It does not look at the run's verdict, so read the
+``PASS`` line of ``sa_throughput.1_sim.log`` with them.
 ``+trace`` prints every command with its limit words, every completion and every event, and
 ``+window=N`` sets the measured cycles of ``sa_throughput``.
 
@@ -1129,7 +1154,7 @@ Figures
      - 0.7448
      - ``make test-top-sim-sa_alloc_full_rate.1``
    * - Cycles until the SA scrub posts a dropped hard-limit event again, counted from the
-       check that follows the drop
+       check that follows the drop (printed, the test allows up to 544,288 cycles)
      - within one scrub of the table, 1 ms (400,000 cycles)
      - 236,722
      - ``make test-top-sim-model_dropped_expiry.1``
@@ -1138,7 +1163,8 @@ Status
 ------
 
 Status is the result of ``make test-sa-sim`` on gw4 and ``make test-sa46-sim`` on gw46, in
-the simulator. In both builds every run passes. ``sa_events`` failed until an operation
+the simulator, as recorded before the report queues and the action row repair joined the
+RTL. In both builds every run passed. ``sa_events`` failed until an operation
 that crosses several limits was made to post each event. An earlier Verilator run of the
 seed-1 tests on gw4 passed except ``sa_events``. The Verilator runs of seeds 2 and 3 of ``sa_reset_traffic`` and
 ``sa_random``, and of ``sa_dual_stack`` and ``sa_keys``, were not made.
@@ -1158,8 +1184,13 @@ per cycle, and ``make test-top46-sim-model_dropped_expiry.1`` read the dropped e
 Limits
 ------
 
-* No errors are injected, so the ``ERROR`` verdict and status, ``SA_ERROR``,
-  ``ECC_ERROR`` of the SA commands and the error events of the SA tables are not exercised.
+* The SA tests inject no errors, so they do not reach the ``ERROR`` verdict and status,
+  ``SA_ERROR``, ``ECC_ERROR`` of the SA commands or the error events of the SA tables.
+  The error tests (``err_sa_hash``, ``err_sa_state`` and the ``err_table`` tests of the SA
+  tables) reach them.
+* ``model_dropped_expiry`` waits for the scrub's event for up to two passes of the SA
+  table and 20,000 cycles more (544,288 cycles), not the 400,000 cycles of the 1 ms
+  target, so a late event between the two still passes.
 * ``TABLE_FULL`` of SA_ADD is not reached, and the model refuses it unless a test allows
   it. ``BAD_ID`` cannot be reached in gw4, whose 14-bit index field holds 16,384 SAs.
 * The last number (2^32-1, or 2^64-1 with extended sequence numbers) needs 2^32 allocations
@@ -1327,6 +1358,14 @@ Tests
        three from one allocation (set up through a backdoor, since the hard limit stops
        the SA before it can exhaust), and a hard event refused by a full queue that the
        next allocation raises.
+   * - ``seq_event_bound``
+     - The further event of one operation under load. Allocations fill every slot and
+       commits always wait, and in each of 16 rounds an outbound SA with soft and hard
+       packet limits of 2 gets two allocations and an inbound SA with limits of 1 gets one
+       commit. From round 8 on, SA_OP_READ commands run back to back beside them. The hard
+       event must be taken within 37 cycles of the soft one, and at least 16 reads must
+       have run. The gap is counted from the cycle in which the testbench first sees the
+       soft event taken, so it is exact only when that happens inside the wait.
    * - ``seq_random``
      - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
        with stalls of the result and response channels long enough to fill their queues,
@@ -1362,7 +1401,9 @@ Figures
 Status
 ------
 
-Every test passes in the simulator and in Verilator (``make test-seq``).
+Every test passed in the simulator and in Verilator (``make test-seq``) before
+``seq_event_bound``, the event slots of the update pipeline and the report queue joined the
+unit. No run of the whole of ``make test-seq`` has been recorded here since.
 
 Limits
 ------
@@ -1380,6 +1421,84 @@ Limits
 * The poll that finds a repaired row reads the RAMs every 64 cycles near the end of a
   pass and every 1,024 cycles before, so the scrub figures are rounded up to 64 cycles
   when they are close to a pass and to 1,024 cycles otherwise.
+
+Other unit testbenches
+======================
+
+Every other unit has a testbench of its own in ``dv/unit``, which ``make test`` runs in the
+simulator and in Verilator. A testbench runs all its tests in one process, each test prints
+its own ``PASS`` or ``FAIL`` line, and the run ends with ``$fatal`` when a test failed or the
+watchdog fired (``tb_act`` stops at the first failing test). The seed is the simulator's
+(``--seed`` or ``+verilator+seed``), and most testbenches also take ``+seed=N``. This plan
+does not yet describe these tests one by one. Their checks are written at each test in the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Testbench
+     - Make target and runs
+     - Tests
+   * - ``tb_sme_ram``, ``tb_sme_ram_pingpong``, ``tb_sme_fifo``, ``tb_sme_rr_arb``,
+       ``tb_sme_rst_sync``, ``tb_sme_secded``
+     - ``make test-common``, seed 1 in both simulators, the RAM, ping-pong and FIFO
+       tests also with the ASAP7 macro models (``_macro``)
+     - one test each, named after the testbench
+   * - ``tb_csr``
+     - ``make test-csr``, seeds 1 and 2 in both simulators, and seed 3 on the gw4q file
+       list in the simulator only, which reaches ``BAD_ID``
+     - ``reset_values``, ``access_types``, ``write_orders``, ``command_checks``,
+       ``cmdq_overflow``, ``start_gating``, ``event_limit``, ``completion_first``,
+       ``interrupt``, ``ecc``, ``error_log``, ``report_drops``, ``random``,
+       ``reset_traffic``
+   * - ``tb_ecc``
+     - ``make test-ecc``, seeds 1 and 2 in the simulator, seed 1 in Verilator
+     - ``ecc_log_clear``, ``ecc_merge``, ``ecc_merge_collision``, ``ecc_report_merge``
+   * - ``tb_hash``
+     - ``make test-hash``, seed 1 in both simulators
+     - ``hash_reset_values``, ``hash_random_keys``, ``hash_mask_edges``,
+       ``hash_tuple_write``, ``hash_reset_traffic``, ``hash_spread_random``,
+       ``hash_spread_sequential``, ``hash_avalanche``
+   * - ``tb_r2p``
+     - ``make test-r2p``, seed 1 in both simulators, on the gw4 and the gw46 widths
+     - ``r2p_port_full``, ``r2p_port_1_65534``, ``r2p_single_ports``, ``r2p_addr_62``,
+       ``r2p_addr_full``, ``r2p_cross_limit``, ``r2p_random``, ``r2p_repeat``,
+       ``r2p_reset``, ``r2p_odometer``, ``r2p_v6_worst``, ``r2p_back_to_back``
+   * - ``tb_pri``
+     - ``make test-pri``, seeds 1 and 2 in both simulators
+     - ``pri_tree_random``, ``pri_tree_directed``, ``pri_drain_flip``,
+       ``pri_reset_mid_traffic``
+   * - ``tb_act``
+     - ``make test-act``, seeds 1 and 2 in both simulators
+     - ``act_init``, ``act_latency``, ``act_random_traffic``, ``act_counter_back_to_back``,
+       ``act_counter_clear_race``, ``act_retire_revert``, ``act_ecc``, ``act_descriptors``,
+       ``act_reset_mid_traffic``, ``act_alloc_merge``, ``act_reports``, ``act_row_repair``,
+       ``act_scrub_words``, ``act_scrub_counter_race``, ``act_scrub_write_race``,
+       ``act_scrub_pass_time``
+   * - ``tb_ins``
+     - ``make test-ins``, seeds 1 and 2 in both simulators
+     - ``add_commit_delete``, ``modify_and_abort``, ``failed_batch``, ``empty_commit``,
+       ``tuple_set``, ``slot_clear``, ``counter_read``, ``ecc_errors``, ``cuckoo_moves``,
+       ``move_bound_rollback``, ``search_depth_bound``, ``hidden_path``, ``revisit_rule``,
+       ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals``,
+       ``retire_blocks_commands``, ``reset_mid_command``, ``sa_handle_check``,
+       ``too_many_entries``, ``wide_port_groups``
+   * - ``tb_tss``
+     - ``make test-tss``, seeds 1 and 2 in the simulator, seed 1 in Verilator
+     - ``tss_init``, ``tss_epoch``, ``tss_throughput``, ``tss_credit``, ``tss_ecc``,
+       ``tss_refuse``, ``tss_retire``, ``tss_probe``, ``tss_race``, ``tss_reset``,
+       ``tss_scrub_errors``, ``tss_scrub_race``, ``tss_scrub_hot``, ``tss_scrub_pass``
+       (fails above 400,000 cycles)
+   * - ``tb_sad``
+     - ``make test-sad``, seeds 1 and 2 in the simulator, seed 1 in Verilator. A log that
+       holds a failed assertion gets a ``FAIL`` line of its own.
+     - ``sad_init``, ``sad_basic``, ``sad_traffic``, ``sad_fill``, ``sad_full``,
+       ``sad_ecc``, ``sad_move_error``, ``sad_scrub``, ``sad_reset``, ``sad_first_lookup``
+
+The reference model's self-test, ``tb_ref_selftest``, runs under ``make test-ref`` (see
+the classifier section). The protocol models of ``model/`` run under ``make model``, which
+needs Debian's ``rumur`` and is not part of ``make test``.
 
 Table errors
 ============
@@ -1734,7 +1853,10 @@ line and branch points of ``rtl/``, and takes the two figures from ``verilator_c
 as the share of source lines whose points were all hit. It fails below 90 % of either,
 when a cover point of ``dv/tb/tb_cover.svh`` was never hit, and when a run file, a summary
 line or a point cannot be read. Coverage adds no simulation runs of its own.
-``make coverage-report`` judges the files already in place without running the tests.
+``make coverage-report`` judges the files already in place without running the tests. The
+report merges every file in ``build/coverage/runs``, also those left by earlier calls and
+by single runs, so its figures stand for one call of ``make test`` only in a clean build
+folder, as in CI.
 The annotated sources land in ``build/coverage/annotated/line`` and ``.../branch``, where
 a missed line is marked ``%000000``.
 
@@ -1814,14 +1936,16 @@ cover point.
 Status
 ------
 
-``make coverage`` has not yet run to the end. In every Verilator run of a classifier,
-error or SA test the concurrent property ``MatchOwnEpoch`` of
-``dv/formal/sme_formal_sva.sv`` fails within about 20,000 cycles, the run stops before it
-writes its coverage file, and ``make test`` counts the run as failed. A run that ends with
-``$fatal``, as a known failure does, writes no coverage file either, so a listed test adds
-nothing to the figures.
+``make coverage`` has not yet run to the end. When the figures below were taken, the
+concurrent property ``MatchOwnEpoch`` of ``dv/formal/sme_formal_sva.sv`` failed within
+about 20,000 cycles in every Verilator run of a classifier, error or SA test, because
+Verilator sampled ``$past`` of its combinational operands after the clock edge, and such a
+run stopped before it wrote its coverage file. The property now registers its expected
+fields, and the figures have not been taken again since. A run that ends with ``$fatal``,
+as a known failure does, writes no coverage file, so a listed test adds nothing to the
+figures.
 
-To measure the testbench and the report before that is fixed, the short top-level runs of
+To measure the testbench and the report before that was fixed, the short top-level runs of
 ``TOP_RUNS`` and ``TOP46_RUNS`` (all but the fill tests, ``cls_renumber`` and
 ``err_scrub_measure``) were made once more from the same builds with
 ``+verilator+error+limit+100000000``, so a failing property is printed but does not stop
@@ -1916,9 +2040,10 @@ candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as the
 The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
 binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
 ``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
-for the assumptions at the cuts. The file is meant for the file lists of the top-level tests.
-It was run on gw4 with a copy of ``dv/tests/top/top.f`` that names it, in these runs, all of
-which passed with no assertion failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
+for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every top-level run of
+both builds carries it. Before that, it was run on gw4 with a copy of
+``dv/tests/top/top.f`` that named it, in these runs, all of which passed with no assertion
+failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 ``cls_reset_traffic``, ``cls_empty_commit``, ``sa_random``, ``sa_rekey``,
 ``sa_modify_limits``, ``sa_esn_wrap``, ``sa_reorder``, ``sa_commands``, ``sa_pipe_ob``,
 ``sa_events``, ``evq_order``, ``cmdq_overflow``, ``random``, ``err_sa_state``,
