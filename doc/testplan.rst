@@ -50,13 +50,15 @@ initialized, line, branch and user coverage on) and runs every entry there:
 ``make test-top-vl`` and ``make test-top46-vl`` run a build, ``make test-top-vl-TEST.SEED``
 and ``make test-top46-vl-TEST.SEED`` one run, and ``make test-cls-vl`` or
 ``make test-err46-vl`` one area. The simulator also runs a few entries of each area, listed
-in ``TOP_SIM_RUNS`` and ``TOP46_SIM_RUNS``, because Verilator accepts but does not check the
-sequence operators ``or``, ``within`` and ``[->N]``. Any entry runs in the simulator with
-``make test-top-sim-TEST.SEED`` or ``make test-top46-sim-TEST.SEED``, and a whole area with
-``make test-cls-sim`` or ``make test-cls46-sim``. Logs are written to ``build/logs`` as
-``TEST.SEED_vl.log``, ``TEST.SEED_gw46_vl.log``, ``TEST.SEED_sim.log`` and
-``TEST.SEED_gw46_sim.log``. A gw46 run names the build in its verdict
-(``PASS cls_fill_gw46``), so a known failure can be listed for one build only.
+in ``TOP_SIM_RUNS`` and ``TOP46_SIM_RUNS``, because Verilator accepts but does not check
+the sequence operators ``or``, ``within`` and ``[->N]``. Verilator is also two-state, so
+the checks for unknown values (``$isunknown``, ``=== 1'b1``) can fail only in those
+simulator runs. Any entry runs in the simulator with ``make test-top-sim-TEST.SEED`` or
+``make test-top46-sim-TEST.SEED``, and a whole area with ``make test-cls-sim`` or
+``make test-cls46-sim``. Logs are written to ``build/logs`` as ``TEST.SEED_vl.log``,
+``TEST.SEED_gw46_vl.log``, ``TEST.SEED_sim.log`` and ``TEST.SEED_gw46_sim.log``. A gw46 run
+names the build in its verdict (``PASS cls_fill_gw46``), so a known failure can be listed
+for one build only.
 
 Both simulators run the same commands for a seed, but processes that draw from the one
 random stream in the same time step may take their numbers in another order, so random
@@ -701,7 +703,7 @@ refusal with none refused below 85 %, and ``cls_fill_subnet`` held all 4,096 pol
 
 The family tests passed on seed 1. On seed 2, before the breadth-first move search,
 ``cls_fill_host`` gave 1.0038 at the first refusal, while ``cls_fill_range`` gave 0.7991
-with 83 of 1,203 adds refused below 85 % and failed. Its refusals came when the stash is
+with 83 of 1,203 adds refused below 85 % and failed. Its refusals came when the stash was
 full of entries that the shadow placed in a group with room, so buckets ran out rather than
 groups. The rule's trial counts groups and tuple loads but not that groups of one tuple
 share buckets. With the tuples chosen for this family, the entries with wildcard ports
