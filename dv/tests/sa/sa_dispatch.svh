@@ -14,6 +14,7 @@ if (1) begin : sa_area
     `include "sa/sa_case_tests.svh"
     `include "sa/sa_family_tests.svh"
     `include "sa/sa_bound_tests.svh"
+    `include "sa/sa_queue_tests.svh"
 
     // The SA scoreboard and the model's SA side follow every SA test from time 0.
     static function automatic void start_sa_test();
@@ -51,6 +52,8 @@ if (1) begin : sa_area
   `SA_TEST("sa_keys", sa_tests::test_keys())
   `SA_TEST("sa_event_bound", sa_tests::test_event_bound())
   `SA_TEST("sa_event_queueing", sa_tests::test_event_queueing())
+  `SA_TEST("sa_event_dropped", sa_tests::test_event_dropped())
+  `SA_TEST("sa_inbound_stall", sa_tests::test_inbound_stall())
 
 `undef SA_TEST
 end

@@ -1,6 +1,8 @@
 // Declarations and processes of the SA tests
 
 localparam logic [11:0] AddrStatus = 12'h008;
+localparam logic [11:0] AddrIrqStatus = 12'h010;
+localparam logic [11:0] AddrIrqEnable = 12'h014;
 localparam logic [11:0] AddrEvqLevel = 12'h01c;
 localparam logic [11:0] AddrEventDrops = 12'h020;
 localparam logic [11:0] AddrCmdArg0 = 12'h040;

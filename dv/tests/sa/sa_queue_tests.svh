@@ -1,0 +1,287 @@
+// Queues at their limits: events dropped for a full queue, and inbound results held back
+
+// IRQ_STATUS bits
+localparam logic [31:0] IrqEvqNonempty = 32'h1;
+localparam logic [31:0] IrqCmdOverflow = 32'h2;
+localparam logic [31:0] IrqEventDropped = 32'h4;
+
+// Events may fill 63 of the 64 entries. Each SA posts a soft and a hard event, so 32
+// of them offer 64 events and the last hard one finds no room.
+localparam int unsigned DropSas = 32;
+localparam int unsigned DropFirstIndex = 200;
+localparam int unsigned EventShare = 63;
+localparam int unsigned DropSpacing = 64;
+localparam int unsigned IrqSettle = 3;
+
+// inbound lookups of the stall test, and the cycles it holds the full queue
+localparam int unsigned StallLookups = 48;
+localparam int unsigned StallWindow = 400;
+
+static task automatic expect_register(input logic [11:0] addr, input logic [31:0] value,
+                                      input string what);
+  logic [31:0] data;
+  reg_read(addr, data);
+  check(data == value, $sformatf("%s: register 0x%03x reads 0x%08x, expected 0x%08x", what, addr,
+                                 data, value));
+endtask
+
+static task automatic expect_irq(input logic level, input string what);
+  repeat (IrqSettle) @(posedge clk);
+  check(irq === level, $sformatf("%s: irq_o %b, expected %b", what, irq, level));
+endtask
+
+// A scrub visit to a row that owes a dropped event raises it again, and while the queue
+// is full that is one more drop. One SA scrub pass takes far longer than this test, so
+// we allow for a single such visit and print it.
+static task automatic expect_drops(input int unsigned caused, inout int unsigned scrubbed,
+                                   inout int unsigned allowance, input string what);
+  logic [31:0] drops;
+  reg_read(AddrEventDrops, drops);
+  if (drops == caused + scrubbed + 1 && allowance != 0) begin
+    scrubbed++;
+    allowance--;
+    $display("%s: EVENT_DROPS %0d, one more than the test caused, taken as a scrub visit", what,
+             drops);
+  end
+  check(drops == caused + scrubbed, $sformatf("%s: EVENT_DROPS %0d, expected %0d", what, drops,
+                                              caused + scrubbed));
+endtask
+
+static task automatic test_event_dropped();
+  ref_sa_limits_t limits = '0;
+  sa_handle_t handles[DropSas];
+  logic [31:0] level;
+  cpl_t cpl;
+  longint unsigned deadline;
+  int unsigned first_event;
+  int unsigned entry;
+  int unsigned scrubbed = 0;
+  int unsigned allowance = 1;
+
+  start_block();
+  reg_write(AddrIrqEnable, IrqEventDropped);
+  limits.soft_packets = 1;
+  limits.hard_packets = 1;
+  for (int unsigned k = 0; k < DropSas; k++) begin
+    add_outbound(DropFirstIndex + k, limits, handles[k]);
+    add_policy(protect_policy(DropFirstIndex + k, DropFirstIndex + k, handles[k]), CODE_OK,
+               "protect policy");
+  end
+  commit_policies("commit");
+
+  expect_register(AddrEvqLevel, 0, "before the events");
+  expect_register(AddrIrqStatus, 0, "before the events");
+  expect_drops(0, scrubbed, allowance, "before the events");
+  expect_irq(1'b0, "before the events");
+
+  // Each SA's hard event is queued within 37 cycles of its soft one, so with the
+  // allocations this far apart the queue holds soft and hard events SA by SA.
+  first_event = events_read.size();
+  for (int unsigned k = 0; k < DropSas; k++) begin
+    expect_allocation(DropFirstIndex + k, REASON_MATCH, 1, $sformatf(
+                      "allocation on SA %0d", DropFirstIndex + k));
+    repeat (DropSpacing) @(posedge clk);
+  end
+
+  // the last SA_HARD_LIMIT found no room
+  expect_register(AddrEvqLevel, EventShare, "after the 64th event");
+  expect_drops(1, scrubbed, allowance, "after the 64th event");
+  expect_register(AddrIrqStatus, IrqEvqNonempty | IrqEventDropped, "after the 64th event");
+  expect_irq(1'b1, "after the 64th event");
+
+  // the stopped SA still owes SA_HARD_LIMIT and posts it again into the full queue
+  expect_allocation(DropFirstIndex + DropSas - 1, REASON_SA_STOPPED, 0,
+                    "allocation on the SA that owes SA_HARD_LIMIT");
+  repeat (DropSpacing) @(posedge clk);
+  expect_drops(2, scrubbed, allowance, "after the allocation that owes an event");
+  expect_allocation(DropFirstIndex, REASON_SA_STOPPED, 0, "allocation on a stopped SA that owes nothing");
+  repeat (DropSpacing) @(posedge clk);
+  expect_drops(2, scrubbed, allowance, "after the allocation that owes nothing");
+  expect_register(AddrEvqLevel, EventShare, "after the allocations on stopped SAs");
+
+  // neither the W1C of the other bits nor the counter clear touches EVENT_DROPPED
+  reg_write(AddrIrqStatus, IrqEvqNonempty | IrqCmdOverflow);
+  expect_register(AddrIrqStatus, IrqEvqNonempty | IrqEventDropped, "after a W1C of bits 1:0");
+  reg_write(AddrEventDrops, 32'hffff_ffff);
+  scrubbed = 0;
+  expect_drops(0, scrubbed, allowance, "after the write that clears EVENT_DROPS");
+  expect_register(AddrIrqStatus, IrqEvqNonempty | IrqEventDropped,
+                  "after the write that clears EVENT_DROPS");
+  expect_irq(1'b1, "after the write that clears EVENT_DROPS");
+
+  // SA_DELETE of the SA that owes the event completes into the entry events cannot take
+  cmd_push(OP_SA_DELETE, handle_args(handles[DropSas-1]));
+  deadline = cycle + ResultTimeout;
+  do begin
+    reg_read(AddrEvqLevel, level);
+  end while (level[6:0] != EventShare + 1 && cycle <= deadline);
+  check(level[6:0] == EventShare + 1, $sformatf(
+        "EVQ_LEVEL %0d with the SA_DELETE completion behind 63 events, expected 64", level[6:0]));
+  expect_register(AddrIrqStatus, IrqEvqNonempty | IrqEventDropped, "with the queue full");
+
+  reg_write(AddrIrqStatus, IrqEventDropped);
+  expect_register(AddrIrqStatus, IrqEvqNonempty, "after the W1C of EVENT_DROPPED");
+  expect_irq(1'b0, "after the W1C of EVENT_DROPPED");
+
+  cmd_collect(cpl);
+  check(cpl.code == CODE_OK, $sformatf("SA_DELETE completed %s", ref_model::code_text(cpl.code)));
+
+  // soft and hard of every SA, the last SA's soft alone
+  check(events_read.size() - first_event == EventShare, $sformatf(
+        "%0d events read ahead of the SA_DELETE completion, expected %0d",
+        events_read.size() - first_event, EventShare));
+  entry = first_event;
+  for (int unsigned k = 0; k < DropSas && entry < events_read.size(); k++) begin
+    for (int unsigned hard = 0; hard < 2 && entry < events_read.size(); hard++) begin
+      if (k == DropSas - 1 && hard == 1) break;
+      check(events_read[entry].kind == (hard ? EVENT_SA_HARD_LIMIT : EVENT_SA_SOFT_LIMIT) &&
+            events_read[entry].data[0] == 32'(handles[k]), $sformatf(
+            "event %0d is %s, expected %s of SA %0d/%0d", entry - first_event,
+            ref_model::event_text(events_read[entry]), hard ? "SA_HARD_LIMIT" : "SA_SOFT_LIMIT",
+            handles[k].index, handles[k].gen));
+      entry++;
+    end
+  end
+
+  expect_register(AddrEvqLevel, 0, "after the events were read");
+  expect_register(AddrIrqStatus, 0, "after the events were read");
+  expect_drops(0, scrubbed, allowance, "after the events were read");
+  expect_irq(1'b0, "after the events were read");
+  sa_finish();
+endtask
+
+// With the inbound result channel held back, 32 inner lookups are taken and no more,
+// while the outbound and SA channels go on. Released with backpressure, every result
+// leaves in request order with the reason that its VRF and owner call for.
+static task automatic test_inbound_stall();
+  sa_handle_t outbound;
+  sa_handle_t inbound;
+  ref_policy_t policy;
+  policy_ref_t owner;
+  policy_ref_t stale_owner;
+  cpl_t cpl;
+  sa_res_t verdict;
+  sel_req_t req;
+  sel_res_t res;
+  logic [TagWidth-1:0] check_tag;
+  logic [TagWidth-1:0] tags[StallLookups];
+  reason_e reasons[StallLookups];
+  action_e actions[StallLookups];
+  longint unsigned deadline;
+  longint unsigned outbound_before;
+  longint unsigned inbound_before;
+  int unsigned most_outstanding = 0;
+  int unsigned check_cycles = 0;
+  int unsigned checks_refused = 0;
+
+  start_block();
+  add_outbound(1, '0, outbound);
+  add_policy(protect_policy(1, 1, outbound), CODE_OK, "outbound protect policy");
+  policy = protect_policy(2, 2, '0);
+  policy.selector.dir = DIR_IN;
+  cmd_expect_data(OP_POLICY_ADD, ref_model::ref_encode_add(policy), CODE_OK,
+                  "inbound protect policy", cpl);
+  owner = '{id: PolicyIdWidth'(2), gen: cpl.data[0][PolicyGenWidth-1:0]};
+  stale_owner = '{id: owner.id, gen: owner.gen + 1'b1};
+  policy = protect_policy(3, 3, '0);
+  policy.selector.dir = DIR_IN;
+  policy.action = ACTION_BYPASS;
+  add_policy(policy, CODE_OK, "inbound bypass policy");
+  commit_policies("commit");
+  add_sa(sa_args(4, 1, 1, 32'h400, 0, owner), inbound, "inbound SA of the protect policy");
+
+  // the SA check gives the owner that the inner lookups carry
+  check_tag = next_check_tag;
+  sa_watched[check_tag] = 1'b1;
+  void'(send_check(check_request(32'h400, 1)));
+  wait_check(check_tag, verdict);
+  check(verdict.verdict == VERDICT_PASS && verdict.owner == owner, $sformatf(
+        "first check: %s, expected PASS with owner %0d/%0d", sa_result_text(verdict), owner.id,
+        owner.gen));
+
+  // every reason of the inbound channel, in turn
+  ib_sink.ready_percent = 0;
+  repeat (2) @(posedge clk);
+  for (int unsigned k = 0; k < StallLookups; k++) begin
+    req = vrf_request(2);
+    actions[k] = ACTION_DISCARD;
+    case (k % 5)
+      0: begin
+        req.owner_valid = 1'b1;
+        req.owner = verdict.owner;
+        reasons[k] = REASON_MATCH;
+        actions[k] = ACTION_PROTECT;
+      end
+      1: begin
+        req.owner_valid = 1'b1;
+        req.owner = stale_owner;
+        reasons[k] = REASON_IB_MISMATCH;
+      end
+      2: reasons[k] = REASON_IB_CLEAR;
+      3: begin
+        req.vrf = VrfWidth'(3);
+        reasons[k] = REASON_MATCH;
+        actions[k] = ACTION_BYPASS;
+      end
+      default: begin
+        req.vrf = VrfWidth'(4000);
+        reasons[k] = REASON_NO_MATCH;
+      end
+    endcase
+    lookup_watched[ChannelIn][next_lookup_tag[ChannelIn]] = 1'b1;
+    send_lookup(ChannelIn, req, tags[k]);
+  end
+
+  fork
+    send_outbound(1, 3 * StallWindow / 2);
+    send_numbers(32'h400, 2, 3 * StallWindow / 2);
+  join_none
+
+  deadline = cycle + ResultTimeout;
+  while (lookups_in_flight[ChannelIn].size() < ResultFifoDepth && cycle <= deadline) begin
+    @(negedge clk);
+  end
+  check(lookups_in_flight[ChannelIn].size() == ResultFifoDepth, $sformatf(
+        "%0d inbound lookups taken with the results held back, expected %0d",
+        lookups_in_flight[ChannelIn].size(), ResultFifoDepth));
+
+  // the full queue holds off inbound lookups only
+  outbound_before = lookups_accepted[ChannelOut];
+  inbound_before  = lookups_accepted[ChannelIn];
+  repeat (StallWindow) begin
+    @(negedge clk);
+    if (lookups_in_flight[ChannelIn].size() > most_outstanding) begin
+      most_outstanding = lookups_in_flight[ChannelIn].size();
+    end
+    if (sa_req_valid) begin
+      check_cycles++;
+      if (sa_req_ready !== 1'b1) checks_refused++;
+    end
+  end
+  check(lookups_accepted[ChannelIn] == inbound_before && most_outstanding == ResultFifoDepth,
+        $sformatf("%0d inbound lookups taken in %0d cycles with %0d outstanding",
+                  lookups_accepted[ChannelIn] - inbound_before, StallWindow, most_outstanding));
+  check(ib_driver.backlog() == StallLookups - ResultFifoDepth, $sformatf(
+        "%0d inbound lookups waiting, expected %0d", ib_driver.backlog(),
+        StallLookups - ResultFifoDepth));
+  check(lookups_accepted[ChannelOut] - outbound_before >= 3 * (StallWindow / 4), $sformatf(
+        "%0d outbound lookups in %0d cycles beside the stalled inbound channel",
+        lookups_accepted[ChannelOut] - outbound_before, StallWindow));
+  check(check_cycles > 0 && checks_refused == 0, $sformatf(
+        "SA channel refused %0d of %0d checks during the stall", checks_refused, check_cycles));
+  figure("sa_stall_outbound_accepted", $sformatf("%0d", lookups_accepted[ChannelOut] - outbound_before));
+  figure("sa_stall_checks_offered", $sformatf("%0d", check_cycles));
+
+  // release with backpressure, then every result in order with its own reason
+  ib_sink.ready_percent = 50;
+  for (int unsigned k = 0; k < StallLookups; k++) begin
+    wait_lookup(ChannelIn, tags[k], res);
+    check(res.reason == reasons[k] && res.action == actions[k], $sformatf(
+          "inbound lookup %0d: %s, expected %s action %0d", k, selector_text(res),
+          reasons[k].name(), actions[k]));
+  end
+  ib_sink.ready_percent = 100;
+  check(lookups_checked[ChannelIn] == StallLookups, $sformatf(
+        "%0d inbound results checked, expected %0d", lookups_checked[ChannelIn], StallLookups));
+  sa_finish();
+endtask
