@@ -311,7 +311,7 @@ These checks are weaker than the specification, or absent, for the reasons given
   and there are 4,096 policies. The tests only show that bits 15:12 are not taken as part of the id.
 * EVENT_DROPS, EVENT_DROPPED and the event entries need datapath events, which the control
   path cannot raise. Their clear values and the write-clear of a zero count are the only
-  checks here.
+  checks here. ``sa_event_dropped`` of the SA side checks them with events.
 * The read value of CMD_PUSH and EVQ_POP, the result data of NOP, BAD_OPCODE and NOT_BUILT,
   and the data of an empty COMMIT are not given by the specification and are not checked.
 * The sweep length is only bounded. It must be at least the bank rows (256 in gw4, 128
@@ -1092,6 +1092,28 @@ Tests
        its ``SA_SOFT_LIMIT`` in every poll from t(k) + 2 and its ``SA_HARD_LIMIT`` from
        t(k) + 39 + 32k. All 16 events arrive, soft before hard for each SA.
      - Lifetime events
+   * - ``sa_event_dropped``
+     - 32 outbound SAs with soft and hard packet limits of 1 take one allocation each, 64
+       cycles apart, while no event is read. The first 63 events are queued, soft and hard
+       SA by SA, and the last SA's ``SA_HARD_LIMIT`` is dropped: ``EVENT_DROPS`` reads 1,
+       ``IRQ_STATUS`` reads ``EVQ_NONEMPTY`` and ``EVENT_DROPPED``, and ``irq_o`` is high with
+       only ``EVENT_DROPPED`` enabled. An allocation on that stopped SA posts the owed event
+       again, which is dropped too, and one on a stopped SA that owes nothing adds no drop. A
+       W1C of bits 1:0 and the clearing write of ``EVENT_DROPS`` leave ``EVENT_DROPPED`` set.
+       SA_DELETE of the owing SA completes into the 64th entry, the W1C of bit 2 clears the
+       bit and ``irq_o``, and the 63 events are read in order ahead of the completion. A scrub
+       visit to the owing row while the queue is full would add a drop, so one drop more than
+       the test caused is accepted once and printed.
+     - Completion and event queue, Registers, Lifetime events
+   * - ``sa_inbound_stall``
+     - An inbound protect policy with its SA, and an inbound bypass policy. With
+       ``ib_res_ready_i`` held low, 48 inner lookups cycle through the owner that the SA
+       check returned (``MATCH``), a stale owner generation (``IB_MISMATCH``), no owner
+       (``IB_CLEAR``), the bypass VRF and an unknown VRF (``NO_MATCH``). Exactly 32 are
+       taken and no more for 400 cycles, while outbound allocations take 3 of every 4 cycles
+       and the SA channel takes every check offered. Released at 50 % ready, all 48 results
+       leave in request order with the reason and action expected of each.
+     - Latency and throughput, Selector result
 
 Figures
 -------
@@ -1155,6 +1177,14 @@ On gw46, ``make test-sa46-measure`` gave the same five figures as gw4 (1.0000, 0
 per cycle, and ``make test-top46-sim-model_dropped_expiry.1`` read the dropped event again
 236,925 cycles after the wait began.
 
+``sa_event_dropped`` and ``sa_inbound_stall`` were added later for the cover points
+``CoverEventDropped`` and ``CoverIbResultsFull``. Both pass on gw4 and gw46, on seed 1 in
+Verilator and in the simulator, and on seeds 2 and 3 of gw4 in the simulator. In Verilator
+``sa_event_dropped`` ran 32,361 cycles on gw4 and 30,794 on gw46, and ``sa_inbound_stall``
+24,587 and 21,563. No scrub visit added a drop in any of these runs. During the stall the
+outbound channel took 300 lookups in the 400 cycles and the SA channel took all 400 checks
+offered (``make test-top-vl-sa_inbound_stall.1``).
+
 Limits
 ------
 
@@ -1165,6 +1195,10 @@ Limits
 * The last number (2^32-1, or 2^64-1 with extended sequence numbers) needs 2^32 allocations
   and is not reached, so ``SA_SEQ_EXHAUSTED`` is not raised at the top level. The hard
   number limit stands in for the stop before the wrap. The self-test covers exhaustion.
+  For the same reason no top-level run hits the bins ``sa_seq_exhausted`` of
+  ``cover_completion_cg.event_type`` and ``high`` of ``cover_ob_result_cg.esn``. No command
+  or register sets the last number issued, and 2^32 allocations at the measured 0.7448 a
+  cycle would take about 5.8 billion cycles.
 * SA_READ is checked exactly, and only on SAs without traffic.
 * Events are checked for exactly one entry per crossed limit, not for their place among
   completions.
