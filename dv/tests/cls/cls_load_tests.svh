@@ -334,6 +334,9 @@ static task automatic test_stall();
   inbound_before  = accepted[ChannelIn];
   repeat (window) @(negedge clk);
   figure("cls_stall_outstanding", $sformatf("%0d", in_flight[ChannelOut].size()));
+  check(in_flight[ChannelOut].size() == ResultFifoDepth, $sformatf(
+        "%0d outbound lookups outstanding behind a stalled result channel, expected the %0d of its queue",
+        in_flight[ChannelOut].size(), ResultFifoDepth));
   check(accepted[ChannelOut] == outbound_before, $sformatf(
         "%0d outbound lookups accepted with results stalled and %0d outstanding",
         accepted[ChannelOut] - outbound_before,

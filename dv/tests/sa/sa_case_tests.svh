@@ -86,6 +86,10 @@ static task automatic test_dropped_expiry();
   end
   check(found, $sformatf("no SA_HARD_LIMIT for SA 1 within %0d cycles", ScrubPass));
   $display("SA_HARD_LIMIT of SA 1 read %0d cycles after the wait began", cycle - waited);
+  // one scrub pass, and the 200 cycles between two reads of the queue
+  check(cycle - waited <= NumSas * UpdateSlots + 200, $sformatf(
+        "SA_HARD_LIMIT of SA 1 read %0d cycles after the drop, over one scrub pass of %0d",
+        cycle - waited, NumSas * UpdateSlots));
   sa_finish();
 endtask
 

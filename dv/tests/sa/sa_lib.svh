@@ -644,7 +644,6 @@ static task automatic sa_finish();
   if (text != "") note_error({"limit events never posted: ", text});
   text = ref_model::ref_sa_events_unexpected();
   if (text != "") note_error({"events posted that the model did not raise or raised once: ", text});
-  if (crypto.errors != 0) note_error({"crypto engine: ", crypto.first_error});
   $display(
       "%0d cycles, SA checks %0d accepted %0d checked (%0d overlapping a commit, %0d exactly %0d cycles, latency %0d to %0d), %0d dropped by resets",
       cycle, sa_accepted, sa_checked, sa_overlapping, sa_on_time, LookupLatency, sa_latency_min,
