@@ -26,6 +26,10 @@ test-sa46-vl: $(addprefix test-top46-vl-,$(SA_RUNS))
 # SA channel and classifier acceptance under commits, allocations and scrubbing
 test-sa-measure: test-top-sim-sa_throughput.1
 	@grep '^FIGURE' $(LOG_DIR)/sa_throughput.1_sim.log
+	@grep -q '^PASS sa_throughput' $(LOG_DIR)/sa_throughput.1_sim.log
+	@! grep -q '^FAIL ' $(LOG_DIR)/sa_throughput.1_sim.log
 
 test-sa46-measure: test-top46-sim-sa_throughput.1
 	@grep '^FIGURE' $(LOG_DIR)/sa_throughput.1_gw46_sim.log
+	@grep -q '^PASS sa_throughput' $(LOG_DIR)/sa_throughput.1_gw46_sim.log
+	@! grep -q '^FAIL ' $(LOG_DIR)/sa_throughput.1_gw46_sim.log
