@@ -64,9 +64,9 @@ endfunction
 static function automatic void table_store(input table_e table_id, input int unsigned row,
                                            input err_row_t value);
   case (table_id)
-    TABLE_ACTION: `ERR_ACTION[row] = value[$bits(`ERR_ACTION[0])-1:0];
-    TABLE_COUNTER: `ERR_COUNTER[row] = value[$bits(`ERR_COUNTER[0])-1:0];
-    TABLE_DESCRIPTOR: `ERR_DESC[row] = value[$bits(`ERR_DESC[0])-1:0];
+    TABLE_ACTION: `ERR_ACTION[row] = value;
+    TABLE_COUNTER: `ERR_COUNTER[row] = value;
+    TABLE_DESCRIPTOR: `ERR_DESC[row] = value;
     TABLE_SAD: begin
       if (row < SadRows) begin
         dut.u_sad.g_way[0].u_ram.u_copy0.g_array.mem_q[row] = value[SadWordWidth-1:0];
@@ -76,11 +76,11 @@ static function automatic void table_store(input table_e table_id, input int uns
         dut.u_sad.g_way[1].u_ram.u_copy1.g_array.mem_q[row-SadRows] = value[SadWordWidth-1:0];
       end
     end
-    TABLE_SA_MASTER: `ERR_MASTER[row] = value[$bits(`ERR_MASTER[0])-1:0];
-    TABLE_SA_REPLICA: `ERR_REPLICA[row] = value[$bits(`ERR_REPLICA[0])-1:0];
+    TABLE_SA_MASTER: `ERR_MASTER[row] = value;
+    TABLE_SA_REPLICA: `ERR_REPLICA[row] = value;
     TABLE_SA_LIMIT: begin
-      if (row % 2 == 0) `ERR_LIMITS0[row/2] = value[$bits(`ERR_LIMITS0[0])-1:0];
-      else `ERR_LIMITS1[row/2] = value[$bits(`ERR_LIMITS1[0])-1:0];
+      if (row % 2 == 0) `ERR_LIMITS0[row/2] = value;
+      else `ERR_LIMITS1[row/2] = value;
     end
     default: ;
   endcase
