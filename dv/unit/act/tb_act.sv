@@ -356,6 +356,7 @@ module tb_act;
   int unsigned     action_seen     [         4];
   int unsigned     max_occupancy;
   int unsigned     full_seen;
+  int unsigned     counter_reads;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -485,6 +486,7 @@ module tb_act;
   endtask
 
   task automatic clear_coverage();
+    counter_reads   = 0;
     results_checked = 0;
     exact_latency   = 0;
     issued          = 0;
@@ -549,94 +551,106 @@ module tb_act;
 
   // Action row ops, each checked against the model
 
-  task automatic op_read(int unsigned id);
+  function automatic act_req_t op_request(act_op_e op, int unsigned id);
     act_req_t req;
-    act_rsp_t rsp;
     req    = '0;
-    req.op = ACT_OP_READ;
+    req.op = op;
     req.id = PolicyIdWidth'(id);
+    return req;
+  endfunction
+
+  // the op's name as the failure messages give it
+  function automatic string op_label(act_op_e op);
+    string name;
+    name = op.name();
+    return name.substr(7, name.len() - 1);
+  endfunction
+
+  // READ and DESC_READ report an uncorrectable word exactly where the model has one, and
+  // otherwise the model's row or descriptor
+  task automatic op_check_read(int unsigned id, act_op_e op);
+    act_rsp_t rsp;
+    bit       bad;
+    string    mismatch;
+    act_op(op_request(op, id), rsp);
+    mismatch = "";
+    if (op == ACT_OP_READ) begin
+      bad = model_row_bad[id];
+      if (rsp.row !== model_row[id]) begin
+        mismatch = $sformatf("row %p, expected %p", rsp.row, model_row[id]);
+      end
+    end else begin
+      bad = model_desc_bad[id];
+      if (rsp.desc !== model_desc[id]) mismatch = "mismatch";
+    end
+    if (rsp.uncorrectable !== bad) begin
+      fail($sformatf("%s %0d uncorrectable %b", op_label(op), id, rsp.uncorrectable));
+    end else if (!bad && mismatch != "") begin
+      fail($sformatf("%s %0d %s", op_label(op), id, mismatch));
+    end
+  endtask
+
+  task automatic op_read(int unsigned id);
+    op_check_read(id, ACT_OP_READ);
+  endtask
+
+  // WRITE_COPY, WRITE_ROW and RETIRE answer with the row they leave. WRITE_ROW writes the row
+  // without reading it: the given copy in one epoch and an absent copy with the same generation
+  // in the other. The other two must refuse a bad row.
+  task automatic op_row_update(int unsigned id, act_op_e op, logic epoch, action_copy_t c,
+                               logic revert);
+    act_req_t    req;
+    act_rsp_t    rsp;
+    action_row_t row;
+    req        = op_request(op, id);
+    req.epoch  = epoch;
+    req.copy   = c;
+    req.revert = revert;
     act_op(req, rsp);
-    if (rsp.uncorrectable !== model_row_bad[id]) begin
-      fail($sformatf("READ %0d uncorrectable %b", id, rsp.uncorrectable));
-    end else if (!model_row_bad[id] && rsp.row !== model_row[id]) begin
-      fail($sformatf("READ %0d row %p, expected %p", id, rsp.row, model_row[id]));
+    if (op != ACT_OP_WRITE_ROW && model_row_bad[id]) begin
+      if (rsp.uncorrectable !== 1'b1) begin
+        fail($sformatf("%s %0d over a bad row taken", op_label(op), id));
+      end
+      return;
+    end
+
+    row = model_row[id];
+    case (op)
+      ACT_OP_WRITE_COPY: row.copy[epoch] = c;
+      ACT_OP_WRITE_ROW: begin
+        row                  = '0;
+        row.copy[epoch]      = c;
+        row.copy[!epoch].gen = c.gen;
+        model_row_bad[id]    = 1'b0;
+        action_good_from[id] = cycle;
+      end
+      default: begin
+        if (revert) row.copy[epoch] = row.copy[!epoch];
+        else row.copy[!epoch] = row.copy[epoch];
+      end
+    endcase
+    model_row[id] = row;
+    if (op != ACT_OP_RETIRE) journal[id] = 1'b1;
+    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
+      fail($sformatf("%s %0d response %p, expected %p", op_label(op), id, rsp.row, row));
     end
   endtask
 
   task automatic op_write_copy(int unsigned id, logic epoch, action_copy_t c);
-    act_req_t    req;
-    act_rsp_t    rsp;
-    action_row_t row;
-    req       = '0;
-    req.op    = ACT_OP_WRITE_COPY;
-    req.id    = PolicyIdWidth'(id);
-    req.epoch = epoch;
-    req.copy  = c;
-    act_op(req, rsp);
-    if (model_row_bad[id]) begin
-      if (rsp.uncorrectable !== 1'b1) fail($sformatf("WRITE_COPY %0d over a bad row taken", id));
-      return;
-    end
-    row = model_row[id];
-    row.copy[epoch] = c;
-    model_row[id] = row;
-    journal[id] = 1'b1;
-    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
-      fail($sformatf("WRITE_COPY %0d response %p, expected %p", id, rsp.row, row));
-    end
+    op_row_update(id, ACT_OP_WRITE_COPY, epoch, c, 1'b0);
   endtask
 
-  // WRITE_ROW writes the row without reading it: the given copy in one epoch and an absent copy
-  // with the same generation in the other
   task automatic op_write_row(int unsigned id, logic epoch, action_copy_t c);
-    act_req_t    req;
-    act_rsp_t    rsp;
-    action_row_t row;
-    req       = '0;
-    req.op    = ACT_OP_WRITE_ROW;
-    req.id    = PolicyIdWidth'(id);
-    req.epoch = epoch;
-    req.copy  = c;
-    act_op(req, rsp);
-    row                  = '0;
-    row.copy[epoch]      = c;
-    row.copy[!epoch].gen = c.gen;
-    model_row[id]        = row;
-    model_row_bad[id]    = 1'b0;
-    action_good_from[id] = cycle;
-    journal[id]          = 1'b1;
-    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
-      fail($sformatf("WRITE_ROW %0d response %p, expected %p", id, rsp.row, row));
-    end
+    op_row_update(id, ACT_OP_WRITE_ROW, epoch, c, 1'b0);
   endtask
 
   task automatic op_retire(int unsigned id, logic new_epoch, logic revert);
-    act_req_t    req;
-    act_rsp_t    rsp;
-    action_row_t row;
-    req        = '0;
-    req.op     = ACT_OP_RETIRE;
-    req.id     = PolicyIdWidth'(id);
-    req.epoch  = new_epoch;
-    req.revert = revert;
-    act_op(req, rsp);
-    if (model_row_bad[id]) begin
-      if (rsp.uncorrectable !== 1'b1) fail($sformatf("RETIRE %0d over a bad row taken", id));
-      return;
-    end
-    row = model_row[id];
-    if (revert) row.copy[new_epoch] = row.copy[!new_epoch];
-    else row.copy[!new_epoch] = row.copy[new_epoch];
-    model_row[id] = row;
-    if (rsp.uncorrectable !== 1'b0 || rsp.row !== row) begin
-      fail($sformatf("RETIRE %0d response %p, expected %p", id, rsp.row, row));
-    end
+    op_row_update(id, ACT_OP_RETIRE, new_epoch, '0, revert);
   endtask
 
   // Counter ops. The request and its response bound which lookups it can have seen: every
   // lookup issued up to the accepting cycle, none issued at or after the response. Within that
   // window the packet count tells how many it saw, and the byte count must agree.
-  int unsigned counter_reads;
 
   function automatic int unsigned issued_by(int unsigned id, longint unsigned last_cycle);
     int unsigned count;
@@ -719,9 +733,7 @@ module tb_act;
   task automatic op_counter(int unsigned id, bit read_clear, bit clear_op);
     act_req_t req;
     act_rsp_t rsp;
-    req       = '0;
-    req.op    = clear_op ? ACT_OP_COUNTER_CLEAR : ACT_OP_COUNTER_READ;
-    req.id    = PolicyIdWidth'(id);
+    req       = op_request(clear_op ? ACT_OP_COUNTER_CLEAR : ACT_OP_COUNTER_READ, id);
     req.clear = read_clear;
     act_op(req, rsp);
     if (!clear_op) check_counter(id, rsp, read_clear);
@@ -747,9 +759,7 @@ module tb_act;
   task automatic op_desc_write(int unsigned id, descriptor_t d);
     act_req_t req;
     act_rsp_t rsp;
-    req      = '0;
-    req.op   = ACT_OP_DESC_WRITE;
-    req.id   = PolicyIdWidth'(id);
+    req      = op_request(ACT_OP_DESC_WRITE, id);
     req.desc = d;
     act_op(req, rsp);
     model_desc[id]     = d;
@@ -758,17 +768,7 @@ module tb_act;
   endtask
 
   task automatic op_desc_read(int unsigned id);
-    act_req_t req;
-    act_rsp_t rsp;
-    req    = '0;
-    req.op = ACT_OP_DESC_READ;
-    req.id = PolicyIdWidth'(id);
-    act_op(req, rsp);
-    if (rsp.uncorrectable !== model_desc_bad[id]) begin
-      fail($sformatf("DESC_READ %0d uncorrectable %b", id, rsp.uncorrectable));
-    end else if (!model_desc_bad[id] && rsp.desc !== model_desc[id]) begin
-      fail($sformatf("DESC_READ %0d mismatch", id));
-    end
+    op_check_read(id, ACT_OP_DESC_READ);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -787,33 +787,22 @@ module tb_act;
       $bits(descriptor_t)
   );
 
+  localparam int unsigned MaxCodeWidth = sme_ecc_pkg::SecdedMaxCodeWidth;
+  localparam int unsigned ReportTables = 3;
+
+  typedef logic [MaxCodeWidth-1:0] raw_t;
+
   // table 0 action, 1 counter, 2 descriptor
   task automatic flip_bits(int unsigned table_index, int unsigned row, int unsigned first,
                            int unsigned second, bit two);
+    raw_t flips;
+    flips        = '0;
+    flips[first] = 1'b1;
+    if (two) flips[second] = 1'b1;
     case (table_index)
-      0: begin
-        u_dut.u_action_ram.g_array.mem_q[row][first] = !u_dut.u_action_ram.g_array.mem_q[row][first];
-        if (two) begin
-          u_dut.u_action_ram.g_array.mem_q[row][second] =
-              !u_dut.u_action_ram.g_array.mem_q[row][second];
-        end
-      end
-      1: begin
-        u_dut.u_counter.u_ram.g_array.mem_q[row][first] =
-            !u_dut.u_counter.u_ram.g_array.mem_q[row][first];
-        if (two) begin
-          u_dut.u_counter.u_ram.g_array.mem_q[row][second] =
-              !u_dut.u_counter.u_ram.g_array.mem_q[row][second];
-        end
-      end
-      default: begin
-        u_dut.u_maint.u_desc_ram.g_array.mem_q[row][first] =
-            !u_dut.u_maint.u_desc_ram.g_array.mem_q[row][first];
-        if (two) begin
-          u_dut.u_maint.u_desc_ram.g_array.mem_q[row][second] =
-              !u_dut.u_maint.u_desc_ram.g_array.mem_q[row][second];
-        end
-      end
+      0: u_dut.u_action_ram.g_array.mem_q[row] ^= ActionCodeWidth'(flips);
+      1: u_dut.u_counter.u_ram.g_array.mem_q[row] ^= CounterCodeWidth'(flips);
+      default: u_dut.u_maint.u_desc_ram.g_array.mem_q[row] ^= DescCodeWidth'(flips);
     endcase
   endtask
 
@@ -822,6 +811,34 @@ module tb_act;
     first  = $urandom % width;
     second = (first + 1 + $urandom % (width - 1)) % width;
   endfunction
+
+  function automatic int unsigned code_width(int unsigned table_index);
+    case (table_index)
+      0: return ActionCodeWidth;
+      1: return CounterCodeWidth;
+      default: return DescCodeWidth;
+    endcase
+  endfunction
+
+  function automatic void mark_bad(int unsigned table_index, int unsigned row);
+    case (table_index)
+      0: model_row_bad[row] = 1'b1;
+      1: counter_bad[row] = 1'b1;
+      default: model_desc_bad[row] = 1'b1;
+    endcase
+  endfunction
+
+  task automatic flip_single(int unsigned table_index, int unsigned row);
+    flip_bits(table_index, row, $urandom % code_width(table_index), 0, 1'b0);
+  endtask
+
+  task automatic flip_double(int unsigned table_index, int unsigned row);
+    int unsigned first;
+    int unsigned second;
+    two_positions(code_width(table_index), first, second);
+    flip_bits(table_index, row, first, second, 1'b1);
+    mark_bad(table_index, row);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequencing helpers
@@ -845,9 +862,7 @@ module tb_act;
     act_req_t        req;
     act_rsp_t        rsp;
     start         = cycle;
-    req           = '0;
-    req.op        = ACT_OP_READ;
-    req.id        = PolicyIdWidth'($urandom % NumPolicies);
+    req           = op_request(ACT_OP_READ, $urandom % NumPolicies);
     act_req_valid = 1'b1;
     act_req       = req;
     done_at       = 0;
@@ -896,6 +911,14 @@ module tb_act;
     ecc_percent   = ecc;
   endtask
 
+  // lookups on from the next cycle, with the ready mode of each result channel
+  task automatic start_traffic(int unsigned ready_out, int unsigned ready_in, int unsigned issue,
+                               int unsigned found, int unsigned ecc);
+    ready_mode = '{ready_out, ready_in};
+    set_traffic(issue, found, ecc);
+    traffic_on = 1'b1;
+  endtask
+
   task automatic pick_active(int unsigned count);
     active_ids.delete();
     active_ids.push_back(0);
@@ -939,6 +962,14 @@ module tb_act;
     end
   endtask
 
+  // a single active policy, committed with the given copy
+  task automatic only_policy(int unsigned id, action_copy_t c);
+    active_ids.delete();
+    active_ids.push_back(id);
+    op_write_copy(id, !epoch_model, c);
+    commit_staged();
+  endtask
+
   task automatic check_counters_exact();
     foreach (active_ids[i]) op_counter(active_ids[i], 1'b0, 1'b0);
   endtask
@@ -967,9 +998,7 @@ module tb_act;
     pick_active(16);
     foreach (active_ids[i]) op_write_copy(active_ids[i], !epoch_model, random_copy());
     commit_staged();
-    ready_mode = '{0, 0};
-    set_traffic(100, 80, 5);
-    traffic_on = 1'b1;
+    start_traffic(0, 0, 100, 80, 5);
     repeat (3000) @(posedge clk);
     quiesce();
     require(results_checked > 2000, $sformatf("only %0d results", results_checked));
@@ -983,7 +1012,6 @@ module tb_act;
   // Random traffic and backpressure with staging, commits, aborts and counter reads alongside
   task automatic test_random_traffic();
     clear_coverage();
-    counter_reads = 0;
     pick_active(24);
     for (int round = 0; round < 20; round++) begin
       ready_mode = '{$urandom % 4, $urandom % 3};
@@ -1021,9 +1049,7 @@ module tb_act;
       op_write_copy(5 + i * 1000, !epoch_model, c);
     end
     commit_staged();
-    ready_mode = '{0, 0};
-    set_traffic(100, 100, 0);
-    traffic_on = 1'b1;
+    start_traffic(0, 0, 100, 100, 0);
     repeat (2000) @(posedge clk);
     active_ids.push_back(1005);
     ready_mode = '{1, 2};
@@ -1036,16 +1062,13 @@ module tb_act;
   // Reads with clear, plain reads and clears on the policies the traffic is hitting
   task automatic test_counter_clear_race();
     clear_coverage();
-    counter_reads = 0;
     pick_active(4);
     foreach (active_ids[i]) begin
       op_write_copy(active_ids[i], !epoch_model,
                     '{present: 1'b1, action: ACTION_PROTECT, sa: sa_handle_t'(i), gen: 8'h11});
     end
     commit_staged();
-    ready_mode = '{1, 1};
-    set_traffic(100, 95, 0);
-    traffic_on = 1'b1;
+    start_traffic(1, 1, 100, 95, 0);
     repeat (400) begin
       int unsigned kind;
       kind = $urandom % 4;
@@ -1081,9 +1104,7 @@ module tb_act;
     commit_staged();
     op_read(id);
     op_write_copy(id, !epoch_model, second);
-    set_traffic(100, 100, 0);
-    ready_mode = '{2, 1};
-    traffic_on = 1'b1;
+    start_traffic(2, 1, 100, 100, 0);
     repeat (100) @(posedge clk);
     commit_staged();
     repeat (100) @(posedge clk);
@@ -1100,10 +1121,7 @@ module tb_act;
   // single-bit error are kept apart from those given a double one, since three flips in one
   // word can alias to a correctable pattern.
   task automatic test_ecc();
-    int unsigned first;
-    int unsigned second;
     clear_coverage();
-    counter_reads = 0;
     pick_active(8);
     foreach (active_ids[i]) begin
       op_write_copy(
@@ -1117,9 +1135,7 @@ module tb_act;
 
     // single-bit errors are corrected
     for (int i = 0; i < 3; i++) begin
-      flip_bits(0, active_ids[i], $urandom % ActionCodeWidth, 0, 1'b0);
-      flip_bits(1, active_ids[i], $urandom % CounterCodeWidth, 0, 1'b0);
-      flip_bits(2, active_ids[i], $urandom % DescCodeWidth, 0, 1'b0);
+      for (int unsigned t = 0; t < ReportTables; t++) flip_single(t, active_ids[i]);
     end
     traffic_on = 1'b1;
     repeat (600) @(posedge clk);
@@ -1129,18 +1145,10 @@ module tb_act;
     for (int i = 0; i < 3; i++) op_read(active_ids[i]);
 
     // double-bit errors in two action rows, one counter row and one descriptor
-    two_positions(ActionCodeWidth, first, second);
-    flip_bits(0, active_ids[3], first, second, 1'b1);
-    model_row_bad[active_ids[3]] = 1'b1;
-    two_positions(ActionCodeWidth, first, second);
-    flip_bits(0, active_ids[4], first, second, 1'b1);
-    model_row_bad[active_ids[4]] = 1'b1;
-    two_positions(CounterCodeWidth, first, second);
-    flip_bits(1, active_ids[5], first, second, 1'b1);
-    counter_bad[active_ids[5]] = 1'b1;
-    two_positions(DescCodeWidth, first, second);
-    flip_bits(2, active_ids[6], first, second, 1'b1);
-    model_desc_bad[active_ids[6]] = 1'b1;
+    flip_double(0, active_ids[3]);
+    flip_double(0, active_ids[4]);
+    flip_double(1, active_ids[5]);
+    flip_double(2, active_ids[6]);
     traffic_on = 1'b1;
     repeat (1500) @(posedge clk);
     quiesce();
@@ -1157,11 +1165,7 @@ module tb_act;
     // a clear rewrites the bad counter row, racing lookups of the same policy
     repeat (4) active_ids.push_back(active_ids[5]);
     for (int round = 0; round < 8; round++) begin
-      if (round > 0) begin
-        two_positions(CounterCodeWidth, first, second);
-        flip_bits(1, active_ids[5], first, second, 1'b1);
-        counter_bad[active_ids[5]] = 1'b1;
-      end
+      if (round > 0) flip_double(1, active_ids[5]);
       set_traffic(100, 100, 0);
       traffic_on = 1'b1;
       repeat ($urandom % 40) @(posedge clk);
@@ -1195,15 +1199,11 @@ module tb_act;
     pick_active(8);
     foreach (active_ids[i]) op_write_copy(active_ids[i], epoch_model, random_copy());
     foreach (active_ids[i]) op_desc_write(active_ids[i], random_desc());
-    ready_mode = '{3, 2};
-    set_traffic(100, 90, 0);
-    traffic_on = 1'b1;
+    start_traffic(3, 2, 100, 90, 0);
     repeat (300) @(posedge clk);
     #1;
     id            = active_ids[2];
-    act_req       = '0;
-    act_req.op    = ACT_OP_WRITE_COPY;
-    act_req.id    = PolicyIdWidth'(id);
+    act_req       = op_request(ACT_OP_WRITE_COPY, id);
     act_req.epoch = !epoch_model;
     act_req.copy  = random_copy();
     act_req_valid = 1'b1;
@@ -1221,9 +1221,7 @@ module tb_act;
       op_counter(active_ids[i], 1'b0, 1'b0);
     end
     foreach (active_ids[i]) op_write_copy(active_ids[i], epoch_model, random_copy());
-    ready_mode = '{1, 1};
-    set_traffic(100, 90, 2);
-    traffic_on = 1'b1;
+    start_traffic(1, 1, 100, 90, 2);
     repeat (1000) @(posedge clk);
     quiesce();
     check_counters_exact();
@@ -1242,9 +1240,7 @@ module tb_act;
     end
     commit_staged();
     alloc_weight = '{1, 1, 1, 1};
-    ready_mode   = '{1, 0};
-    set_traffic(100, 90, 2);
-    traffic_on = 1'b1;
+    start_traffic(1, 0, 100, 90, 2);
     repeat (2000) @(posedge clk);
     quiesce();
     alloc_weight = DefaultAllocWeight;
@@ -1263,15 +1259,11 @@ module tb_act;
   // ---------------------------------------------------------------------------
 
   localparam int unsigned RowWidth = $clog2(NumPolicies);
-  localparam int unsigned MaxCodeWidth = sme_ecc_pkg::SecdedMaxCodeWidth;
   // A report may trail the rewrite of its row by the depth of the counter pipe and the report
   // registers.
   localparam int unsigned ReportSlack = 16;
   // 1 ms at 400 MHz
   localparam int unsigned PassLimit = 400000;
-  localparam int unsigned ReportTables = 3;
-
-  typedef logic [MaxCodeWidth-1:0] raw_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -1282,15 +1274,6 @@ module tb_act;
   report_t reports[$];
   int unsigned report_bad_address;
   int unsigned report_unexpected;
-
-  // table index 0 action, 1 counter, 2 descriptor, as in flip_bits
-  function automatic int unsigned code_width(int unsigned table_index);
-    case (table_index)
-      0: return ActionCodeWidth;
-      1: return CounterCodeWidth;
-      default: return DescCodeWidth;
-    endcase
-  endfunction
 
   function automatic raw_t poison_word(int unsigned table_index);
     case (table_index)
@@ -1322,14 +1305,6 @@ module tb_act;
       0: return model_row_bad[row] || cycle <= action_good_from[row] + ReportSlack;
       1: return counter_bad[row] || cycle <= counter_good_from[row] + ReportSlack;
       default: return model_desc_bad[row] || cycle <= desc_good_from[row] + ReportSlack;
-    endcase
-  endfunction
-
-  function automatic void mark_bad(int unsigned table_index, int unsigned row);
-    case (table_index)
-      0: model_row_bad[row] = 1'b1;
-      1: counter_bad[row] = 1'b1;
-      default: model_desc_bad[row] = 1'b1;
     endcase
   endfunction
 
@@ -1436,18 +1411,6 @@ module tb_act;
     end
   endtask
 
-  task automatic flip_single(int unsigned table_index, int unsigned row);
-    flip_bits(table_index, row, $urandom % code_width(table_index), 0, 1'b0);
-  endtask
-
-  task automatic flip_double(int unsigned table_index, int unsigned row);
-    int unsigned first;
-    int unsigned second;
-    two_positions(code_width(table_index), first, second);
-    flip_bits(table_index, row, first, second, 1'b1);
-    mark_bad(table_index, row);
-  endtask
-
   // Single errors are written back unchanged, double errors become poison, and one more flip of
   // a poisoned word leaves it uncorrectable until the next pass poisons it again
   task automatic test_scrub_words();
@@ -1476,9 +1439,7 @@ module tb_act;
     flip_double(1, marker);
 
     // traffic on other rows the whole time
-    ready_mode = '{1, 0};
-    set_traffic(100, 90, 0);
-    traffic_on = 1'b1;
+    start_traffic(1, 0, 100, 90, 0);
     start = cycle;
     foreach (singles[i]) begin
       for (int unsigned t = 0; t < ReportTables; t++) begin
@@ -1539,19 +1500,14 @@ module tb_act;
     clear_coverage();
     hot  = 40;
     idle = 41;
-    active_ids.delete();
-    active_ids.push_back(hot);
-    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h9});
-    commit_staged();
+    only_policy(hot, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h9});
     repeat (2) @(posedge clk);
 
     // lookups meet a bad action row and a bad counter row
     flip_double(0, hot);
     flip_double(1, hot);
-    ready_mode = '{0, 0};
-    set_traffic(100, 100, 0);
     start = cycle;
-    traffic_on = 1'b1;
+    start_traffic(0, 0, 100, 100, 0);
     repeat (200) @(posedge clk);
     quiesce();
     require(reports_of(0, hot, start, start + 2 * ResultLatency) > 0,
@@ -1602,13 +1558,8 @@ module tb_act;
     clear_coverage();
     hot  = 52;
     gone = 53;
-    active_ids.delete();
-    active_ids.push_back(hot);
-    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_DISCARD, sa: '0, gen: 8'h7});
-    commit_staged();
-    ready_mode = '{1, 1};
-    set_traffic(100, 100, 0);
-    traffic_on = 1'b1;
+    only_policy(hot, '{present: 1'b1, action: ACTION_DISCARD, sa: '0, gen: 8'h7});
+    start_traffic(1, 1, 100, 100, 0);
     repeat (100) @(posedge clk);
     require(reason_seen[REASON_MATCH] > 20, "no matches before the error");
 
@@ -1659,13 +1610,8 @@ module tb_act;
     clear_coverage();
     counter_races = 0;
     hot = 1234;
-    active_ids.delete();
-    active_ids.push_back(hot);
-    op_write_copy(hot, !epoch_model, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h1});
-    commit_staged();
-    ready_mode = '{0, 0};
-    set_traffic(100, 100, 0);
-    traffic_on = 1'b1;
+    only_policy(hot, '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'h1});
+    start_traffic(0, 0, 100, 100, 0);
     for (int pass = 0; pass < 3; pass++) begin
       wait_scrub_start(hot);
       @(negedge clk);
@@ -1757,9 +1703,7 @@ module tb_act;
                     '{present: 1'b1, action: ACTION_BYPASS, sa: '0, gen: 8'(i)});
     end
     commit_staged();
-    ready_mode = '{0, 0};
-    set_traffic(100, 100, 0);
-    traffic_on = 1'b1;
+    start_traffic(0, 0, 100, 100, 0);
     background_ops = 1'b1;
     fork
       measure_pass(1, row);
@@ -1799,7 +1743,6 @@ module tb_act;
     ready_burst   = '{1'b1, 1'b0};
     alloc_weight  = DefaultAllocWeight;
     clear_coverage();
-    counter_reads = 0;
     pick_active(4);
     apply_reset(4);
     wait_init_with_early_request();
