@@ -21,6 +21,15 @@ module tb_r2p;
   typedef prefix_t prefix_list_t[$];
   typedef prefix_entry_t entry_list_t[$];
 
+  typedef enum int unsigned {
+    FIELD_SRC,
+    FIELD_DST,
+    FIELD_SRC_PORT,
+    FIELD_DST_PORT
+  } field_e;
+
+  localparam int unsigned NumFields = 4;
+
   logic                                      clk;
   logic                                      rst_n;
   logic                                      start;
@@ -85,12 +94,26 @@ module tb_r2p;
     return list;
   endfunction
 
+  function automatic int unsigned field_width(field_e field);
+    return (field == FIELD_SRC || field == FIELD_DST) ? AddrWidth : PortWidth;
+  endfunction
+
+  function automatic prefix_list_t field_cover(selector_t sel, field_e field);
+    case (field)
+      FIELD_SRC: return cover_model(wide_t'(sel.src_lo), wide_t'(sel.src_hi), AddrWidth);
+      FIELD_DST: return cover_model(wide_t'(sel.dst_lo), wide_t'(sel.dst_hi), AddrWidth);
+      FIELD_SRC_PORT:
+      return cover_model(wide_t'(sel.src_port_lo), wide_t'(sel.src_port_hi), PortWidth);
+      default: return cover_model(wide_t'(sel.dst_port_lo), wide_t'(sel.dst_port_hi), PortWidth);
+    endcase
+  endfunction
+
   function automatic longint unsigned model_count(selector_t sel);
     longint unsigned product;
-    product = cover_model(wide_t'(sel.src_lo), wide_t'(sel.src_hi), AddrWidth).size();
-    product *= cover_model(wide_t'(sel.dst_lo), wide_t'(sel.dst_hi), AddrWidth).size();
-    product *= cover_model(wide_t'(sel.src_port_lo), wide_t'(sel.src_port_hi), PortWidth).size();
-    product *= cover_model(wide_t'(sel.dst_port_lo), wide_t'(sel.dst_port_hi), PortWidth).size();
+    product = 1;
+    for (int field = 0; field < NumFields; field++) begin
+      product *= field_cover(sel, field_e'(field)).size();
+    end
     return product;
   endfunction
 
@@ -101,10 +124,10 @@ module tb_r2p;
     prefix_list_t  src_port;
     prefix_list_t  dst_port;
     prefix_entry_t item;
-    src      = cover_model(wide_t'(sel.src_lo), wide_t'(sel.src_hi), AddrWidth);
-    dst      = cover_model(wide_t'(sel.dst_lo), wide_t'(sel.dst_hi), AddrWidth);
-    src_port = cover_model(wide_t'(sel.src_port_lo), wide_t'(sel.src_port_hi), PortWidth);
-    dst_port = cover_model(wide_t'(sel.dst_port_lo), wide_t'(sel.dst_port_hi), PortWidth);
+    src      = field_cover(sel, FIELD_SRC);
+    dst      = field_cover(sel, FIELD_DST);
+    src_port = field_cover(sel, FIELD_SRC_PORT);
+    dst_port = field_cover(sel, FIELD_DST_PORT);
     foreach (src[s]) begin
       foreach (dst[d]) begin
         foreach (src_port[sp]) begin
@@ -184,35 +207,47 @@ module tb_r2p;
     return sel;
   endfunction
 
+  // The bounds are cut to the field's width, so '1 gives the top of any field.
+  function automatic void set_range(inout selector_t sel, input field_e field, input wide_t lo,
+                                    input wide_t hi);
+    case (field)
+      FIELD_SRC: begin
+        sel.src_lo = lo[AddrWidth-1:0];
+        sel.src_hi = hi[AddrWidth-1:0];
+      end
+      FIELD_DST: begin
+        sel.dst_lo = lo[AddrWidth-1:0];
+        sel.dst_hi = hi[AddrWidth-1:0];
+      end
+      FIELD_SRC_PORT: begin
+        sel.src_port_lo = lo[PortWidth-1:0];
+        sel.src_port_hi = hi[PortWidth-1:0];
+      end
+      default: begin
+        sel.dst_port_lo = lo[PortWidth-1:0];
+        sel.dst_port_hi = hi[PortWidth-1:0];
+      end
+    endcase
+  endfunction
+
   task automatic random_selector(output selector_t sel);
     wide_t lo;
     wide_t hi;
     sel = base_selector();
-    random_range(AddrWidth, lo, hi);
-    sel.src_lo = lo[AddrWidth-1:0];
-    sel.src_hi = hi[AddrWidth-1:0];
-    random_range(AddrWidth, lo, hi);
-    sel.dst_lo = lo[AddrWidth-1:0];
-    sel.dst_hi = hi[AddrWidth-1:0];
-    random_range(PortWidth, lo, hi);
-    sel.src_port_lo = lo[PortWidth-1:0];
-    sel.src_port_hi = hi[PortWidth-1:0];
-    random_range(PortWidth, lo, hi);
-    sel.dst_port_lo = lo[PortWidth-1:0];
-    sel.dst_port_hi = hi[PortWidth-1:0];
+    for (int field = 0; field < NumFields; field++) begin
+      random_range(field_width(field_e'(field)), lo, hi);
+      set_range(sel, field_e'(field), lo, hi);
+    end
   endtask
 
   function automatic selector_t single_selector();
     selector_t sel;
-    sel             = base_selector();
-    sel.src_lo      = AddrWidth'($urandom());
-    sel.src_hi      = sel.src_lo;
-    sel.dst_lo      = AddrWidth'($urandom());
-    sel.dst_hi      = sel.dst_lo;
-    sel.src_port_lo = PortWidth'($urandom());
-    sel.src_port_hi = sel.src_port_lo;
-    sel.dst_port_lo = PortWidth'($urandom());
-    sel.dst_port_hi = sel.dst_port_lo;
+    wide_t     value;
+    sel = base_selector();
+    for (int field = 0; field < NumFields; field++) begin
+      value = $urandom();
+      set_range(sel, field_e'(field), value, value);
+    end
     return sel;
   endfunction
 
@@ -375,17 +410,20 @@ module tb_r2p;
     end
   endtask
 
-  task automatic test_port_full();
-    selector_t   sel;
-    entry_list_t got;
-    begin_test("r2p_port_full");
-    sel             = single_selector();
-    sel.src_port_lo = '0;
-    sel.src_port_hi = '1;
-    sel.dst_port_lo = '0;
-    sel.dst_port_hi = '1;
+  // two fields over their whole range and two single values give one entry
+  task automatic expand_full_ranges(field_e first, field_e second, output entry_list_t got);
+    selector_t sel;
+    sel = single_selector();
+    set_range(sel, first, '0, '1);
+    set_range(sel, second, '0, '1);
     expect_model_size(sel, 1);
     expand(sel, 100, got);
+  endtask
+
+  task automatic test_port_full();
+    entry_list_t got;
+    begin_test("r2p_port_full");
+    expand_full_ranges(FIELD_SRC_PORT, FIELD_DST_PORT, got);
     if (got.size() == 1 && (got[0].lens.src_port_len != 0 || got[0].lens.dst_port_len != 0)) begin
       error("full port range is not a zero-length prefix");
     end
@@ -396,14 +434,12 @@ module tb_r2p;
     selector_t   sel;
     entry_list_t got;
     begin_test("r2p_port_1_65534");
-    sel             = single_selector();
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd65534;
+    sel = single_selector();
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd65534);
     expect_model_size(sel, 30);
     expand(sel, 100, got);
-    sel             = single_selector();
-    sel.src_port_lo = 16'd1;
-    sel.src_port_hi = 16'd65534;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC_PORT, 16'd1, 16'd65534);
     expand(sel, 60, got);
     end_test();
   endtask
@@ -412,11 +448,9 @@ module tb_r2p;
     selector_t   sel;
     entry_list_t got;
     begin_test("r2p_single_ports");
-    sel             = single_selector();
-    sel.src_port_lo = '0;
-    sel.src_port_hi = '0;
-    sel.dst_port_lo = '1;
-    sel.dst_port_hi = '1;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC_PORT, '0, '0);
+    set_range(sel, FIELD_DST_PORT, '1, '1);
     expect_model_size(sel, 1);
     expand(sel, 100, got);
     for (int unsigned round = 0; round < 8; round++) begin
@@ -431,29 +465,20 @@ module tb_r2p;
     begin_test("r2p_addr_62");
     worst_latency = 0;
     sel           = single_selector();
-    sel.src_lo    = AddrWidth'(1);
-    sel.src_hi    = '1 - AddrWidth'(1);
+    set_range(sel, FIELD_SRC, AddrWidth'(1), '1 - AddrWidth'(1));
     expect_model_size(sel, 2 * AddrWidth - 2);
     expand(sel, 100, got);
-    sel        = single_selector();
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = '1 - AddrWidth'(1);
+    sel = single_selector();
+    set_range(sel, FIELD_DST, AddrWidth'(1), '1 - AddrWidth'(1));
     expand(sel, 40, got);
     $display("  count %0d cycles after start, bound %0d", worst_latency, CountLatencyBound);
     end_test();
   endtask
 
   task automatic test_addr_full();
-    selector_t   sel;
     entry_list_t got;
     begin_test("r2p_addr_full");
-    sel        = single_selector();
-    sel.src_lo = '0;
-    sel.src_hi = '1;
-    sel.dst_lo = '0;
-    sel.dst_hi = '1;
-    expect_model_size(sel, 1);
-    expand(sel, 100, got);
+    expand_full_ranges(FIELD_SRC, FIELD_DST, got);
     if (got.size() == 1 && (got[0].lens.src_len != 0 || got[0].key.src_addr != 0)) begin
       error("full address range is not 0.0.0.0/0");
     end
@@ -466,34 +491,26 @@ module tb_r2p;
     selector_t   sel;
     entry_list_t got;
     begin_test("r2p_cross_limit");
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = AddrWidth'(510);
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = AddrWidth'(510);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(510));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(510));
     expect_model_size(sel, 256);
     expand(sel, 100, got);
     expand(sel, 30, got);
 
     // 43 x 6 = 258: [1, 2^31 + 0xffe] has 31 + 12 prefixes, [1, 2^5] has 5 + 1
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = AddrWidth'(33'h0_8000_0ffe);
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = AddrWidth'(32);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(33'h0_8000_0ffe));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(32));
     expect_model_size(sel, 258);
     expand(sel, 100, got);
 
     // the largest product of all
-    sel             = single_selector();
-    sel.src_lo      = AddrWidth'(1);
-    sel.src_hi      = '1 - AddrWidth'(1);
-    sel.dst_lo      = AddrWidth'(1);
-    sel.dst_hi      = '1 - AddrWidth'(1);
-    sel.src_port_lo = 16'd1;
-    sel.src_port_hi = 16'd65534;
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd65534;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), '1 - AddrWidth'(1));
+    set_range(sel, FIELD_DST, AddrWidth'(1), '1 - AddrWidth'(1));
+    set_range(sel, FIELD_SRC_PORT, 16'd1, 16'd65534);
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd65534);
     expand(sel, 100, got);
     end_test();
   endtask
@@ -545,11 +562,9 @@ module tb_r2p;
     entry_list_t     got;
     longint unsigned start_cycle;
     begin_test("r2p_reset");
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = AddrWidth'(510);
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = AddrWidth'(510);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(510));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(510));
 
     for (int unsigned wait_cycles = 3; wait_cycles <= 60; wait_cycles += 57) begin
       @(negedge clk);
@@ -585,27 +600,20 @@ module tb_r2p;
     selector_t   sel;
     entry_list_t got;
     begin_test("r2p_odometer");
-    sel             = single_selector();
-    sel.src_lo      = AddrWidth'(1);
-    sel.src_hi      = AddrWidth'(6);
-    sel.dst_lo      = AddrWidth'(1);
-    sel.dst_hi      = AddrWidth'(6);
-    sel.src_port_lo = 16'd1;
-    sel.src_port_hi = 16'd6;
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd6;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(6));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(6));
+    set_range(sel, FIELD_SRC_PORT, 16'd1, 16'd6);
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd6);
     expect_model_size(sel, 256);
     expand(sel, 100, got);
     expand(sel, 45, got);
 
     // 2 x 3 x 43 = 258 over three fields
-    sel             = single_selector();
-    sel.src_lo      = AddrWidth'(1);
-    sel.src_hi      = AddrWidth'(2);
-    sel.dst_lo      = AddrWidth'(1);
-    sel.dst_hi      = AddrWidth'(33'h0_8000_0ffe);
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd4;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(2));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(33'h0_8000_0ffe));
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd4);
     expect_model_size(sel, 258);
     expand(sel, 100, got);
     end_test();
@@ -618,36 +626,29 @@ module tb_r2p;
     entry_list_t got;
     begin_test("r2p_v6_worst");
 
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = '1 - AddrWidth'(1);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), '1 - AddrWidth'(1));
     expect_model_size(sel, 254);
     expand(sel, 100, got);
     expand(sel, 35, got);
 
     // against the 30 prefixes of 1-65534, and against itself
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd65534;
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd65534);
     expect_model_size(sel, 254 * 30);
     expand(sel, 100, got);
-    sel             = single_selector();
-    sel.dst_lo      = AddrWidth'(1);
-    sel.dst_hi      = '1 - AddrWidth'(1);
-    sel.src_port_lo = 16'd1;
-    sel.src_port_hi = 16'd65534;
+    sel = single_selector();
+    set_range(sel, FIELD_DST, AddrWidth'(1), '1 - AddrWidth'(1));
+    set_range(sel, FIELD_SRC_PORT, 16'd1, 16'd65534);
     expect_model_size(sel, 254 * 30);
     expand(sel, 100, got);
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = '1 - AddrWidth'(1);
+    set_range(sel, FIELD_SRC, AddrWidth'(1), '1 - AddrWidth'(1));
     expect_model_size(sel, 254 * 254 * 30);
     expand(sel, 100, got);
 
     // 128 x 2 is accepted, 129 x 2 refused
-    sel             = single_selector();
-    sel.src_lo      = AddrWidth'(1);
-    sel.src_hi      = (AddrWidth'(1) << 65) - AddrWidth'(2);
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd2;
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), (AddrWidth'(1) << 65) - AddrWidth'(2));
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd2);
     expect_model_size(sel, 256);
     expand(sel, 100, got);
     expand(sel, 50, got);
@@ -656,11 +657,9 @@ module tb_r2p;
     expand(sel, 100, got);
 
     // the same with the wide field inside and the pair outside
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = AddrWidth'(2);
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = (AddrWidth'(1) << 65) - AddrWidth'(2);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(2));
+    set_range(sel, FIELD_DST, AddrWidth'(1), (AddrWidth'(1) << 65) - AddrWidth'(2));
     expect_model_size(sel, 256);
     expand(sel, 100, got);
     sel.dst_hi = (AddrWidth'(3) << 64) - AddrWidth'(2);
@@ -672,8 +671,7 @@ module tb_r2p;
     sel.src_lo = AddrWidth'(32'h0000_0001) << (AddrWidth - 32);
     sel.src_hi = (AddrWidth'(32'hffff_fffe) << (AddrWidth - 32))
                | ((AddrWidth'(1) << (AddrWidth - 32)) - AddrWidth'(1));
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = '1 - AddrWidth'(1);
+    set_range(sel, FIELD_DST, AddrWidth'(1), '1 - AddrWidth'(1));
     expect_model_size(sel, 62 * 254);
     expand(sel, 100, got);
     sel.dst_lo = sel.dst_hi;
@@ -698,23 +696,18 @@ module tb_r2p;
     int unsigned     refused;
 
     begin_test("r2p_back_to_back");
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = '1 - AddrWidth'(1);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), '1 - AddrWidth'(1));
     list.push_back(sel);
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd65534;
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd65534);
     list.push_back(sel);
-    sel        = single_selector();
-    sel.src_lo = AddrWidth'(1);
-    sel.src_hi = AddrWidth'(510);
-    sel.dst_lo = AddrWidth'(1);
-    sel.dst_hi = AddrWidth'(510);
+    sel = single_selector();
+    set_range(sel, FIELD_SRC, AddrWidth'(1), AddrWidth'(510));
+    set_range(sel, FIELD_DST, AddrWidth'(1), AddrWidth'(510));
     list.push_back(sel);
     list.push_back(single_selector());
     list.push_back(single_selector());
-    sel.dst_port_lo = 16'd1;
-    sel.dst_port_hi = 16'd2;
+    set_range(sel, FIELD_DST_PORT, 16'd1, 16'd2);
     list.push_back(sel);
     list.push_back(single_selector());
     for (int unsigned round = 0; round < 40; round++) begin
