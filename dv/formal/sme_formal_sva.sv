@@ -193,6 +193,12 @@ module sme_formal_seq_sva
   logic        renewal;
   longint unsigned key;
 
+  // Array reads go through scalars, because a simulator samples every array that a
+  // concurrent property names, whole, at every time step.
+  logic [63:0] previous_alloc;
+  logic        was_allocated;
+  logic        commit_again_q;
+
   always_comb begin
     expected     = shadow_row[compute_q.index];
     expected_bad = shadow_bad[compute_q.index];
@@ -208,6 +214,9 @@ module sme_formal_seq_sva
                      command_q.op inside {SA_OP_ADD, SA_OP_DELETE};
   assign key       = {32'(compute_q.index), lifetime[compute_q.index]};
 
+  assign previous_alloc = last_alloc[compute_q.index];
+  assign was_allocated  = allocated[compute_q.index];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       foreach (shadow_bad[row]) begin
@@ -216,6 +225,7 @@ module sme_formal_seq_sva
         lifetime[row]   <= 0;
       end
       committed.delete();
+      commit_again_q <= 1'b0;
     end else begin
       if (init_write_i) begin
         shadow_row[init_row_i] <= '0;
@@ -228,6 +238,7 @@ module sme_formal_seq_sva
         last_alloc[compute_q.index] <= alloc_seq;
         allocated[compute_q.index]  <= 1'b1;
       end
+      commit_again_q <= commit_ok && committed.exists(key) && committed[key].exists(compute_q.seq);
       if (commit_ok) committed[key][compute_q.seq] = 1'b1;
       if (renewal) begin
         allocated[compute_q.index] <= 1'b0;
@@ -247,10 +258,10 @@ module sme_formal_seq_sva
       alloc_ok && !operand.state.esn |-> alloc_seq <= 64'h0000_0000_ffff_ffff)
     else $error("assertion AllocNoWrap32 failed");
   AllocIncreases : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_ok && allocated[compute_q.index] |-> alloc_seq > last_alloc[compute_q.index])
+      alloc_ok && was_allocated |-> alloc_seq > previous_alloc)
     else $error("assertion AllocIncreases failed");
-  CommitOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_ok |-> !committed.exists(key) || !committed[key].exists(compute_q.seq))
+  // A repeated commit shows one cycle after the compute stage that made it
+  CommitOnce : assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_again_q)
     else $error("assertion CommitOnce failed");
 
 endmodule
