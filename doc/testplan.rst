@@ -1612,7 +1612,9 @@ Named cases
        without policy commands. A single error in a quiet row is written back, a second
        one is put there at once, and the time until that is written back is one pass. It
        prints ``FIGURE scrub_pass_cycles`` and ``scrub_pass_ms`` for the slowest table and
-       fails above 400,000 cycles (1 ms). ``make test-scrub-measure`` runs it.
+       fails above 400,000 cycles (1 ms). Every write-back it sees and its progress every
+       50,000 cycles are printed and flushed at once, so that a run stopped by the
+       wall-clock limit still leaves its log. ``make test-scrub-measure`` runs it.
 
 Repairs and the event paths
 ---------------------------
@@ -1620,9 +1622,11 @@ Repairs and the event paths
 These tests cover the repair of uncorrectable action and counter rows by command, the
 report queues of sme_act, sme_seq and sme_sad, the event merge and the uncorrectable
 queue entries. The repair tests keep the model informed and run random lookups on both
-channels at 60 % while they work. ``err_repair_codes`` was written for the build without
-the whole-row writes and still checks the answers of that build, so it is a known failure.
-The model predicts the finished repair unless ``ref_repair_built`` is cleared.
+channels at 60 % while they work, and pause them where a test reads counters that must
+be exact. ``err_repair_codes`` holds the completion code of every repair command and of
+every command that stays refused on a poisoned row. The other repair tests follow one
+repair each through more traffic. The model predicts the finished repair unless
+``ref_repair_built`` is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -1630,13 +1634,31 @@ The model predicts the finished repair unless ``ref_repair_built`` is cleared.
    * - Test
      - What it checks
    * - ``err_repair_codes``
-     - Policy 20's action row turns uncorrectable under lookups. Its lookups answer
-       ``ECC`` and the log holds table 2, address 20, with one event. POLICY_MODIFY with
-       bits 28 and 29 and POLICY_DELETE with the generation in ARG2 answer ``ECC_ERROR``
-       (not built). SLOT_CLEAR with table 3 is ``BAD_FIELD``, of a good action or counter
-       row ``NOT_POISONED``, of the poisoned action row and of a poisoned counter row
-       ``NOT_BUILT``. In the quarter-size builds an id beyond the policies is
-       ``BAD_FIELD`` (in gw4 and gw46 the 12-bit field holds no such id).
+     - Policies 20, 22 and 23 are added a second time, so their generation is not 0, and
+       then their action rows turn uncorrectable. Their lookups answer ``ECC``, those of 20
+       add nothing to its counters, and the log holds table 2 with each id, one event each.
+       While the row is poisoned, POLICY_READ and POLICY_ADD of 20 answer ``ECC_ERROR``.
+       POLICY_MODIFY answers ``ECC_ERROR`` without both bits 28 and 29 (four cases),
+       ``BAD_FIELD`` with action 3 or no change bit, and ``STALE_HANDLE`` or
+       ``WRONG_DIRECTION`` for protect with a stale or an inbound SA. COMMIT then answers
+       ``BATCH_FAILED`` and the row still reports.
+       POLICY_MODIFY of 20 with bits 28 and 29, POLICY_DELETE of 22 and SLOT_CLEAR of 23
+       each answer ``OK``. POLICY_READ then shows the committed copy absent and the
+       staging copy as the command gave it, both with the generation of ARG2, and the
+       lookups answer ``ECC`` without raising the repeat count. After the COMMIT, 20
+       matches with protect and its SA, its counters hold exactly those matches, and both
+       copies read the same. 22 finds no match, a second POLICY_DELETE answers
+       ``NO_POLICY``, and POLICY_ADD over its poisoned counter row answers ``OK`` with
+       generation ARG2 + 1 and counts from 0. A second SLOT_CLEAR of 23 answers
+       ``NOT_POISONED`` and POLICY_MODIFY ``NO_POLICY``.
+       Policy 21's counter row turns uncorrectable: lookups still match, COUNTER_READ
+       answers ``ECC_ERROR`` before and after more increments, SLOT_CLEAR answers ``OK``,
+       the counters then hold exactly the later matches, the row stops reporting, and a
+       second SLOT_CLEAR answers ``NOT_POISONED``. SLOT_CLEAR with table 3 is
+       ``BAD_FIELD`` and of good rows ``NOT_POISONED``. In the quarter-size builds an id
+       beyond the policies is ``BAD_FIELD`` for SLOT_CLEAR and ``BAD_ID`` for
+       POLICY_MODIFY and POLICY_DELETE (in gw4 and gw46 the 12-bit field holds no such
+       id).
    * - ``err_repair_counter``
      - A poisoned counter row under lookups: COUNTER_READ answers ``ECC_ERROR``, the
        clearing COUNTER_READ writes the row whole (either code is taken for that read),
@@ -1690,10 +1712,10 @@ Status
 
 ``err_repair_modify``, ``err_repair_delete`` and ``err_repair_clear`` pass on gw4 and gw46
 in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1``, seed 1).
-``err_repair_codes`` fails on both, as listed in ``dv/known_failures.txt``, because it
-expects ``ECC_ERROR`` and ``NOT_BUILT`` where the repairs now answer ``OK``. The whole of
-``make test-err-sim`` and the Verilator runs have not been repeated since the repair was
-built.
+``err_repair_codes`` passes on gw4 and gw46 in Verilator, seed 1
+(``make test-top-vl-err_repair_codes.1``, ``make test-top46-vl-err_repair_codes.1``), in
+about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
+and the Verilator runs have not been repeated since the repair was built.
 
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
