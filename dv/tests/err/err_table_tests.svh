@@ -509,6 +509,9 @@ static task automatic scrub_revolution(input table_e table_id, input int unsigne
         return;
       end
     end
+    $display("cycle %0d: table %0d row %0d written back %0d cycles after flip %0d", cycle, table_id,
+             row, cycle - start, lap);
+    $fflush();
   end
   cycles = cycle - start;
 endtask
@@ -549,7 +552,14 @@ static task automatic test_scrub_measure();
       end
     join_none
   end
-  wait (measured == 7);
+  // Progress goes out flushed, so that a run stopped from outside still shows how far it got.
+  while (measured != 7) begin
+    repeat (1000) @(posedge clk);
+    if (cycle % 50000 < 1000) begin
+      $display("cycle %0d: %0d of 7 tables measured", cycle, measured);
+      $fflush();
+    end
+  end
   table_traffic_stop();
   for (int unsigned k = 0; k < 7; k++) begin
     $display("table %0d: scrub pass %0d cycles", tables[k], passes[k]);
