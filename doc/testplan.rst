@@ -1726,6 +1726,17 @@ against the limit of 400,000 cycles (``make test-scrub-measure``). The SA check 
 the SA limits take the same time, the SA hash 131,071 cycles and the action, counter and
 descriptor tables 32,771 cycles each.
 
+In Verilator ``err_scrub_measure`` does not finish within the one-hour limit of a run, on
+gw4 or gw46. The cause is in the testbench, not in the test or the RTL. The property
+``CommitOnce`` of ``sme_formal_seq_sva`` keeps every number committed with ``OK`` in an
+associative array, and Verilator copies the whole array into the property's sampled value
+on every time step. Under this load about one commit a cycle is added, so each cycle
+costs more than the last. On gw4 the first 63,000 cycles, setup included, took about 75
+seconds, and the next 20,000 had not passed after another 160 seconds, with over 90 % of
+the time spent copying and freeing the array. The short error
+and SA tests finish because they make far fewer commits. Checking the property as an
+immediate assertion where the array is filled would avoid the copy.
+
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
 * SA_ADD of a key whose buckets hold an uncorrectable slot must be refused, with any code.
