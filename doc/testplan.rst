@@ -1733,9 +1733,9 @@ associative array, and Verilator copies the whole array into the property's samp
 on every time step. Under this load about one commit a cycle is added, so each cycle
 costs more than the last. On gw4 the first 63,000 cycles, setup included, took about 75
 seconds, and the next 20,000 had not passed after another 160 seconds, with over 90 % of
-the time spent copying and freeing the array. The short error
-and SA tests finish because they make far fewer commits. Checking the property as an
-immediate assertion where the array is filled would avoid the copy.
+the time spent copying and freeing the array. A test with few commits hardly feels it
+(``err_repair_codes`` makes none and ran at about 2,000 cycles a second). Checking the
+property as an immediate assertion where the array is filled would avoid the copy.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
