@@ -1373,6 +1373,20 @@ package sme_ref_pkg;
       return engine_synced;
     endfunction
 
+    // The last number issued by an outbound SA, set where a test has put it into the block
+    // by backdoor. We refuse while an SA command is open, because a journal kept from before
+    // the change could replay steps over the old number.
+    static function automatic bit ref_sa_set_last_number(input sa_handle_t handle,
+                                                         input logic [63:0] number);
+      if (sa_pending.size() != 0 || !ref_sa_live(handle) || sa_table[handle.index].inbound) begin
+        return 1'b0;
+      end
+      sa_table[handle.index].top = number;
+      previous_open = 1'b0;
+      journal_reset();
+      return 1'b1;
+    endfunction
+
     // ---------------------------------------------------------------------------
     // Limit events
     // ---------------------------------------------------------------------------
