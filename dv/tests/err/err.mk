@@ -30,10 +30,13 @@ ERR_TESTS := \
   err_repair_clear \
   err_event_merge \
   err_report_burst \
-  err_queue_ecc
+  err_queue_ecc \
+  err_seq_end
 
 # test.seed
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
+
+TOP_ARGS_err_seq_end := +max_cycles=100000
 
 TOP_RUNS += $(ERR_RUNS)
 TOP46_RUNS += $(ERR_RUNS)

@@ -3,6 +3,7 @@
 if (1) begin : err_area
   `include "err/err_state.svh"
   `include "err/err_queue_state.svh"
+  `include "err/err_seq_state.svh"
 
   class err_tests;
     `include "err/err_lib.svh"
@@ -15,6 +16,7 @@ if (1) begin : err_area
     `include "err/err_repair_tests.svh"
     `include "err/err_report_tests.svh"
     `include "err/err_queue_tests.svh"
+    `include "err/err_seq_tests.svh"
 
     // The model scoreboard follows every error test from time 0.
     static function automatic void start_error_test();
@@ -56,6 +58,7 @@ if (1) begin : err_area
   `TB_TOP_TEST("err_event_merge", err_tests::test_event_merge())
   `TB_TOP_TEST("err_report_burst", err_tests::test_report_burst())
   `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
+  `ERR_TEST("err_seq_end", err_tests::test_seq_end())
 
 `undef ERR_TEST
 end
