@@ -1226,12 +1226,12 @@ Limits
 * ``TABLE_FULL`` of SA_ADD is not reached, and the model refuses it unless a test allows
   it. ``BAD_ID`` cannot be reached in gw4, whose 14-bit index field holds 16,384 SAs.
 * The last number (2^32-1, or 2^64-1 with extended sequence numbers) needs 2^32 allocations
-  and is not reached, so ``SA_SEQ_EXHAUSTED`` is not raised at the top level. The hard
-  number limit stands in for the stop before the wrap. The self-test covers exhaustion.
-  For the same reason no top-level run hits the bins ``sa_seq_exhausted`` of
-  ``cover_completion_cg.event_type`` and ``high`` of ``cover_ob_result_cg.esn``. No command
-  or register sets the last number issued, and 2^32 allocations at the measured 0.7448 a
-  cycle would take about 5.8 billion cycles.
+  and is not reached by the SA tests. No command or register sets the last number issued,
+  and 2^32 allocations at the measured 0.7448 a cycle would take about 5.8 billion cycles.
+  The hard number limit stands in for the stop before the wrap there, and the model's
+  self-test covers exhaustion in the model. The error test
+  ``err_seq_end`` reaches the end of both number spaces by writing the last number into
+  the SA's rows from the testbench (see Table errors).
 * SA_READ is checked exactly, and only on SAs without traffic.
 * Events are checked for exactly one entry per crossed limit, not for their place among
   completions.
@@ -1768,6 +1768,33 @@ Named cases
        one is put there at once, and the time until that is written back is one pass. It
        prints ``FIGURE scrub_pass_cycles`` and ``scrub_pass_ms`` for the slowest table and
        fails above 400,000 cycles (1 ms). ``make test-scrub-measure`` runs it.
+   * - ``err_seq_end``
+     - Outbound numbers at the end of their space, with the model on. Three outbound SAs,
+       each with a protect policy of its own VRF, issue number 1 first. The testbench then
+       writes the SA's last issued number (below). Without extended sequence numbers, from
+       2^32-4 the next lookups carry 2^32-3, 2^32-2 and 2^32-1, the one after that answers
+       ``SA_STOPPED`` with number 0 and posts exactly one ``SA_SEQ_EXHAUSTED`` with the SA's
+       handle, and three more answer ``SA_STOPPED`` and post nothing. With extended sequence
+       numbers, from 2^32-3 the lookups carry 2^32-2 to 2^32+1 and post nothing, and from
+       2^64-3 they carry 2^64-2 and 2^64-1, then stop with one event as above. SA_READ shows
+       each SA's last number after the write and at the end, with the stopped bit.
+       ``EVENT_DROPS`` reads 0. Watchdog 100,000 cycles.
+
+Last issued number
+------------------
+
+No port sets an outbound SA's last issued number, so ``err_seq_end`` writes it from the
+testbench. The number is held in the SA state row (field ``seq`` of ``sa_state_t`` in
+``sme_seq_pkg``, in the row's first code word of 230 data bits), and a copy sits in the
+check replica row (field ``top`` of the replica head, 95 data bits), which the scrubber and
+the SA commands write from the state row and which checks of an outbound SA never use. The
+update pipeline forwards rows between its own ops only, and the limits table holds no
+number. We write both rows with fresh check bits, and the testbench encoder must first
+reproduce the check bits of the rows as the block wrote them. The write is made by an area
+process at a falling edge at which no stage of the update pipeline holds the row and no
+command or event op waits, after every lookup has been answered. The bound checker of the
+update pipeline, the model (``ref_sa_set_last_number``) and the crypto engine model are
+given the same number.
 
 Repairs and the event paths
 ---------------------------
@@ -1968,6 +1995,10 @@ cover point.
      - An entry walk of the inserter ends on an uncorrectable word.
    * - ``CoverCommitStoppedInFlight``
      - A commit answered ``STOPPED`` with more commits in flight behind it.
+
+The bins ``sa_seq_exhausted`` of ``cover_completion_cg.event_type`` and ``high`` of
+``cover_ob_result_cg.esn`` are reached only by ``err_seq_end``, through its write of the
+last issued number from the testbench.
 
 Status
 ------
