@@ -1881,6 +1881,16 @@ In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the o
 and the first report of a word gave its log entry a repeat count of 0. The clearing
 COUNTER_READ of an uncorrectable counter row answered ``ECC_ERROR`` and repaired the row.
 
+``err_seq_end`` passes on gw4 and gw46, seed 1, in Verilator (``make test-top-vl-err_seq_end.1``,
+24,721 cycles, and ``make test-top46-vl-err_seq_end.1``, 21,665 cycles) and in the simulator
+(24,737 and 21,679 cycles). The model checked all 20 outbound results of each run. The
+report over those two Verilator runs alone counts ``sa_seq_exhausted`` of
+``cover_completion_cg.event_type`` 4 times and ``high`` of ``cover_ob_result_cg.esn`` 8
+times. The test failed, as it should, on four deliberate test bugs in a copy of
+``sme_seq_compute``, run in the simulator on gw4: stopping an SA without extended sequence
+numbers after 2^32-2, letting it issue 2^32, posting no ``SA_SEQ_EXHAUSTED``, and stopping
+an SA with extended sequence numbers after 2^64-2.
+
 The slowest scrub pass under full load is that of the SA state, 262,143 cycles (0.655 ms),
 against the limit of 400,000 cycles (``make test-scrub-measure``). The SA check replica and
 the SA limits take the same time, the SA hash 131,071 cycles and the action, counter and
