@@ -1918,19 +1918,14 @@ against the limit of 400,000 cycles (``make test-scrub-measure``). The SA check 
 the SA limits take the same time, the SA hash 131,071 cycles and the action, counter and
 descriptor tables 32,771 cycles each.
 
-In Verilator ``err_scrub_measure`` does not finish within the one-hour limit of a run, on
-gw4 or gw46, and in the simulator ``make test-scrub-measure`` had reached 150,000 of its
-541,000 cycles after 21 minutes when it was stopped. The cause is in the testbench, not in
-the test or the RTL. The property ``CommitOnce`` of ``sme_formal_seq_sva`` keeps every
-number committed with ``OK`` in an associative array, and Verilator copies the whole array
-into the property's sampled value on every time step. Under this load about one commit a
-cycle is added, so each cycle costs more than the last. On gw4 the first 63,000 cycles,
-setup included, took about 75 seconds, and the next 20,000 had not passed after another
-160 seconds, with over 90 % of the time spent copying and freeing the array. A test with
-few commits hardly feels it (``err_repair_codes`` makes none and ran at about 2,000 cycles
-a second). Checking the property as an immediate assertion where the array is filled
-avoids the copy. The simulator is slowed by the same property, so the figures above can
-only be measured again once it has changed.
+The property ``CommitOnce`` of ``sme_formal_seq_sva`` once kept every number committed
+with ``OK`` in an associative array named in the property itself, and both simulators
+copied the whole array into the property's sampled value at every time step. Under the
+load of ``err_scrub_measure`` about one commit a cycle is added, so each cycle cost more
+than the last and the run did not finish within the one-hour limit. The property now
+reads a flag that the block filling the array registers, and ``AllocIncreases`` reads its
+two arrays through scalars for the same reason. ``err_scrub_measure`` then ran 541,221
+cycles in Verilator on gw4 in 142 seconds of CPU.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
