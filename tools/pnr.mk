@@ -45,3 +45,8 @@ GATE_SIM_RUN = $(SIM) $(SIM_FLAGS) -nospecify -f $(1) $(2) $(GATE_CELL_MODELS) -
 # that the cell report counts each of them
 PNR_UNIT_COUNT = SYNTH_KEEP='-in_place $(3)' \
   $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/sme_top.sdc,$(4))
+
+# PNR_PART_COUNT <top> <file list> <output folder> <parameters>: one unit under the layout
+# constraints with every submodule kept, so that the cell report counts each part
+PNR_PART_COUNT = SYNTH_KEEP='-in_place sme_*' SYNTH_PARAMETERS='$(4)' \
+  $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/pnr/constraint.sdc,$(3))
