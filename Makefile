@@ -106,6 +106,15 @@ synth-units-%:
 	$(call PNR_UNIT_COUNT,$(TOP),$(FILELIST_$*),$(PNR_UNITS),$(PNR_DIR)/units-$*)
 	@$(call SYNTH_CHECK,$(PNR_DIR)/units-$*/$(TOP))
 
+# synth-parts-BUILD-UNIT: one unit with its submodules kept whole, and the cells of each part
+synth-parts-%: SYNTH_THREADS = $(PNR_THREADS)
+synth-parts-%:
+	@mkdir -p $(PNR_DIR)/parts-$*
+	$(call PNR_PART_COUNT,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/parts-$*,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
+	@$(call SYNTH_CHECK,$(PNR_DIR)/parts-$*/$(call pnr_unit,$*))
+	syn/pnr/parts $(PNR_DIR)/parts-$*/$(call pnr_unit,$*).cells.rpt $(PNR_DIR)/parts-$*/$(call pnr_unit,$*).v \
+	  $(call pnr_unit,$*) | tee $(PNR_DIR)/parts-$*/parts.txt
+
 pnr-%: SYNTH_THREADS = $(PNR_THREADS)
 pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/flow
