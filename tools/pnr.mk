@@ -47,6 +47,8 @@ PNR_UNIT_COUNT = SYNTH_KEEP='-in_place $(3)' \
   $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/sme_top.sdc,$(4))
 
 # PNR_PART_COUNT <top> <file list> <output folder> <parameters>: one unit under the layout
-# constraints with every submodule kept, so that the cell report counts each part
-PNR_PART_COUNT = SYNTH_KEEP='-in_place sme_*' SYNTH_PARAMETERS='$(4)' \
+# constraints with its submodules kept, so that the cell report counts each part. Keeping the
+# 193 ECC codecs of sme_tss as well took over 20 minutes, so PNR_PART_KEEP can name fewer.
+PNR_PART_KEEP ?= sme_*
+PNR_PART_COUNT = SYNTH_KEEP='-in_place $(PNR_PART_KEEP)' SYNTH_PARAMETERS='$(4)' \
   $(call SYNTH_RUN,$(1),$(2),SME_ASAP7_MACROS,syn/pnr/constraint.sdc,$(3))
