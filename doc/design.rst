@@ -827,3 +827,86 @@ route log and the final cell report, prints the figures and fails when one is mi
 cannot be parsed. A layout passes when every net is routed, the router leaves no DRC violation
 and no slack is negative at either corner. Each routed netlist is then proved equal to its RTL,
 from a reset of two cycles, with the RAM tiles compared at their pins.
+
+Units over one layout
+---------------------
+
+Five units of gw4q and five of gw46q are over 40,000 cells when synthesized as their own top
+under the layout constraints. ``make synth-parts-BUILD-UNIT`` synthesizes one unit that way with
+every module below it kept whole and lists the cells and flops of each part, which shows where
+the cells go. The figures below are from that target on the RTL of this release.
+
+.. list-table:: Units over one layout
+   :header-rows: 1
+
+   * - Unit
+     - gw4q cells
+     - gw46q cells
+     - Largest parts (gw4q)
+   * - sme_tss
+     - 543,393
+     - not counted
+     - stash 114,384, maintenance 113,182 (71,037 of them in the write-back encoders), match
+       stage 58,303, hash 53,480, and each of the 16 banks about 11,500
+   * - sme_ins
+     - 117,722
+     - 119,235
+     - search tree 92,141 (82,643 at gw46q)
+   * - sme_sad
+     - 90,628
+     - 176,297
+     - maintenance 33,854, scrubber 28,537, lookup 18,315
+   * - sme_seq
+     - 84,433
+     - 84,433
+     - check pipeline 32,485 (its result queue 13,993), update pipeline 30,705, sme_life
+       10,250, commit queues 9,136
+   * - sme_act
+     - 48,710
+     - 57,770
+     - the two result queues, 14,526 and 14,420
+
+sme_r2p of gw46q is 15,988 cells since the field walkers replaced the prefix lists, so it is
+laid out whole again. sme_tss of gw46q was not counted by parts. Its bank slots and stash entries
+are 409 bits wide against 212 in gw4q, so it is larger still.
+
+Smaller tables would not bring any of these units under the limit. The sizes that a build
+configuration sets (``BankRows``, ``NumPolicies``, ``NumSas``, ``SadRows``) are the depths of
+tables that are RAM tiles already, so a smaller table removes tiles and shortens the read mux
+across their rows, and little else. What fills the units is sized by the constants of
+``sme_pkg`` and ``sme_ins_pkg`` and by the key width:
+
+* sme_tss decodes 128 words in every lookup, the 64 bank slots in the banks and the 64 stash
+  entries in the stash, and compares all 128 in the match stage. The stash holds its 64 entries
+  of 212 bits in flops with a decoded copy of each, and the write-back logic has 64 encoders.
+* The search tree of sme_ins keeps 384 nodes in flops and compares every node against the rows
+  of the current probe in every cycle. Only the row field of a node shrinks with ``BankRows``,
+  which is why the tree is 10% smaller at gw46q.
+* The maintenance engine, the scrubber and the lookup of sme_sad each hold and decode whole
+  buckets of both ways, five slots each, and gw46q doubles them with its 128-bit key.
+* The result queues of sme_act and sme_seq hold 32 results of 129 and 125 bits in flops.
+
+A build at smaller sizes would also turn a table of 4,096 bits or fewer into flops, which adds
+cells. We have therefore not added such a build. Each unit needs a split instead:
+
+* sme_act: the two result queues on their own, or their entries in a register file tile as in
+  ``sme_fifo_ram``. Either leaves about 19,800 cells.
+* sme_sad: the lookup, the maintenance engine and the scrubber each on their own. This needs no
+  change at gw4q. At gw46q the engine (64,544) and the scrubber (57,463) are still over, and would
+  have to be split by way.
+* sme_seq: the check pipeline, the update pipeline, and sme_life with the commit queues, each
+  with its own RAM tiles.
+* sme_ins: the tree in banks of at most about 96 nodes, each with its own compare, which is a
+  change to the RTL. The rest of the inserter is 25,581 cells.
+* sme_tss: the banks fit alone, but the stash, the match stage, the hash and the encoders are
+  each over the limit, and the match stage takes 128 words of 214 bits, far more ports than one
+  die can hold. The split that works is a slice per bank (the bank, its four decoders and its
+  four compares, giving four candidates), the stash in slices of eight entries with their
+  compares, and the hash per tuple. This is a change to the RTL of sme_tss.
+
+The parts that stand alone today are laid out as their own tops from the same config and
+constraints as the units (``PNR_PARTS`` in the Makefile): the bank of sme_tss, the maintenance
+and counter blocks of sme_act, the lookup, maintenance engine and scrubber of sme_sad, and the
+commit queues of sme_seq. A part's ports get the same budgets as a unit's. These layouts leave
+out the rest of their unit, such as the ping-pong RAM wrappers and the report merge of sme_sad
+(9,922 cells at gw4q).
