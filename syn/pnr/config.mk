@@ -30,6 +30,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired to 10 ps before routing, because routing took up to 2 ps of hold slack at BC
 # from sme_pri, which then missed by 1.5 ps.
 export HOLD_SLACK_MARGIN = 10
+# a second hold repair after CTS, with a higher buffer cap
+export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)hold.tcl)
 
 # sme_pri has 4,893 ports, which need a die of about 470 um around, so its cells fill only 15%
 # of the core. The same figure serves every unit.
