@@ -810,7 +810,11 @@ constraints. They count from a virtual copy of the clock that layout keeps align
 unit's own clock tree, because the neighbours' registers sit on the same tree in ``sme_top``.
 Counted from the ideal edge instead, every input of ``sme_seq_cmd`` missed hold by the tree's
 insertion delay, and hold repair ran out of buffers. Hold is repaired to a margin of 10 ps before
-routing, because routing took up to 2 ps of hold slack at BC. Inside ``sme_top`` a unit's reset
+routing, because routing took up to 2 ps of hold slack at BC. After the clock tree the hold
+repair runs a second time with a higher cap on its buffers (``syn/pnr/hold.tcl``). The stock
+repair stops once its buffers reach a fifth of the cells, which is too few for the banks of
+sme_tss. There the 50 ps of clock uncertainty puts nearly every output bit and every flop behind
+an enable mux under hold at BC, and the gw4q bank missed by 5 ps and the gw46q bank by 108 ps. Inside ``sme_top`` a unit's reset
 comes from the synchronizer's flop, so the layout times it as data, and recovery and removal
 are checked on it.
 
