@@ -913,4 +913,6 @@ constraints as the units (``PNR_PARTS`` in the Makefile): the bank of sme_tss, t
 and counter blocks of sme_act, the lookup, maintenance engine and scrubber of sme_sad, and the
 commit queues of sme_seq. A part's ports get the same budgets as a unit's. These layouts leave
 out the rest of their unit, such as the ping-pong RAM wrappers and the report merge of sme_sad
-(9,922 cells at gw4q).
+(9,922 cells at gw4q). In gw46q the maintenance engine and the scrubber of sme_sad stop at the
+cell count like the units above. The counter block of sme_act holds register file tiles and does
+not route beside their pins, as with sme_csr.
