@@ -849,7 +849,7 @@ the cells go. The figures below are from that target on the RTL of this release.
      - Largest parts (gw4q)
    * - sme_tss
      - 543,393
-     - not counted
+     - 1,098,820
      - stash 114,384, maintenance 113,182 (71,037 of them in the write-back encoders), match
        stage 58,303, hash 53,480, and each of the 16 banks about 11,500
    * - sme_ins
@@ -871,8 +871,8 @@ the cells go. The figures below are from that target on the RTL of this release.
      - the two result queues, 14,526 and 14,420
 
 sme_r2p of gw46q is 15,988 cells since the field walkers replaced the prefix lists, so it is
-laid out whole again. sme_tss of gw46q was not counted by parts. Its bank slots and stash entries
-are 409 bits wide against 212 in gw4q, so it is larger still.
+laid out whole again. In gw46q every part of sme_tss but the banks (21,980 each) is over 130,000
+cells, because its bank slots and stash entries are 409 bits wide against 212 in gw4q.
 
 Smaller tables would not bring any of these units under the limit. The sizes that a build
 configuration sets (``BankRows``, ``NumPolicies``, ``NumSas``, ``SadRows``) are the depths of
