@@ -871,8 +871,9 @@ the cells go. The figures below are from that target on the RTL of this release.
      - the two result queues, 14,526 and 14,420
 
 sme_r2p of gw46q is 15,988 cells since the field walkers replaced the prefix lists, so it is
-laid out whole again. In gw46q every part of sme_tss but the banks (21,980 each) is over 130,000
-cells, because its bank slots and stash entries are 409 bits wide against 212 in gw4q.
+laid out whole again. In gw46q the stash, the maintenance logic, the hash and the match stage of
+sme_tss are each over 130,000 cells and a bank is 21,980, because bank slots and stash entries
+are 409 bits wide against 212 in gw4q.
 
 Smaller tables would not bring any of these units under the limit. The sizes that a build
 configuration sets (``BankRows``, ``NumPolicies``, ``NumSas``, ``SadRows``) are the depths of
