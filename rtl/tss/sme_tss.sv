@@ -280,8 +280,9 @@ module sme_tss
   // ---------------------------------------------------------------------------
 
   // Stash writes land at the end of the match stage, so lookups see them two slots before they
-  // would see a bank write of the same operation. Maintenance operations never overlap, so a
-  // lookup that sees one operation's write still sees every earlier one.
+  // would see a bank write of the same operation. Operations enter in order and none enters in
+  // the slot after a write, so writes land in order, and a lookup that sees one operation's
+  // write still sees every earlier one.
   sme_tss_stash u_stash (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

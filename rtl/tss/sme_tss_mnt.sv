@@ -1,15 +1,19 @@
-// Maintenance port: one probe, read, write or retire at a time, in phase-3 slots
+// Maintenance port: probes, reads, writes and retires in phase-3 slots, several in flight
 //
-// An accepted operation waits for the next phase-3 slot and travels down the lookup pipeline in
-// it, so it reads the banks and the stash exactly as a lookup would. In the match stage we build
-// the response, and a write or retire computes its write-back, which the RAM takes in the next
-// phase-3 slot and the stash flops take at the end of the match stage.
+// An accepted operation waits in a request register for the next phase-3 slot and travels down
+// the lookup pipeline in it, so it reads the banks and the stash exactly as a lookup would. The
+// request register is free again once its operation enters, so operations can enter in
+// consecutive slots, up to two in the pipeline and one waiting, and their responses come back in
+// order, one per slot. In the match stage we build the response, and a write or retire computes
+// its write-back, which the RAM takes in the cycle that the next slot's operation would be
+// addressed in, and the stash flops at the end of the match stage. No operation enters in the
+// slot after a write or retire, so that slot is free for the write-back and every later
+// operation reads what the write left.
 //
 // Every operation has the same latency: the response is valid 8 cycles after the phase-3 cycle
-// in which the operation enters, which is 9 to 12 cycles after the accepting cycle. A bank write
-// reaches the RAM in the response cycle, and the next request is accepted in that cycle at the
-// earliest. A scrub operation gives no response and instead hands its uncorrectable words to
-// the scrubber in the match stage.
+// in which the operation enters, which is 9 to 12 cycles after the accepting cycle when the
+// request register was free and no write went just before. A scrub operation gives no response
+// and instead hands its uncorrectable words to the scrubber in the match stage.
 `include "sme_assert.svh"
 
 module sme_tss_mnt
@@ -54,11 +58,19 @@ module sme_tss_mnt
     output logic [BankEntries-1:0] scrub_find_o
 );
 
+  // waiting for a slot, in the address stages, from the address to the match stage
+  mnt_req_t                                    req_q;
+  logic                                        req_scrub_q;
+  logic                                        pending_q;
+  mnt_req_t                                    front_q;
+  logic                                        front_scrub_q;
   mnt_req_t                                    op_q;
   logic                                        scrub_q;
-  logic                                        busy_q;
-  logic                                        pending_q;
+  logic                                        block_q;
+  logic                                        scrub_flight_q;
+  logic     [           1:0]                   in_flight_q;
   logic                                        accept;
+  logic                                        writes;
 
   logic     [  NumBanks-1:0][BankRowWidth-1:0] probe_row_q;
 
@@ -69,38 +81,64 @@ module sme_tss_mnt
   mnt_rsp_t                                    rsp;
 
   // handshake and slot request
-  assign mnt_req_ready_o = init_done_i && !busy_q;
+  assign mnt_req_ready_o = init_done_i && !pending_q;
   assign accept          = mnt_req_valid_i && mnt_req_ready_o;
-  assign inject_o        = pending_q && phase_i == 2'd3;
-  assign op_o            = op_q;
-  assign scrub_o         = scrub_q;
+  assign inject_o        = pending_q && phase_i == 2'd3 && !block_q;
+  assign writes          = req_q.op inside {MNT_WRITE, MNT_RETIRE};
+  assign scrub_o         = req_scrub_q;
+
+  // The entering operation gives the key, and the address stages read the one that entered last.
+  // A write's bank write-back in its match stage still finds its row in front_q, because no
+  // operation enters in the slot after it.
+  assign op_o            = inject_o ? req_q : front_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q    <= 1'b0;
-      pending_q <= 1'b0;
-      scrub_q   <= 1'b0;
+      pending_q      <= 1'b0;
+      req_scrub_q    <= 1'b0;
+      front_scrub_q  <= 1'b0;
+      scrub_q        <= 1'b0;
+      block_q        <= 1'b0;
+      scrub_flight_q <= 1'b0;
+      in_flight_q    <= '0;
     end else begin
       if (accept) begin
-        busy_q    <= 1'b1;
-        pending_q <= 1'b1;
-        scrub_q   <= mnt_scrub_i;
-      end else begin
-        if (inject_o) begin
-          pending_q <= 1'b0;
-        end
-        if (match_stage_i) begin
-          busy_q <= 1'b0;
-        end
+        pending_q   <= 1'b1;
+        req_scrub_q <= mnt_scrub_i;
+      end else if (inject_o) begin
+        pending_q <= 1'b0;
       end
+
+      if (phase_i == 2'd3) begin
+        block_q <= inject_o && writes;
+      end
+
+      if (inject_o) begin
+        front_scrub_q <= req_scrub_q;
+      end
+      if (address_stage_i) begin
+        scrub_q <= front_scrub_q;
+      end
+
+      if (inject_o && req_scrub_q) begin
+        scrub_flight_q <= 1'b1;
+      end else if (match_stage_i && scrub_q) begin
+        scrub_flight_q <= 1'b0;
+      end
+
+      in_flight_q <= in_flight_q + 2'(accept) - 2'(match_stage_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      op_q <= mnt_req_i;
+      req_q <= mnt_req_i;
+    end
+    if (inject_o) begin
+      front_q <= req_q;
     end
     if (address_stage_i) begin
+      op_q        <= front_q;
       probe_row_q <= row_i;
     end
   end
@@ -218,8 +256,11 @@ module sme_tss_mnt
   `SME_ASSERT(ReqHeld, mnt_req_valid_i && !mnt_req_ready_o |=> mnt_req_valid_i && $stable(mnt_req_i
                                                                                              ))
   `SME_ASSERT(InjectInPhase3, inject_o |-> phase_i == 2'd3)
-  `SME_ASSERT(MatchWhileBusy, match_stage_i |-> busy_q && !pending_q)
-  `SME_ASSERT(AddressWhileBusy, address_stage_i |-> busy_q && !pending_q)
+  `SME_ASSERT(MatchInFlight, match_stage_i |-> in_flight_q != '0)
+  `SME_ASSERT(AddressInFlight, address_stage_i |-> in_flight_q != '0)
+  `SME_ASSERT(InFlightBound, accept |-> in_flight_q != 2'd3)
+  `SME_ASSERT(WriteBackSlotFree, bank_write_o |-> !address_stage_i)
+  `SME_ASSERT(ScrubOneInFlight, inject_o && req_scrub_q |-> !scrub_flight_q)
   `SME_ASSERT(RspOnePulse, mnt_rsp_valid_o |=> !mnt_rsp_valid_o)
   `SME_ASSERT(RspAfterMatch, mnt_rsp_valid_o |-> $past(match_stage_i))
   `SME_ASSERT(ScrubIsRowRead, accept && mnt_scrub_i |-> mnt_req_i.op == MNT_RETIRE)

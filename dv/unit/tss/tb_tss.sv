@@ -504,7 +504,7 @@ module tb_tss;
 
   // a scrub operation between its read and its write-back
   function automatic logic scrub_window();
-    return (u_dut.u_mnt.busy_q && u_dut.u_mnt.scrub_q && !u_dut.u_mnt.pending_q) || scrub_apply;
+    return u_dut.u_mnt.scrub_flight_q || scrub_apply;
   endfunction
 
   always @(posedge clk) begin
@@ -1035,10 +1035,21 @@ module tb_tss;
   logic        mnt_aborted;
 
   // the first phase-3 cycle after acceptance, then the eight stages
-  function automatic int unsigned mnt_latency(int unsigned phase);
+  // An operation enters in the first phase-3 slot after its acceptance, unless a write or
+  // retire entered in the slot before that one, which keeps the slot for its write-back.
+  longint unsigned write_entry_cycle;
+
+  always @(posedge clk) begin
+    if (u_dut.inject && u_dut.op.op inside {MNT_WRITE, MNT_RETIRE}) begin
+      write_entry_cycle = cycle;
+    end
+  end
+
+  function automatic int unsigned mnt_latency(int unsigned phase, longint unsigned start);
     int unsigned wait_cycles;
     wait_cycles = (3 + 4 - phase) % 4;
     if (wait_cycles == 0) wait_cycles = 4;
+    if (write_entry_cycle + 4 == start + wait_cycles) wait_cycles += 4;
     return wait_cycles + TssLatency;
   endfunction
 
@@ -1063,6 +1074,7 @@ module tb_tss;
   initial begin : mnt_server
     longint unsigned start;
     int unsigned     phase;
+    int unsigned     latency;
     mnt_req_t        req;
     mnt_rsp_t        rsp;
     mnt_rsp_t        expected;
@@ -1086,6 +1098,7 @@ module tb_tss;
       end else begin
         start = cycle;
         phase = tb_phase;
+        latency = mnt_latency(phase, start);
         @(negedge clk);
         mnt_valid = 1'b0;
         mnt_req = mnt_req_t'({
@@ -1104,13 +1117,11 @@ module tb_tss;
         if (!rst_n) begin
           mnt_aborted = 1'b1;
         end else begin
-          if (cycle - start != mnt_latency(phase)) begin
+          if (cycle - start != latency) begin
             fail($sformatf(
                  "maintenance response after %0d cycles, expected %0d",
                  cycle - start,
-                 mnt_latency(
-                     phase
-                 )
+                 latency
                  ));
           end
           rsp = mnt_rsp;
@@ -2151,6 +2162,12 @@ module tb_tss;
   end
 
   task automatic flood(logic on);
+    // a held request may only be dropped once it is taken
+    if (!on && mnt_valid) begin
+      do begin
+        @(posedge clk);
+      end while (!mnt_ready);
+    end
     @(negedge clk);
     flood_on  = on;
     flood_ops = 0;
