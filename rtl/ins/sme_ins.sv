@@ -314,7 +314,7 @@ module sme_ins
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic                           mnt_outstanding_q;
+  logic [      InFlightWidth-1:0] mnt_outstanding_q;
   logic                           act_outstanding_q;
   logic                           entries_open_q;
   logic [ExpansionCountWidth-1:0] entries_expected_q;
@@ -325,17 +325,14 @@ module sme_ins
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mnt_outstanding_q  <= 1'b0;
+      mnt_outstanding_q  <= '0;
       act_outstanding_q  <= 1'b0;
       entries_open_q     <= 1'b0;
       entries_expected_q <= '0;
       entries_seen_q     <= '0;
     end else begin
-      if (mnt_req_valid_o && mnt_req_ready_i) begin
-        mnt_outstanding_q <= 1'b1;
-      end else if (mnt_rsp_valid_i) begin
-        mnt_outstanding_q <= 1'b0;
-      end
+      mnt_outstanding_q <= mnt_outstanding_q + InFlightWidth'(mnt_req_valid_o && mnt_req_ready_i) -
+                           InFlightWidth'(mnt_rsp_valid_i);
       if (act_req_valid_o && act_req_ready_i) begin
         act_outstanding_q <= 1'b1;
       end else if (act_rsp_valid_i) begin
@@ -361,8 +358,9 @@ module sme_ins
                                              retire_mnt_valid}))
   `SME_ASSERT(ActClientsExclusive, !(policy_act_valid && retire_act_valid))
   `SME_ASSERT(EntryTakersExclusive, !(place_entry_ready && walk_entry_ready))
-  `SME_ASSERT(MntOneAtATime, mnt_outstanding_q |-> !mnt_req_valid_o)
-  `SME_ASSERT(MntResponseExpected, mnt_rsp_valid_i |-> mnt_outstanding_q)
+  `SME_ASSERT(MntOnlySearchOverlaps, mnt_outstanding_q != '0 && mnt_req_valid_o |-> place_mnt_valid)
+  `SME_ASSERT(MntInFlightBound, 32'(mnt_outstanding_q) <= SearchInFlight)
+  `SME_ASSERT(MntResponseExpected, mnt_rsp_valid_i |-> mnt_outstanding_q != '0)
   `SME_ASSERT(ActOneAtATime, act_outstanding_q |-> !act_req_valid_o)
   `SME_ASSERT(ActResponseExpected, act_rsp_valid_i |-> act_outstanding_q)
   `SME_ASSERT(MntRequestKnown, mnt_req_valid_o |-> !$isunknown(mnt_req_o))

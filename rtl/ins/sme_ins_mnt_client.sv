@@ -1,9 +1,15 @@
-// Maintenance request register of one inserter client, one request in flight
+// Maintenance request register of one inserter client
+//
+// A client issues a request whenever the register is free, and several can be outstanding at the
+// port. Responses come back in order, so done_o marks the response of the oldest one. A client
+// that waits for each response before it issues again sees one request in flight, as before.
 `include "sme_assert.svh"
 
 module sme_ins_mnt_client
   import sme_pkg::*;
-(
+#(
+    parameter int unsigned Outstanding = 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,24 +26,26 @@ module sme_ins_mnt_client
     input  logic     mnt_rsp_valid_i
 );
 
-  logic     mnt_valid_q;
-  logic     mnt_wait_q;
-  mnt_req_t mnt_req_q;
+  localparam int unsigned CountWidth = $clog2(Outstanding + 1);
+
+  logic                      mnt_valid_q;
+  logic     [CountWidth-1:0] mnt_wait_q;
+  mnt_req_t                  mnt_req_q;
+  logic                      accept;
+
+  assign accept = mnt_req_valid_o && mnt_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mnt_valid_q <= 1'b0;
-      mnt_wait_q  <= 1'b0;
+      mnt_wait_q  <= '0;
     end else begin
       if (issue_i) begin
         mnt_valid_q <= 1'b1;
-      end else if (mnt_req_valid_o && mnt_req_ready_i) begin
+      end else if (accept) begin
         mnt_valid_q <= 1'b0;
-        mnt_wait_q  <= 1'b1;
       end
-      if (done_o) begin
-        mnt_wait_q <= 1'b0;
-      end
+      mnt_wait_q <= mnt_wait_q + CountWidth'(accept) - CountWidth'(done_o);
     end
   end
 
@@ -47,16 +55,16 @@ module sme_ins_mnt_client
     end
   end
 
-  assign busy_o          = mnt_valid_q || mnt_wait_q;
-  assign done_o          = mnt_wait_q && mnt_rsp_valid_i;
+  assign busy_o          = mnt_valid_q || mnt_wait_q != '0;
+  assign done_o          = mnt_wait_q != '0 && mnt_rsp_valid_i;
   assign mnt_req_valid_o = mnt_valid_q;
   assign mnt_req_o       = mnt_req_q;
 
   // assertions
   `SME_ASSERT_KNOWN(IssueKnown, issue_i)
-  `SME_ASSERT(OneRequestOutstanding, !(mnt_valid_q && mnt_wait_q))
+  `SME_ASSERT(OutstandingBound, 32'(mnt_wait_q) + 32'(mnt_valid_q) <= Outstanding)
   `SME_ASSERT(RequestHeld, mnt_req_valid_o && !mnt_req_ready_i |=> mnt_req_valid_o && $stable
                            (mnt_req_o))
-  `SME_ASSERT(IssueWhenFree, issue_i |-> !busy_o)
+  `SME_ASSERT(IssueWhenFree, issue_i |-> !mnt_valid_q && 32'(mnt_wait_q) < Outstanding)
 
 endmodule

@@ -30,6 +30,11 @@ package sme_ins_pkg;
   localparam int unsigned NodeCountWidth = $clog2(SearchNodes + 1);
   localparam int unsigned NodeDepthWidth = $clog2(SearchDepth + 1);
 
+  // maintenance operations of one search in flight at once, and probe results waiting for the
+  // tree
+  localparam int unsigned SearchInFlight = 4;
+  localparam int unsigned InFlightWidth = $clog2(SearchInFlight + 1);
+
   typedef struct packed {
     logic [BankWidth-1:0]       bank;
     logic [BankRowWidth-1:0]    row;

@@ -3,10 +3,13 @@
 // Each entry from the expander is probed and written into a free slot of its most specific
 // compatible tuple. Without one, we search breadth-first for a move path, never writing: the
 // victims nearest the new entry are read and probed first, one bucket read serving every victim
-// of that bucket, until a victim with a free slot turns up. The path is executed from its free
-// end backwards, so every moved entry is written at its new place before its old slot is reused.
-// An entry with no path among SearchNodes victims and SearchDepth moves goes to the stash, and one
-// that cannot go there either ends the policy with full_o.
+// of that bucket, until a victim with a free slot turns up. The search issues its reads and probes
+// ahead of the victim it is working on, up to SearchInFlight at once, and takes the probe results
+// in node order, so it finds the same path as one that waits for each operation. The path is
+// executed from its free end backwards, once every search operation has returned, so every moved
+// entry is written at its new place before its old slot is reused. An entry with no path among
+// SearchNodes victims and SearchDepth moves goes to the stash, and one that cannot go there either
+// ends the policy with full_o.
 `include "sme_assert.svh"
 
 module sme_ins_place
@@ -53,9 +56,8 @@ module sme_ins_place
     PL_CHOOSE,
     PL_DECIDE,
     PL_GROW,
-    PL_NODE,
-    PL_NODE_READ,
-    PL_NODE_PROBE,
+    PL_SEARCH,
+    PL_SETTLE,
     PL_MOVE_READ,
     PL_MOVE_WRITE,
     PL_STALE_CLEAR,
@@ -69,102 +71,142 @@ module sme_ins_place
     PL_DONE
   } place_state_e;
 
-  place_state_e                                             state_q;
-  place_state_e                                             state_d;
+  place_state_e                        state_q;
+  place_state_e                        state_d;
 
   // policy
-  logic         [      PolicyIdWidth-1:0]                   policy_id_q;
-  logic         [          PrioWidth-1:0]                   prio_q;
-  logic                                                     epoch_q;
+  logic         [   PolicyIdWidth-1:0] policy_id_q;
+  logic         [       PrioWidth-1:0] prio_q;
+  logic                                epoch_q;
 
   // entry being placed
-  entry_t                                                   new_q;
-  logic                                                     last_q;
-  logic         [          NumTuples-1:0]                   compat_new_q;
-  logic         [       AttemptWidth-1:0]                   attempts_q;
-  logic                                                     search_allowed;
-  logic         [   SearchCountWidth-1:0]                   searches_q;
+  entry_t                              new_q;
+  logic                                last_q;
+  logic         [       NumTuples-1:0] compat_new_q;
+  logic         [    AttemptWidth-1:0] attempts_q;
+  logic                                search_allowed;
+  logic         [SearchCountWidth-1:0] searches_q;
+
+  // operation of the search in flight, in issue order
+  typedef struct packed {
+    logic                      probe;
+    logic [NodeIndexWidth-1:0] node;
+    logic [NodeDepthWidth-1:0] depth;
+    logic [BankWidth-1:0]      bank;
+    logic [BankRowWidth-1:0]   row;
+    logic [NumTuples-1:0]      compat;
+  } search_tag_t;
+
+  // probe result of a victim, waiting for the tree
+  typedef struct packed {
+    logic [NodeIndexWidth-1:0]             node;
+    logic [NodeDepthWidth-1:0]             depth;
+    logic [NumBanks-1:0][BankRowWidth-1:0] rows;
+    logic [BankSlots-1:0]                  free;
+    logic [BankSlots-1:0]                  cand;
+    logic [StashSlots-1:0]                 stash_free;
+  } search_result_t;
 
   // probe snapshot of the current search node (the new entry or a victim)
-  logic                                                     node_victim_q;
-  logic         [          BankWidth-1:0]                   node_bank_q;
-  logic         [       BankRowWidth-1:0]                   node_row_q;
-  logic         [          NumTuples-1:0]                   compat_node_q;
-  entry_t                                                   victim_q;
-  logic         [           NumBanks-1:0][BankRowWidth-1:0] rows_q;
-  logic         [          BankSlots-1:0]                   free_q;
-  logic         [          BankSlots-1:0]                   cand_q;
-  logic         [         StashSlots-1:0]                   stash_free_q;
+  logic                                                       node_victim_q;
+  logic           [           NumBanks-1:0][BankRowWidth-1:0] rows_q;
+  logic           [          BankSlots-1:0]                   free_q;
+  logic           [          BankSlots-1:0]                   cand_q;
+  logic           [         StashSlots-1:0]                   stash_free_q;
 
   // free slot choice
-  logic                                                     choice_found;
-  slot_loc_t                                                choice_loc;
-  logic                                                     choice_found_q;
-  slot_loc_t                                                choice_loc_q;
+  logic                                                       choice_found;
+  slot_loc_t                                                  choice_loc;
+  logic                                                       choice_found_q;
+  slot_loc_t                                                  choice_loc_q;
 
   // search queue
-  logic         [          BankSlots-1:0]                   grow_q;
-  logic                                                     grow_found;
-  logic         [      BankSlotWidth-1:0]                   grow_index;
-  logic                                                     grow_last;
-  logic                                                     grow_allowed;
-  logic         [     NodeCountWidth-1:0]                   head_q;
-  logic         [     NodeIndexWidth-1:0]                   current_q;
-  logic         [     NodeDepthWidth-1:0]                   current_depth_q;
-  logic                                                     queue_empty;
-  logic                                                     take_node;
-  logic         [     NodeCountWidth-1:0]                   node_reads_q;
+  logic           [          BankSlots-1:0]                   grow_q;
+  logic                                                       grow_found;
+  logic           [      BankSlotWidth-1:0]                   grow_index;
+  logic                                                       grow_last;
+  logic                                                       grow_allowed;
+  logic           [     NodeIndexWidth-1:0]                   current_q;
+  logic           [     NodeDepthWidth-1:0]                   current_depth_q;
+  logic           [     NodeCountWidth-1:0]                   node_reads_q;
+
+  // search issue
+  logic                                                       search_on;
+  logic           [     NodeCountWidth-1:0]                   issue_q;
+  logic                                                       issue_node;
+  logic                                                       issue_skip;
+  logic                                                       issue_read;
+  logic                                                       issue_probe;
+  logic                                                       port_free;
+  logic                                                       probe_credit;
+  logic                                                       read_out_q;
+  logic           [      InFlightWidth-1:0]                   probes_out_q;
+  search_tag_t                                                issue_tag;
+  logic                                                       tag_ready;
+  logic                                                       tag_valid;
+  search_tag_t                                                tag;
+  logic           [      InFlightWidth-1:0]                   tag_count;
+  logic                                                       search_rsp;
+  logic                                                       search_idle;
+  logic           [           NumBanks-1:0]                   victim_banks;
+  search_result_t                                             result_in;
+  logic                                                       result_push;
+  logic                                                       result_push_ready;
+  logic                                                       result_valid;
+  logic                                                       result_pop;
+  search_result_t                                             result;
+  logic           [      InFlightWidth-1:0]                   result_count;
 
   // last bucket read by the search
-  logic                                                     bucket_valid_q;
-  logic         [          BankWidth-1:0]                   bucket_bank_q;
-  logic         [       BankRowWidth-1:0]                   bucket_row_q;
-  entry_t       [        BucketSlots-1:0]                   bucket_entry_q;
-  logic         [        BucketSlots-1:0]                   bucket_bad_q;
-  logic                                                     bucket_hit;
+  logic                                                       bucket_valid_q;
+  logic           [          BankWidth-1:0]                   bucket_bank_q;
+  logic           [       BankRowWidth-1:0]                   bucket_row_q;
+  entry_t         [        BucketSlots-1:0]                   bucket_entry_q;
+  logic           [        BucketSlots-1:0]                   bucket_bad_q;
+  logic                                                       bucket_hit;
 
   // path execution
-  logic         [     NodeIndexWidth-1:0]                   exec_q;
-  slot_loc_t                                                target_q;
-  logic                                                     moved_q;
-  entry_t                                                   move_q;
-  logic                                                     stash_found;
-  logic         [     StashSlotWidth-1:0]                   stash_index;
-  logic         [     StashSlotWidth-1:0]                   stash_slot_q;
+  logic           [     NodeIndexWidth-1:0]                   exec_q;
+  slot_loc_t                                                  target_q;
+  logic                                                       moved_q;
+  entry_t                                                     move_q;
+  logic                                                       stash_found;
+  logic           [     StashSlotWidth-1:0]                   stash_index;
+  logic           [     StashSlotWidth-1:0]                   stash_slot_q;
 
   // results
-  logic                                                     full_q;
-  logic         [ExpansionCountWidth-1:0]                   placed_q;
-  logic         [ExpansionCountWidth-1:0]                   stashed_q;
+  logic                                                       full_q;
+  logic           [ExpansionCountWidth-1:0]                   placed_q;
+  logic           [ExpansionCountWidth-1:0]                   stashed_q;
 
   // search tree
-  logic                                                     tree_clear;
-  logic                                                     tree_push;
-  slot_loc_t                                                tree_push_slot;
-  logic         [     NodeCountWidth-1:0]                   tree_count;
-  logic                                                     tree_full;
-  logic         [          BankSlots-1:0]                   on_tree;
-  logic         [     NodeIndexWidth-1:0]                   tree_index;
-  slot_loc_t                                                tree_slot;
-  logic         [     NodeIndexWidth-1:0]                   tree_parent;
-  logic         [     NodeDepthWidth-1:0]                   tree_depth;
+  logic                                                       tree_clear;
+  logic                                                       tree_push;
+  slot_loc_t                                                  tree_push_slot;
+  logic           [     NodeCountWidth-1:0]                   tree_count;
+  logic                                                       tree_full;
+  logic           [          BankSlots-1:0]                   on_tree;
+  logic           [     NodeIndexWidth-1:0]                   tree_index;
+  slot_loc_t                                                  tree_slot;
+  logic           [     NodeIndexWidth-1:0]                   tree_parent;
+  logic           [     NodeDepthWidth-1:0]                   tree_depth;
 
   // maintenance client
-  logic                                                     mnt_issue;
-  mnt_req_t                                                 mnt_next;
-  logic                                                     mnt_busy;
-  logic                                                     mnt_done;
-  logic         [    BucketSlotWidth-1:0]                   read_slot_q;
-  entry_t                                                   read_entry;
-  logic                                                     read_uncorrectable;
+  logic                                                       mnt_issue;
+  mnt_req_t                                                   mnt_next;
+  logic                                                       mnt_busy;
+  logic                                                       mnt_done;
+  logic           [    BucketSlotWidth-1:0]                   read_slot_q;
+  entry_t                                                     read_entry;
+  logic                                                       read_uncorrectable;
 
-  entry_t                                                   new_entry;
-  logic         [          NumTuples-1:0]                   group_full;
-  logic         [           NumBanks-1:0]                   allowed_banks;
-  logic         [          BankSlots-1:0]                   allowed_slots;
-  logic                                                     take;
-  logic                                                     probe_done;
-  logic                                                     placed;
+  entry_t                                                     new_entry;
+  logic           [          NumTuples-1:0]                   group_full;
+  logic           [           NumBanks-1:0]                   allowed_banks;
+  logic           [          BankSlots-1:0]                   allowed_slots;
+  logic                                                       take;
+  logic                                                       probe_done;
+  logic                                                       placed;
 
   if (SearchDepth > MaxMoves) begin : g_depth_check
     $error("sme_ins_place: a search path may exceed the move bound of one insert");
@@ -174,7 +216,7 @@ module sme_ins_place
   assign take = entry_valid_i && entry_ready_o;
 
   assign search_allowed = 32'(attempts_q) < PlaceAttempts - 1 && 32'(searches_q) < PlaceSearches;
-  assign probe_done = mnt_done && (state_q == PL_PROBE || state_q == PL_NODE_PROBE);
+  assign probe_done = mnt_done && state_q == PL_PROBE;
 
   assign read_entry = mnt_rsp_i.read_entry[read_slot_q];
   assign read_uncorrectable = mnt_rsp_i.read_uncorrectable[read_slot_q];
@@ -184,7 +226,7 @@ module sme_ins_place
   // ---------------------------------------------------------------------------
 
   assign tree_index = (state_q inside {PL_MOVE_READ, PL_MOVE_WRITE}) ? exec_q :
-                                                                       head_q[NodeIndexWidth-1:0];
+                                                                       issue_q[NodeIndexWidth-1:0];
   assign tree_push_slot = slot_at(grow_index, rows_q);
 
   sme_ins_tree u_tree (
@@ -204,15 +246,95 @@ module sme_ins_place
       .read_depth_o (tree_depth)
   );
 
-  assign tree_full   = 32'(tree_count) == SearchNodes;
-  assign queue_empty = head_q == tree_count;
+  assign tree_full = 32'(tree_count) == SearchNodes;
   assign bucket_hit  = bucket_valid_q && bucket_bank_q == tree_slot.bank &&
                        bucket_row_q == tree_slot.row;
-  assign take_node   = state_q == PL_NODE && !queue_empty && bucket_hit;
+
+  // ---------------------------------------------------------------------------
+  // Search issue
+  // ---------------------------------------------------------------------------
+
+  // Nodes already in the tree are read and probed in node order while the tree works on an
+  // earlier victim. A bucket read waits until every probe of the bucket before it has been
+  // issued, because the probes take their victims from the one bucket register.
+  assign search_on = state_q inside {PL_SEARCH, PL_CHOOSE, PL_DECIDE, PL_GROW};
+  assign issue_node = search_on && issue_q < tree_count;
+  assign port_free = !mnt_req_valid_o && tag_ready;
+  assign probe_credit = 32'(probes_out_q) + 32'(result_count) < SearchInFlight;
+  assign issue_skip = issue_node && bucket_hit && bucket_bad_q[tree_slot.slot];
+  assign issue_probe  = issue_node && bucket_hit && !bucket_bad_q[tree_slot.slot] && port_free &&
+                        probe_credit;
+  assign issue_read = issue_node && !bucket_hit && !read_out_q && port_free;
+
+  always_comb begin
+    issue_tag       = '0;
+    issue_tag.probe = issue_probe;
+    issue_tag.node  = issue_q[NodeIndexWidth-1:0];
+    issue_tag.depth = tree_depth;
+    issue_tag.bank  = tree_slot.bank;
+    issue_tag.row   = tree_slot.row;
+    if (issue_probe) begin
+      issue_tag.compat = compat_tuples(bucket_entry_q[tree_slot.slot].lens, tuples_i);
+    end
+  end
+
+  sme_fifo #(
+      .Width($bits(search_tag_t)),
+      .Depth(SearchInFlight)
+  ) u_tags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(issue_read || issue_probe),
+      .push_ready_o(tag_ready),
+      .push_data_i (issue_tag),
+      .pop_valid_o (tag_valid),
+      .pop_ready_i (search_rsp),
+      .pop_data_o  (tag),
+      .count_o     (tag_count)
+  );
+
+  // Every search operation has a tag, and no other operation is in flight while one has
+  assign search_rsp = mnt_done && tag_valid;
+
+  // A victim never counts its own bank
+  always_comb begin
+    victim_banks           = tuple_banks(tag.compat);
+    victim_banks[tag.bank] = 1'b0;
+  end
+
+  always_comb begin
+    result_in = '0;
+    result_in.node = tag.node;
+    result_in.depth = tag.depth;
+    result_in.rows = mnt_rsp_i.probe_row;
+    result_in.free =
+        bank_slots(victim_banks) & ~mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
+    result_in.cand = bank_slots(victim_banks) &
+        mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
+    result_in.stash_free = ~mnt_rsp_i.stash_occupied & ~mnt_rsp_i.stash_uncorrectable;
+  end
+
+  assign result_push = search_rsp && tag.probe && state_q != PL_SETTLE;
+  assign result_pop  = result_valid && state_q inside {PL_SEARCH, PL_SETTLE};
+  assign search_idle = !mnt_busy && !tag_valid && !result_valid;
+
+  sme_fifo #(
+      .Width($bits(search_result_t)),
+      .Depth(SearchInFlight)
+  ) u_results (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(result_push),
+      .push_ready_o(result_push_ready),
+      .push_data_i (result_in),
+      .pop_valid_o (result_valid),
+      .pop_ready_i (result_pop),
+      .pop_data_o  (result),
+      .count_o     (result_count)
+  );
 
   // A victim grows the tree only below the depth bound and by slots not yet in it
-  assign grow_allowed = 32'(current_depth_q) < SearchDepth && !tree_full &&
-                        |(cand_q & ~on_tree);
+  assign grow_allowed = 32'(current_depth_q) < SearchDepth && !tree_full && |(cand_q & ~on_tree);
   assign grow_last = !grow_found || (grow_q & (grow_q - 1'b1)) == '0 ||
                      32'(tree_count) + 1 == SearchNodes;
 
@@ -230,7 +352,9 @@ module sme_ins_place
       .stash_index_o (stash_index)
   );
 
-  sme_ins_mnt_client u_mnt (
+  sme_ins_mnt_client #(
+      .Outstanding(SearchInFlight)
+  ) u_mnt (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .issue_i        (mnt_issue),
@@ -256,6 +380,17 @@ module sme_ins_place
     placed         = 1'b0;
 
     mnt_next.epoch = epoch_q;
+
+    if (issue_read) begin
+      mnt_next.op   = MNT_READ;
+      mnt_next.bank = tree_slot.bank;
+      mnt_next.row  = tree_slot.row;
+      mnt_issue     = 1'b1;
+    end else if (issue_probe) begin
+      mnt_next.op    = MNT_PROBE;
+      mnt_next.entry = bucket_entry_q[tree_slot.slot];
+      mnt_issue      = 1'b1;
+    end
 
     unique case (state_q)
       PL_IDLE: begin
@@ -286,9 +421,9 @@ module sme_ins_place
 
       PL_DECIDE: begin
         if (choice_found_q) begin
-          state_d = node_victim_q ? PL_MOVE_READ : PL_WRITE_NEW;
+          state_d = node_victim_q ? PL_SETTLE : PL_WRITE_NEW;
         end else if (node_victim_q) begin
-          state_d = grow_allowed ? PL_GROW : PL_NODE;
+          state_d = grow_allowed ? PL_GROW : PL_SEARCH;
         end else if (search_allowed && |cand_q) begin
           state_d = PL_GROW;
         end else begin
@@ -301,36 +436,24 @@ module sme_ins_place
       PL_GROW: begin
         tree_push = grow_found && !tree_full;
         if (grow_last) begin
-          state_d = PL_NODE;
+          state_d = PL_SEARCH;
         end
       end
 
-      PL_NODE: begin
-        if (queue_empty) begin
-          state_d = PL_STASH_CHOOSE;
-        end else if (!bucket_hit) begin
-          state_d = PL_NODE_READ;
-        end else if (!bucket_bad_q[tree_slot.slot]) begin
-          state_d = PL_NODE_PROBE;
-        end
-      end
-
-      PL_NODE_READ: begin
-        mnt_next.op   = MNT_READ;
-        mnt_next.bank = tree_slot.bank;
-        mnt_next.row  = tree_slot.row;
-        mnt_issue     = !mnt_busy;
-        if (mnt_done) begin
-          state_d = PL_NODE;
-        end
-      end
-
-      PL_NODE_PROBE: begin
-        mnt_next.op    = MNT_PROBE;
-        mnt_next.entry = victim_q;
-        mnt_issue      = !mnt_busy;
-        if (mnt_done) begin
+      // The next probe result in node order, or the end of the queue once nothing is in flight
+      PL_SEARCH: begin
+        if (result_valid) begin
           state_d = PL_CHOOSE;
+        end else if (!issue_node && search_idle) begin
+          state_d = PL_STASH_CHOOSE;
+        end
+      end
+
+      // Operations issued past the victim with the free slot come back unused before the first
+      // move, so that no search read is in flight behind a move's write
+      PL_SETTLE: begin
+        if (search_idle) begin
+          state_d = PL_MOVE_READ;
         end
       end
 
@@ -463,7 +586,9 @@ module sme_ins_place
       attempts_q      <= '0;
       searches_q      <= '0;
       node_victim_q   <= 1'b0;
-      head_q          <= '0;
+      issue_q         <= '0;
+      read_out_q      <= 1'b0;
+      probes_out_q    <= '0;
       current_q       <= '0;
       current_depth_q <= '0;
       node_reads_q    <= '0;
@@ -496,27 +621,40 @@ module sme_ins_place
       end
 
       if (probe_done) begin
-        node_victim_q <= state_q == PL_NODE_PROBE;
+        node_victim_q <= 1'b0;
+      end else if (result_pop && state_q == PL_SEARCH) begin
+        node_victim_q <= 1'b1;
       end
+
+      probes_out_q <= probes_out_q + InFlightWidth'(issue_probe) -
+                      InFlightWidth'(search_rsp && tag.probe);
 
       // queue
       if (tree_clear) begin
-        head_q          <= '0;
+        issue_q         <= '0;
         current_depth_q <= '0;
         node_reads_q    <= '0;
         bucket_valid_q  <= 1'b0;
       end else begin
-        if (state_q == PL_NODE && !queue_empty && bucket_hit) begin
-          head_q          <= head_q + 1'b1;
-          current_q       <= head_q[NodeIndexWidth-1:0];
-          current_depth_q <= tree_depth;
+        if (issue_skip || issue_probe) begin
+          issue_q <= issue_q + 1'b1;
         end
-        if (mnt_issue && state_q == PL_NODE_READ) begin
+        if (result_pop && state_q == PL_SEARCH) begin
+          current_q       <= result.node;
+          current_depth_q <= result.depth;
+        end
+        if (issue_read) begin
           node_reads_q <= node_reads_q + 1'b1;
         end
-        if (state_q == PL_NODE_READ && mnt_done) begin
+        if (search_rsp && !tag.probe) begin
           bucket_valid_q <= 1'b1;
         end
+      end
+
+      if (issue_read) begin
+        read_out_q <= 1'b1;
+      end else if (search_rsp && !tag.probe) begin
+        read_out_q <= 1'b0;
       end
 
       // execution
@@ -549,18 +687,12 @@ module sme_ins_place
     new_entry.key            = entry_i.key;
   end
 
-  // Tuples whose group of the new entry's masked key is full are skipped, and a victim never
-  // counts its own bank
+  // Tuples whose group of the new entry's masked key is full are skipped
   always_comb begin
     for (int unsigned t = 0; t < NumTuples; t++) begin
       group_full[t] = &{mnt_rsp_i.probe_group[2*t], mnt_rsp_i.probe_group[2*t+1]};
     end
-    if (state_q == PL_NODE_PROBE) begin
-      allowed_banks = tuple_banks(compat_node_q);
-      allowed_banks[node_bank_q] = 1'b0;
-    end else begin
-      allowed_banks = tuple_banks(compat_new_q & ~group_full);
-    end
+    allowed_banks = tuple_banks(compat_new_q & ~group_full);
     allowed_slots = bank_slots(allowed_banks);
   end
 
@@ -585,6 +717,11 @@ module sme_ins_place
       free_q       <= allowed_slots & ~mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
       cand_q       <= allowed_slots & mnt_rsp_i.probe_occupied & ~mnt_rsp_i.probe_uncorrectable;
       stash_free_q <= ~mnt_rsp_i.stash_occupied & ~mnt_rsp_i.stash_uncorrectable;
+    end else if (result_pop && state_q == PL_SEARCH) begin
+      rows_q       <= result.rows;
+      free_q       <= result.free;
+      cand_q       <= result.cand;
+      stash_free_q <= result.stash_free;
     end
 
     if (state_q == PL_CHOOSE) begin
@@ -598,18 +735,11 @@ module sme_ins_place
       grow_q[grow_index] <= 1'b0;
     end
 
-    if (state_q == PL_NODE_READ && mnt_done) begin
-      bucket_bank_q  <= tree_slot.bank;
-      bucket_row_q   <= tree_slot.row;
+    if (search_rsp && !tag.probe) begin
+      bucket_bank_q  <= tag.bank;
+      bucket_row_q   <= tag.row;
       bucket_entry_q <= mnt_rsp_i.read_entry;
       bucket_bad_q   <= mnt_rsp_i.read_uncorrectable;
-    end
-
-    if (take_node) begin
-      victim_q      <= bucket_entry_q[tree_slot.slot];
-      compat_node_q <= compat_tuples(bucket_entry_q[tree_slot.slot].lens, tuples_i);
-      node_bank_q   <= tree_slot.bank;
-      node_row_q    <= tree_slot.row;
     end
 
     if (state_q == PL_DECIDE && choice_found_q) begin
@@ -633,10 +763,10 @@ module sme_ins_place
     end
   end
 
-  assign done_o          = state_q == PL_DONE;
-  assign full_o          = full_q;
-  assign placed_o        = placed_q;
-  assign stashed_o       = stashed_q;
+  assign done_o    = state_q == PL_DONE;
+  assign full_o    = full_q;
+  assign placed_o  = placed_q;
+  assign stashed_o = stashed_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -647,22 +777,26 @@ module sme_ins_place
   `SME_ASSERT(StartWhenIdle, start_i |-> state_q == PL_IDLE)
   `SME_ASSERT(SearchesWithinBound, 32'(searches_q) <= PlaceSearches)
   `SME_ASSERT(ReadsWithinBound, 32'(node_reads_q) <= SearchNodes)
-  `SME_ASSERT(HeadWithinTree, head_q <= tree_count)
+  `SME_ASSERT(IssueWithinTree, issue_q <= tree_count)
+  `SME_ASSERT(ResultHasRoom, result_push |-> result_push_ready)
+  `SME_ASSERT(ProbeCreditKept, 32'(probes_out_q) + 32'(result_count) <= SearchInFlight)
+  `SME_ASSERT(SearchOpsOnlySearching,
+              tag_valid |-> state_q inside {PL_SEARCH, PL_CHOOSE, PL_DECIDE, PL_GROW, PL_SETTLE})
+  `SME_ASSERT(OneReadOut, issue_read |-> !read_out_q)
+  `SME_ASSERT(NoTagWithoutOperation, !mnt_busy |-> tag_count == '0)
   `SME_ASSERT(PushNotInTree, tree_push |-> !on_tree[grow_index])
   `SME_ASSERT(PushBelowDepthBound, tree_push |-> 32'(current_depth_q) < SearchDepth)
   `SME_ASSERT(NoRetireOp, mnt_req_valid_o |-> mnt_req_o.op != MNT_RETIRE)
-  `SME_ASSERT(
-      SearchNeverWrites,
-      mnt_req_valid_o && mnt_req_o.op == MNT_WRITE |-> !(state_q inside {PL_NODE_READ, PL_NODE_PROBE, PL_PROBE}))
+  // A write never follows a search operation still in flight
+  `SME_ASSERT(SearchNeverWrites, mnt_req_valid_o && mnt_req_o.op == MNT_WRITE |-> !tag_valid)
   // A victim sits in its own row of its own bank
-  `SME_ASSERT(
-      VictimRowConsistent,
-      probe_done && state_q == PL_NODE_PROBE |-> mnt_rsp_i.probe_row[node_bank_q] == node_row_q)
+  `SME_ASSERT(VictimRowConsistent,
+              search_rsp && tag.probe |-> mnt_rsp_i.probe_row[tag.bank] == tag.row)
   // Uncorrectable words are never moved
   `SME_ASSERT(
       MoveFromCleanRead,
       state_q == PL_MOVE_READ && mnt_done && read_uncorrectable |=> state_q != PL_MOVE_WRITE)
-  `SME_ASSERT(NodeFromCleanRead, take_node && bucket_bad_q[tree_slot.slot] |=> state_q == PL_NODE)
+  `SME_ASSERT(NodeFromCleanRead, issue_probe |-> !bucket_bad_q[tree_slot.slot])
 
 `ifndef SYNTHESIS
   // Shadow record of the current search, per table slot, kept apart from the tree so that the
@@ -690,8 +824,9 @@ module sme_ins_place
   endfunction
 
   assign revisit = tree_push && shadow_pushed[shadow_index(tree_push_slot)] == shadow_serial;
-  assign source_overwritten = mnt_issue && state_q == PL_MOVE_READ &&
-      shadow_written[shadow_index(tree_slot)] == shadow_serial;
+  assign source_overwritten = mnt_issue && state_q == PL_MOVE_READ && shadow_written[shadow_index(
+      tree_slot
+  )] == shadow_serial;
   assign victim_changed = state_q == PL_MOVE_READ && mnt_done && !read_uncorrectable &&
       read_entry != shadow_victim[exec_q];
   assign target_out_of_order = mnt_issue && (state_q == PL_MOVE_WRITE ||
@@ -713,8 +848,8 @@ module sme_ins_place
       if (tree_push) begin
         shadow_pushed[shadow_index(tree_push_slot)] <= shadow_serial;
       end
-      if (take_node) begin
-        shadow_victim[head_q[NodeIndexWidth-1:0]] <= bucket_entry_q[tree_slot.slot];
+      if (issue_probe) begin
+        shadow_victim[issue_q[NodeIndexWidth-1:0]] <= bucket_entry_q[tree_slot.slot];
       end
       if (state_q == PL_DECIDE && choice_found_q && node_victim_q) begin
         shadow_free <= choice_loc_q;

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/cfg/gw4/sme_cfg_pkg.sv
 rtl/pkg/sme_pkg.sv
+rtl/common/sme_fifo.sv
 rtl/ins/sme_ins_pkg.sv
 rtl/ins/sme_ins_order.sv
 rtl/ins/sme_ins_journal.sv

@@ -231,16 +231,36 @@ module tb_ins;
   localparam int unsigned OwnCyclesPerNode = 2;
   localparam int unsigned OwnCyclesPerEntry = 24;
 
-  bit          mnt_in_flight;
+  // Whole cycles of an entry at the port, the slot-true port model of tb_ins_tss included: an
+  // operation alone at the port, a bucket read of the search and the probe that waits for it, a
+  // probe that follows another, the tree's work on a node, and the first probe and the drain of
+  // each search.
+  localparam int unsigned CyclesPerOp = 29;
+  localparam int unsigned CyclesPerSearchRead = 32;
+  localparam int unsigned CyclesPerSearchProbe = 8;
+  localparam int unsigned CyclesPerNode = 6;
+  localparam int unsigned CyclesPerSearch = 40;
+
+  int unsigned mnt_in_flight;
   bit          act_in_flight;
   bit          hcheck_in_flight;
   bit          count_pending;
   bit          entry_open;
   bit          waiting;
+  bit          waiting_elsewhere;
   int unsigned entry_ops;
   int unsigned entry_own;
   int unsigned entry_nodes;
   int unsigned entry_budget;
+  int unsigned entry_busy;
+  int unsigned entry_reads;
+  int unsigned entry_probes;
+  int unsigned entry_searches;
+  int unsigned entry_bound;
+  int unsigned largest_entry_busy;
+  int unsigned largest_entry_bound;
+  int unsigned tightest_busy;
+  int unsigned tightest_bound = 1;
   int unsigned largest_entry_nodes;
   int unsigned largest_entry_ops;
   int unsigned largest_own_excess;
@@ -259,19 +279,65 @@ module tb_ins;
       tb_error($sformatf("one entry took %0d cycles of its own for %0d operations and %0d nodes",
                          entry_own, entry_ops, entry_nodes));
     end
+    entry_bound = CyclesPerOp * (entry_ops - entry_reads - entry_probes) +
+        CyclesPerSearchRead * entry_reads + CyclesPerSearchProbe * entry_probes +
+        CyclesPerNode * entry_nodes + CyclesPerSearch * entry_searches + OwnCyclesPerEntry;
+    if (entry_busy > entry_bound) begin
+      tb_error($sformatf("one entry took %0d cycles for %0d operations (%0d search reads, %0d search probes), %0d nodes and %0d searches, bound %0d",
+                         entry_busy, entry_ops, entry_reads, entry_probes, entry_nodes,
+                         entry_searches, entry_bound));
+    end
+    if (longint'(entry_busy) * tightest_bound > longint'(tightest_busy) * entry_bound) begin
+      tightest_busy  = entry_busy;
+      tightest_bound = entry_bound;
+    end
+    if (entry_busy > largest_entry_busy) begin
+      largest_entry_busy  = entry_busy;
+      largest_entry_bound = entry_bound;
+    end
     excess = entry_own > entry_budget ? entry_own - entry_budget : 0;
     if (entry_ops > largest_entry_ops) largest_entry_ops = entry_ops;
     if (entry_nodes > largest_entry_nodes) largest_entry_nodes = entry_nodes;
     if (excess > largest_own_excess) largest_own_excess = excess;
   endfunction
 
-  assign waiting = mnt_req_valid || mnt_in_flight || act_req_valid || act_in_flight ||
+  // Search time, from the first node of a search to its first write or its end, for the figures
+  // of the fill test
+  bit              search_open;
+  longint unsigned search_cycles;
+  longint unsigned search_total;
+  longint unsigned search_longest;
+  int unsigned     search_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_open = 1'b0;
+    end else begin
+      if (search_open && (mnt_req_valid && mnt_req.op == MNT_WRITE ||
+                          u_dut.u_place.tree_count == 0)) begin
+        search_open = 1'b0;
+        search_count++;
+        search_total += search_cycles;
+        if (search_cycles > search_longest) search_longest = search_cycles;
+      end
+      if (!search_open && u_dut.u_place.tree_push) begin
+        search_open   = 1'b1;
+        search_cycles = 0;
+      end
+      if (search_open) search_cycles++;
+    end
+  end
+
+  assign waiting_elsewhere = act_req_valid || act_in_flight || hcheck_valid || hcheck_in_flight ||
+      count_pending || (r2p_entry_ready && !r2p_entry_valid);
+
+  assign waiting = mnt_req_valid || mnt_in_flight != 0 || act_req_valid || act_in_flight ||
       hcheck_valid || hcheck_in_flight || count_pending ||
       (r2p_entry_ready && !r2p_entry_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mnt_in_flight    = 1'b0;
+      mnt_in_flight    = 0;
       act_in_flight    = 1'b0;
       hcheck_in_flight = 1'b0;
       count_pending    = 1'b0;
@@ -284,18 +350,26 @@ module tb_ins;
       if (running_op == OP_POLICY_ADD && accepted != completed && r2p_entry_valid &&
           r2p_entry_ready) begin
         entry_open = 1'b1;
-        entry_ops   = 0;
-        entry_own   = 0;
-        entry_nodes = 0;
+        entry_ops      = 0;
+        entry_own      = 0;
+        entry_nodes    = 0;
+        entry_busy     = 0;
+        entry_reads    = 0;
+        entry_probes   = 0;
+        entry_searches = 0;
       end
       if (entry_open) begin
         if (mnt_req_valid && mnt_req_ready) entry_ops++;
         if (u_dut.u_place.tree_push) entry_nodes++;
+        if (u_dut.u_place.tree_push && u_dut.u_place.tree_count == 0) entry_searches++;
+        if (u_dut.u_place.issue_read) entry_reads++;
+        if (u_dut.u_place.issue_probe) entry_probes++;
         if (!waiting) entry_own++;
+        if (!waiting_elsewhere) entry_busy++;
       end
 
-      if (mnt_req_valid && mnt_req_ready) mnt_in_flight = 1'b1;
-      else if (mnt_rsp_valid) mnt_in_flight = 1'b0;
+      if (mnt_req_valid && mnt_req_ready) mnt_in_flight++;
+      if (mnt_rsp_valid) mnt_in_flight--;
       if (act_req_valid && act_req_ready) act_in_flight = 1'b1;
       else if (act_rsp_valid) act_in_flight = 1'b0;
       if (hcheck_valid && hcheck_ready) hcheck_in_flight = 1'b1;
@@ -2261,6 +2335,10 @@ module tb_ins;
     placed  = 0;
     refused = 0;
     started = cycle;
+    search_count = 0;
+    search_total = 0;
+    search_longest = 0;
+    u_tss.in_flight_max = 0;
     /*verilator unroll_disable*/
     for (int i = 0; i < count; i++) begin
       sel = any_selector(i % 4096);
@@ -2285,6 +2363,12 @@ module tb_ins;
              placed, count, 2 * BankRows * BucketSlots, StashSlots, cycle - started);
     if (placed < (2 * BankRows * BucketSlots * 85) / 100) begin
       tb_error($sformatf("only %0d placed", placed));
+    end
+    $display("cuckoo_fill: %0d searches, %0d search cycles, mean %0d, longest %0d, up to %0d maintenance operations in flight",
+             search_count, search_total, search_count == 0 ? 0 : search_total / search_count,
+             search_longest, u_tss.in_flight_max);
+    if (u_tss.in_flight_max < 3) begin
+      tb_error($sformatf("the search kept at most %0d operations in flight", u_tss.in_flight_max));
     end
     do_check(1'b1);
     if (refused != 0) begin
@@ -2338,6 +2422,9 @@ module tb_ins;
     $display("largest entry of an add: %0d maintenance operations, %0d search nodes, %0d cycles of its own beyond %0d per operation and %0d per node",
              largest_entry_ops, largest_entry_nodes, largest_own_excess, OwnCyclesPerOp,
              OwnCyclesPerNode);
+    $display("longest entry of an add: %0d cycles at the port and in the inserter, bound %0d",
+             largest_entry_busy, largest_entry_bound);
+    $display("entry closest to its bound: %0d cycles, bound %0d", tightest_busy, tightest_bound);
     if (failures != 0) begin
       $fatal(1, "%0d tests failed", failures);
     end

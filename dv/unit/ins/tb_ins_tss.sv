@@ -33,8 +33,6 @@ module tb_ins_tss
   int unsigned row_override       [string];
 
   // port behaviour
-  int unsigned ready_percent = 60;
-  int unsigned latency_max = 5;
 
   // statistics for the tests
   int unsigned probes;
@@ -65,8 +63,6 @@ module tb_ins_tss
   int          refuse_policy = -1;
   int          refuse_after;
 
-  int unsigned busy_cycles;
-  mnt_rsp_t    pending_rsp;
 
   // ---------------------------------------------------------------------------
   // Hash and legality
@@ -498,34 +494,102 @@ module tb_ins_tss
   // Port
   // ---------------------------------------------------------------------------
 
+  // The port follows the engine and its arbiter: an accepted operation enters at the next cycle
+  // whose count is 3 modulo 4, unless a write entered in the slot before, and answers 8 cycles
+  // after it enters. The request register is free again once its operation enters, so up to
+  // three operations are in flight. A scrubber that always has work takes the register whenever
+  // the arbiter would let it, which is the most it can take from the inserter: once it has gone
+  // 12 slots without entering, or after 8 cycles without an inserter request. Its operation is a
+  // retire, which keeps the next slot free.
+  localparam int unsigned SlotCycles = 4;
+  localparam int unsigned EntryLatency = 8;
+  localparam int unsigned ScrubDueSlots = 12;
+  localparam int unsigned InsQuietCycles = 8;
+
+  longint unsigned   port_cycle;
+  bit                waiting_valid;
+  bit                waiting_scrub;
+  mnt_req_t          waiting_req;
+  bit                last_entry_wrote;
+  int unsigned       scrub_slots;
+  int unsigned       quiet_cycles;
+  bit                scrub_due;
+  mnt_rsp_t          answer_queue       [$];
+  longint unsigned   answer_due         [$];
+  int unsigned       in_flight_max;
+  int unsigned       scrub_entries;
+
+  assign scrub_due = scrub_slots >= ScrubDueSlots;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mnt_req_ready <= 1'b0;
       mnt_rsp_valid <= 1'b0;
       mnt_rsp       <= '0;
-      busy_cycles = 0;
+      port_cycle = 0;
+      waiting_valid = 1'b0;
+      waiting_scrub = 1'b0;
+      last_entry_wrote = 1'b0;
+      scrub_slots = 0;
+      quiet_cycles = 0;
+      answer_queue.delete();
+      answer_due.delete();
       /*verilator unroll_disable*/
       for (int t = 0; t < NumTuples; t++) begin
         tuples[t] <= reset_tuple(t);
       end
     end else begin
       mnt_rsp_valid <= 1'b0;
-      if (mnt_req_valid && mnt_req_ready) begin
-        pending_rsp = execute(mnt_req);
-        busy_cycles = 1 + ($urandom % latency_max);
-        mnt_req_ready <= 1'b0;
-      end else if (busy_cycles > 0) begin
-        busy_cycles--;
-        if (busy_cycles == 0) begin
-          mnt_rsp_valid <= 1'b1;
-          mnt_rsp       <= pending_rsp;
-        end
-      end else begin
-        mnt_req_ready <= ($urandom % 100) < ready_percent;
+
+      // answer
+      if (answer_due.size() != 0 && answer_due[0] <= port_cycle) begin
+        mnt_rsp_valid <= 1'b1;
+        mnt_rsp       <= answer_queue.pop_front();
+        void'(answer_due.pop_front());
       end
+
+      // slot entry
+      if (port_cycle % SlotCycles == SlotCycles - 1) begin
+        if (waiting_valid && !last_entry_wrote) begin
+          if (waiting_scrub) begin
+            scrub_entries++;
+            scrub_slots = 0;
+            last_entry_wrote = 1'b1;
+          end else begin
+            answer_queue.push_back(execute(waiting_req));
+            answer_due.push_back(port_cycle + EntryLatency);
+            last_entry_wrote = waiting_req.op inside {MNT_WRITE, MNT_RETIRE};
+            if (scrub_slots < ScrubDueSlots) scrub_slots++;
+          end
+          waiting_valid = 1'b0;
+        end else begin
+          last_entry_wrote = 1'b0;
+          if (scrub_slots < ScrubDueSlots) scrub_slots++;
+        end
+      end
+
+      // request register
+      if (mnt_req_valid && mnt_req_ready) begin
+        waiting_valid = 1'b1;
+        waiting_scrub = 1'b0;
+        waiting_req   = mnt_req;
+        if (answer_queue.size() + 1 > in_flight_max) begin
+          in_flight_max = answer_queue.size() + 1;
+        end
+      end else if (!waiting_valid && (scrub_due ||
+                                      (!mnt_req_valid && quiet_cycles >= InsQuietCycles))) begin
+        waiting_valid = 1'b1;
+        waiting_scrub = 1'b1;
+      end
+      if (mnt_req_valid) quiet_cycles = 0;
+      else if (quiet_cycles < InsQuietCycles) quiet_cycles++;
+
+      mnt_req_ready <= !waiting_valid && !scrub_due;
+
       if (tuple_write) begin
         tuples[tuple_index] <= tuple_value;
       end
+      port_cycle++;
     end
   end
 
