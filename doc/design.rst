@@ -151,9 +151,19 @@ Commands write only the staging epoch, not-E:
   the search is skipped. Entries that fit nowhere go to the stash, and a policy that cannot
   be placed at all is rolled back and refused.
 
-  Note that the maintenance engine of sme_tss takes one operation at a time, so the search
-  cannot keep several bucket reads in flight. The bucket read shared by a bucket's nodes is
-  what the inserter can save on its own side.
+  The search keeps up to four maintenance operations in flight (``SearchInFlight``). While
+  the tree works on one victim, the reads and probes of the nodes behind it are already
+  issued in node order, each with a tag in a small FIFO that names its node, and the
+  answers, which come back in order, are matched to their tags. A probe result waits in a
+  second FIFO until the tree takes it, so the tree still sees the victims one by one and in
+  the same order as a search that waits for every answer, and finds the same path. A probe
+  takes its victim from the one bucket register, so the read of the next bucket is issued only
+  once every probe of the current bucket has gone out. As an example, a bucket of four victims
+  costs a read and four probes that enter the maintenance slots back to back, where the
+  search of one operation at a time took two slots per probe and waited for each answer.
+  When the tree finds the free slot, the operations issued past it come back unused before
+  the first move is issued, so no search read is ever in flight behind a write of the
+  inserter.
 * POLICY_DELETE re-expands the stored descriptor, finds each entry by a probe and clears
   its staging valid bit.
 * POLICY_MODIFY rewrites the staging action copy, and a priority change rewrites the
@@ -207,6 +217,17 @@ read-modify-write of the row across two phase-3 slots. The slots it does not tar
 written back corrected, or bit for bit when they are uncorrectable, so an uncorrectable
 word is never re-encoded into a valid wrong entry.
 
+The engine takes a new operation as soon as the one before has entered its slot, so
+operations can enter in consecutive phase-3 slots and up to three are in flight (one
+waiting for its slot and two in the pipeline). Each is answered 8 cycles after it enters,
+in order. A write or retire puts its row back in the cycle in which the next slot's
+operation would read the banks, so the slot after a write or retire stays empty. Every
+later operation then reads what the write left, and writes land in the order of their
+operations, which keeps moves invisible to lookups as before. An operation that waits
+behind a write is answered 13 to 16 cycles after it is accepted instead of 9 to 12. The
+scrubber and retire share the engine with the inserter through the same arbiter, and each
+of them still has one operation in flight at a time.
+
 Time of one add
 ---------------
 
@@ -221,10 +242,24 @@ probe and a write each. Apart from waiting on the port, the entry spends at most
 two per search node and 24 more. A node costs one cycle to join the tree and one to leave
 the queue.
 
-An operation of the inserter waits at most 25 cycles at the maintenance port. The scrubber
-can take at most one operation ahead of it, and an operation is answered 9 to 12 cycles
-after it is accepted. Rolling back a refused policy costs a probe and a clear per placed
-entry on top.
+An operation alone at the port waits at most 25 cycles for its answer, because the scrubber
+can take at most one operation ahead of it and an operation is answered 9 to 16 cycles after
+it is accepted. With the wait, a move read or write, a stash write and the first probe of an
+entry cost at most 29 cycles each. Inside a search the operations overlap, and we count
+them by what the search waits for:
+
+* A bucket read costs 32 cycles: 25 for the answer, 4 for one probe of the search ahead of it
+  in the engine, and 3 until its first probe goes out.
+* A probe that follows another costs 8 cycles. Probes enter in consecutive slots, 4 cycles
+  apart, and the scrubber takes at most two slots (its own and the empty one after it) in
+  every 14.
+* A node costs the tree 6 cycles: 4 to take the result, choose, decide and return, and 1 to
+  join the tree.
+* A search costs 40 cycles more for the answers of the operations issued past the free slot.
+
+The worst case is a search whose victims each sit alone in their bucket, so that every
+probe waits for its own read. Rolling back a refused policy costs a probe and a clear per
+placed entry on top.
 
 .. list-table:: Bounds of one POLICY_ADD
    :header-rows: 1
@@ -237,19 +272,26 @@ entry on top.
    * - Any
      - 1,576
      - 768
-     - 47,264
-     - 12.1 million (30 ms)
+     - 36,592
+     - 9.4 million (23 ms)
    * - No word turns uncorrectable during the add
      - 786
      - 384
-     - 23,586
-     - 6.0 million (15 ms)
+     - 18,250
+     - 4.7 million (12 ms)
 
-``make test-ins`` checks the operation, node and cycle counts of every entry of every add in
-the unit testbench against the first row, with the waiting cycles left out, and prints the
-largest entry it saw. Near a full table, an entry that ends in the stash has run one full
-search of up to 769 operations, so a large policy added then can take millions of cycles,
-and software must allow for that in its command time-out.
+The first row counts two searches of 384 reads and 384 probes, 40 other operations and 24
+cycles per entry, and the second one search and 18 other operations.
+
+``make test-ins`` checks every entry of every add in the unit testbench in two ways. The
+operation, node and own cycle counts, with the waiting cycles left out, are checked against
+the first row. The whole time of the entry is checked against the sum above for the
+operations, nodes and searches the entry really had, with a port model that follows the
+engine's slots and a scrubber that takes every slot the arbiter allows it. The testbench
+prints the largest entry and the entry closest to its bound. Near a full table, an entry
+that ends in the stash has run one full search of up to 769 operations, so a large policy
+added then can take millions of cycles, and software must allow for that in its command
+time-out.
 
 The SA side
 ===========
