@@ -31,10 +31,6 @@ module sme_ins_mnt_client
   logic                      mnt_valid_q;
   logic     [CountWidth-1:0] mnt_wait_q;
   mnt_req_t                  mnt_req_q;
-  logic                      accept;
-
-  assign accept = mnt_req_valid_o && mnt_req_ready_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mnt_valid_q <= 1'b0;
@@ -42,10 +38,11 @@ module sme_ins_mnt_client
     end else begin
       if (issue_i) begin
         mnt_valid_q <= 1'b1;
-      end else if (accept) begin
+      end else if (mnt_req_valid_o && mnt_req_ready_i) begin
         mnt_valid_q <= 1'b0;
       end
-      mnt_wait_q <= mnt_wait_q + CountWidth'(accept) - CountWidth'(done_o);
+      mnt_wait_q <= mnt_wait_q + CountWidth'(mnt_req_valid_o && mnt_req_ready_i) -
+                    CountWidth'(done_o);
     end
   end
 
