@@ -163,7 +163,10 @@ Commands write only the staging epoch, not-E:
   search of one operation at a time took two slots per probe and waited for each answer.
   When the tree finds the free slot, the operations issued past it come back unused before
   the first move is issued, so no search read is ever in flight behind a write of the
-  inserter.
+  inserter. In the fill test of the unit testbench (``make test-ins``, seed 1), whose port
+  model follows the engine's slots, the 259 searches took 1,268 cycles on average and 3,864
+  at most, and the same testbench on the search of one operation at a time measured 4,023
+  and 12,683 cycles for the same searches.
 * POLICY_DELETE re-expands the stored descriptor, finds each entry by a probe and clears
   its staging valid bit.
 * POLICY_MODIFY rewrites the staging action copy, and a priority change rewrites the

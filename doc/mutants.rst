@@ -110,7 +110,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:531``
+     - ``rtl/ins/sme_ins_place.sv:669``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -126,7 +126,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m005.eqy
    * - m006
      - ins
-     - ``rtl/ins/sme_ins_mnt_client.sv:34``
+     - ``rtl/ins/sme_ins_mnt_client.sv:41``
      - control
      - ``end else if (mnt_req_valid_o && mnt_req_ready_i) begin``
      - ``end else if (mnt_req_valid_o || mnt_req_ready_i) begin``
