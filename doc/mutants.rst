@@ -68,6 +68,9 @@ line went when the report queues of sme_seq, sme_sad and sme_act moved into
 
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
+   * - 67867967
+     - m051 to m066
+     - ins
 
 Mutants
 -------
@@ -452,3 +455,131 @@ Mutants
      - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``
      - ``test-seq``
      - killed
+   * - m051
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:650``
+     - control
+     - ``bucket_valid_q <= 1'b1;``
+     - ``bucket_valid_q <= 1'b0;``
+     - ``test-ins``
+     -
+   * - m052
+     - ins
+     - ``rtl/ins/sme_ins_cmd.sv:386``
+     - control
+     - ``assign policy_start_o  = accept && state_d == ST_POLICY;``
+     - ``assign policy_start_o  = accept || state_d == ST_POLICY;``
+     - ``test-ins``
+     -
+   * - m053
+     - ins
+     - ``rtl/ins/sme_ins_journal.sv:36``
+     - control
+     - ``listed[i] = (JournalCountWidth'(i) < count_q) && (id_q[i] == add_id_i);``
+     - ``listed[i] = (JournalCountWidth'(i) <= count_q) && (id_q[i] == add_id_i);``
+     - ``test-ins``
+     -
+   * - m054
+     - ins
+     - ``rtl/ins/sme_ins_policy.sv:640``
+     - control
+     - ``if (state_q == P_DESC_READ && act_done) begin``
+     - ``if (state_q != P_DESC_READ && act_done) begin``
+     - ``test-ins``
+     -
+   * - m055
+     - ins
+     - ``rtl/ins/sme_ins_choose.sv:51``
+     - control
+     - ``for (int r = NumTuples - 1; r >= 0; r--) begin``
+     - ``for (int r = NumTuples + 1; r >= 0; r--) begin``
+     - ``test-ins``
+     -
+   * - m056
+     - ins
+     - ``rtl/ins/sme_ins_tree.sv:47``
+     - control
+     - ``if (push_i && !clear_i) begin``
+     - ``if (push_i || !clear_i) begin``
+     - ``test-ins``
+     -
+   * - m057
+     - ins
+     - ``rtl/ins/sme_ins_retire.sv:121``
+     - control
+     - ``assign staged_o = (journal_count != '0) || journal_overflow;``
+     - ``assign staged_o = (journal_count == '0) || journal_overflow;``
+     - ``test-ins``
+     -
+   * - m058
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:75``
+     - control
+     - ``for (int unsigned i = 0; i < BankSlots; i++) begin``
+     - ``for (int unsigned i = 0; i <= BankSlots; i++) begin``
+     - ``test-ins``
+     -
+   * - m059
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:44``
+     - data
+     - ``rank[t] = '0;``
+     - ``rank[t+1] = '0;``
+     - ``test-ins``
+     -
+   * - m060
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:56``
+     - data
+     - ``order_d[r] = order_d[r] | TupleWidth'(t);``
+     - ``order_d[r+1] = order_d[r] | TupleWidth'(t);``
+     - ``test-ins``
+     -
+   * - m061
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:81``
+     - data
+     - ``order_seen[order_q[r]] = 1'b1;``
+     - ``order_seen[order_q[r]] = 1'b0;``
+     - ``test-ins``
+     -
+   * - m062
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:66``
+     - data
+     - ``order_q[r] <= TupleWidth'(r);``
+     - ``order_q[r-1] <= TupleWidth'(r);``
+     - ``test-ins``
+     -
+   * - m063
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:59``
+     - data
+     - ``compat[t] = lens_cover(lens, tuples[t].lens);``
+     - ``compat[t-1] = lens_cover(lens, tuples[t].lens);``
+     - ``test-ins``
+     -
+   * - m064
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:85``
+     - data
+     - ``loc.row  = rows[loc.bank];``
+     - ``loc.row  = rows[loc.bank-1];``
+     - ``test-ins``
+     -
+   * - m065
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:68``
+     - data
+     - ``banks[b] = tuple_mask[b/2];``
+     - ``banks[b-1] = tuple_mask[b/2];``
+     - ``test-ins``
+     -
+   * - m066
+     - ins
+     - ``rtl/ins/sme_ins_choose.sv:49``
+     - data
+     - ``choice_found_o = 1'b0;``
+     - ``choice_found_o = 1'b1;``
+     - ``test-ins``
+     -
