@@ -68,6 +68,16 @@ line went when the report queues of sme_seq, sme_sad and sme_act moved into
 
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
+
+Rows m055 and m056 of sme_ins survive and are not settled. In m055 the free slot search of
+sme_ins_choose starts two ranks past the last tuple. The simulator reads those ranks as X and
+takes neither branch, so no test can see the mutant there. A proof of sme_ins_choose alone
+fails, because the prover lets an out-of-range read name any tuple, and with zero for it the
+two designs are equal only for an order that holds every tuple once, which sme_ins_order
+asserts but a proof of sme_ins_choose cannot assume. In m056 the search tree writes its next
+free node in every cycle, not only on a push. That node is read only while no operation is
+issued from it, so the mutant is equal to the design inside sme_ins_place, but not at the
+ports of sme_ins_tree, and a proof inside sme_ins_place must reach over the 384-node tree.
    * - 67867967
      - m051 to m066
      - ins
@@ -462,7 +472,7 @@ Mutants
      - ``bucket_valid_q <= 1'b1;``
      - ``bucket_valid_q <= 1'b0;``
      - ``test-ins``
-     -
+     - killed
    * - m052
      - ins
      - ``rtl/ins/sme_ins_cmd.sv:386``
@@ -470,7 +480,7 @@ Mutants
      - ``assign policy_start_o  = accept && state_d == ST_POLICY;``
      - ``assign policy_start_o  = accept || state_d == ST_POLICY;``
      - ``test-ins``
-     -
+     - killed
    * - m053
      - ins
      - ``rtl/ins/sme_ins_journal.sv:36``
@@ -478,7 +488,7 @@ Mutants
      - ``listed[i] = (JournalCountWidth'(i) < count_q) && (id_q[i] == add_id_i);``
      - ``listed[i] = (JournalCountWidth'(i) <= count_q) && (id_q[i] == add_id_i);``
      - ``test-ins``
-     -
+     - killed
    * - m054
      - ins
      - ``rtl/ins/sme_ins_policy.sv:640``
@@ -486,7 +496,7 @@ Mutants
      - ``if (state_q == P_DESC_READ && act_done) begin``
      - ``if (state_q != P_DESC_READ && act_done) begin``
      - ``test-ins``
-     -
+     - killed
    * - m055
      - ins
      - ``rtl/ins/sme_ins_choose.sv:51``
@@ -494,7 +504,7 @@ Mutants
      - ``for (int r = NumTuples - 1; r >= 0; r--) begin``
      - ``for (int r = NumTuples + 1; r >= 0; r--) begin``
      - ``test-ins``
-     -
+     - survived
    * - m056
      - ins
      - ``rtl/ins/sme_ins_tree.sv:47``
@@ -502,7 +512,7 @@ Mutants
      - ``if (push_i && !clear_i) begin``
      - ``if (push_i || !clear_i) begin``
      - ``test-ins``
-     -
+     - survived
    * - m057
      - ins
      - ``rtl/ins/sme_ins_retire.sv:121``
@@ -510,7 +520,7 @@ Mutants
      - ``assign staged_o = (journal_count != '0) || journal_overflow;``
      - ``assign staged_o = (journal_count == '0) || journal_overflow;``
      - ``test-ins``
-     -
+     - killed
    * - m058
      - ins
      - ``rtl/ins/sme_ins_pkg.sv:75``
@@ -518,7 +528,7 @@ Mutants
      - ``for (int unsigned i = 0; i < BankSlots; i++) begin``
      - ``for (int unsigned i = 0; i <= BankSlots; i++) begin``
      - ``test-ins``
-     -
+     - equivalent: dv/mutants/proofs/m058.eqy
    * - m059
      - ins
      - ``rtl/ins/sme_ins_order.sv:44``
@@ -526,7 +536,7 @@ Mutants
      - ``rank[t] = '0;``
      - ``rank[t+1] = '0;``
      - ``test-ins``
-     -
+     - equivalent: dv/mutants/proofs/m059.eqy
    * - m060
      - ins
      - ``rtl/ins/sme_ins_order.sv:56``
@@ -534,7 +544,7 @@ Mutants
      - ``order_d[r] = order_d[r] | TupleWidth'(t);``
      - ``order_d[r+1] = order_d[r] | TupleWidth'(t);``
      - ``test-ins``
-     -
+     - killed
    * - m061
      - ins
      - ``rtl/ins/sme_ins_order.sv:81``
@@ -542,7 +552,7 @@ Mutants
      - ``order_seen[order_q[r]] = 1'b1;``
      - ``order_seen[order_q[r]] = 1'b0;``
      - ``test-ins``
-     -
+     - killed
    * - m062
      - ins
      - ``rtl/ins/sme_ins_order.sv:66``
@@ -550,7 +560,7 @@ Mutants
      - ``order_q[r] <= TupleWidth'(r);``
      - ``order_q[r-1] <= TupleWidth'(r);``
      - ``test-ins``
-     -
+     - killed
    * - m063
      - ins
      - ``rtl/ins/sme_ins_pkg.sv:59``
@@ -558,7 +568,7 @@ Mutants
      - ``compat[t] = lens_cover(lens, tuples[t].lens);``
      - ``compat[t-1] = lens_cover(lens, tuples[t].lens);``
      - ``test-ins``
-     -
+     - killed
    * - m064
      - ins
      - ``rtl/ins/sme_ins_pkg.sv:85``
@@ -566,7 +576,7 @@ Mutants
      - ``loc.row  = rows[loc.bank];``
      - ``loc.row  = rows[loc.bank-1];``
      - ``test-ins``
-     -
+     - killed
    * - m065
      - ins
      - ``rtl/ins/sme_ins_pkg.sv:68``
@@ -574,7 +584,7 @@ Mutants
      - ``banks[b] = tuple_mask[b/2];``
      - ``banks[b-1] = tuple_mask[b/2];``
      - ``test-ins``
-     -
+     - killed
    * - m066
      - ins
      - ``rtl/ins/sme_ins_choose.sv:49``
@@ -582,4 +592,4 @@ Mutants
      - ``choice_found_o = 1'b0;``
      - ``choice_found_o = 1'b1;``
      - ``test-ins``
-     -
+     - killed
