@@ -166,7 +166,12 @@ Commands write only the staging epoch, not-E:
   inserter. In the fill test of the unit testbench (``make test-ins``, seed 1), whose port
   model follows the engine's slots, the 259 searches took 1,268 cycles on average and 3,864
   at most, and the same testbench on the search of one operation at a time measured 4,023
-  and 12,683 cycles for the same searches.
+  and 12,683 cycles for the same searches. In the range-heavy fill of gw4 on seed 1
+  (``make test-top-vl-cls_fill_range.1``) the longest add took 93,213 cycles and the 52 adds
+  between 80 % and 85 % of the bank entries 8,189 cycles on average, against 310,809 and
+  21,866 with one operation at a time. Every table figure of that run, from the first refusal
+  at 88.3 % to the 51 stash entries at that point, was the same in both runs, as it must be
+  for a search that finds the same paths.
 * POLICY_DELETE re-expands the stored descriptor, finds each entry by a probe and clears
   its staging valid bit.
 * POLICY_MODIFY rewrites the staging action copy, and a priority change rewrites the
