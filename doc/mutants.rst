@@ -69,6 +69,19 @@ line went when the report queues of sme_seq, sme_sad and sme_act moved into
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
 
+Rows m055 and m056 of sme_ins survive and are not settled. In m055 the free slot search of
+sme_ins_choose starts two ranks past the last tuple. The simulator reads those ranks as X and
+takes neither branch, so no test can see the mutant there. A proof of sme_ins_choose alone
+fails, because the prover lets an out-of-range read name any tuple, and with zero for it the
+two designs are equal only for an order that holds every tuple once, which sme_ins_order
+asserts but a proof of sme_ins_choose cannot assume. In m056 the search tree writes its next
+free node in every cycle, not only on a push. That node is read only while no operation is
+issued from it, so the mutant is equal to the design inside sme_ins_place, but not at the
+ports of sme_ins_tree, and a proof inside sme_ins_place must reach over the 384-node tree.
+   * - 67867967
+     - m051 to m066
+     - ins
+
 Mutants
 -------
 
@@ -110,7 +123,7 @@ Mutants
      - killed
    * - m004
      - ins
-     - ``rtl/ins/sme_ins_place.sv:531``
+     - ``rtl/ins/sme_ins_place.sv:669``
      - control
      - ``if (state_q == PL_STASH_WRITE) begin``
      - ``if (state_q != PL_STASH_WRITE) begin``
@@ -126,7 +139,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m005.eqy
    * - m006
      - ins
-     - ``rtl/ins/sme_ins_mnt_client.sv:34``
+     - ``rtl/ins/sme_ins_mnt_client.sv:41``
      - control
      - ``end else if (mnt_req_valid_o && mnt_req_ready_i) begin``
      - ``end else if (mnt_req_valid_o || mnt_req_ready_i) begin``
@@ -451,4 +464,132 @@ Mutants
      - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
      - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``
      - ``test-seq``
+     - killed
+   * - m051
+     - ins
+     - ``rtl/ins/sme_ins_place.sv:650``
+     - control
+     - ``bucket_valid_q <= 1'b1;``
+     - ``bucket_valid_q <= 1'b0;``
+     - ``test-ins``
+     - killed
+   * - m052
+     - ins
+     - ``rtl/ins/sme_ins_cmd.sv:386``
+     - control
+     - ``assign policy_start_o  = accept && state_d == ST_POLICY;``
+     - ``assign policy_start_o  = accept || state_d == ST_POLICY;``
+     - ``test-ins``
+     - killed
+   * - m053
+     - ins
+     - ``rtl/ins/sme_ins_journal.sv:36``
+     - control
+     - ``listed[i] = (JournalCountWidth'(i) < count_q) && (id_q[i] == add_id_i);``
+     - ``listed[i] = (JournalCountWidth'(i) <= count_q) && (id_q[i] == add_id_i);``
+     - ``test-ins``
+     - killed
+   * - m054
+     - ins
+     - ``rtl/ins/sme_ins_policy.sv:640``
+     - control
+     - ``if (state_q == P_DESC_READ && act_done) begin``
+     - ``if (state_q != P_DESC_READ && act_done) begin``
+     - ``test-ins``
+     - killed
+   * - m055
+     - ins
+     - ``rtl/ins/sme_ins_choose.sv:51``
+     - control
+     - ``for (int r = NumTuples - 1; r >= 0; r--) begin``
+     - ``for (int r = NumTuples + 1; r >= 0; r--) begin``
+     - ``test-ins``
+     - survived
+   * - m056
+     - ins
+     - ``rtl/ins/sme_ins_tree.sv:47``
+     - control
+     - ``if (push_i && !clear_i) begin``
+     - ``if (push_i || !clear_i) begin``
+     - ``test-ins``
+     - survived
+   * - m057
+     - ins
+     - ``rtl/ins/sme_ins_retire.sv:121``
+     - control
+     - ``assign staged_o = (journal_count != '0) || journal_overflow;``
+     - ``assign staged_o = (journal_count == '0) || journal_overflow;``
+     - ``test-ins``
+     - killed
+   * - m058
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:75``
+     - control
+     - ``for (int unsigned i = 0; i < BankSlots; i++) begin``
+     - ``for (int unsigned i = 0; i <= BankSlots; i++) begin``
+     - ``test-ins``
+     - equivalent: dv/mutants/proofs/m058.eqy
+   * - m059
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:44``
+     - data
+     - ``rank[t] = '0;``
+     - ``rank[t+1] = '0;``
+     - ``test-ins``
+     - equivalent: dv/mutants/proofs/m059.eqy
+   * - m060
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:56``
+     - data
+     - ``order_d[r] = order_d[r] | TupleWidth'(t);``
+     - ``order_d[r+1] = order_d[r] | TupleWidth'(t);``
+     - ``test-ins``
+     - killed
+   * - m061
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:81``
+     - data
+     - ``order_seen[order_q[r]] = 1'b1;``
+     - ``order_seen[order_q[r]] = 1'b0;``
+     - ``test-ins``
+     - killed
+   * - m062
+     - ins
+     - ``rtl/ins/sme_ins_order.sv:66``
+     - data
+     - ``order_q[r] <= TupleWidth'(r);``
+     - ``order_q[r-1] <= TupleWidth'(r);``
+     - ``test-ins``
+     - killed
+   * - m063
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:59``
+     - data
+     - ``compat[t] = lens_cover(lens, tuples[t].lens);``
+     - ``compat[t-1] = lens_cover(lens, tuples[t].lens);``
+     - ``test-ins``
+     - killed
+   * - m064
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:85``
+     - data
+     - ``loc.row  = rows[loc.bank];``
+     - ``loc.row  = rows[loc.bank-1];``
+     - ``test-ins``
+     - killed
+   * - m065
+     - ins
+     - ``rtl/ins/sme_ins_pkg.sv:68``
+     - data
+     - ``banks[b] = tuple_mask[b/2];``
+     - ``banks[b-1] = tuple_mask[b/2];``
+     - ``test-ins``
+     - killed
+   * - m066
+     - ins
+     - ``rtl/ins/sme_ins_choose.sv:49``
+     - data
+     - ``choice_found_o = 1'b0;``
+     - ``choice_found_o = 1'b1;``
+     - ``test-ins``
      - killed
