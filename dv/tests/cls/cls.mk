@@ -40,7 +40,7 @@ TOP_VL_ARGS_cls_renumber := +renumber_fill=40
 
 # The fills run on past the first refusal up to 85 %, which takes longer than the
 # default watchdog allows. Near full, one POLICY_ADD may take up to the bound that the
-# design notes give for a 256-entry add (about 12.1 million cycles), so the command
+# design notes give for a 256-entry add (about 9.4 million cycles), so the command
 # timeout sits above it.
 FILL_ARGS := +max_cycles=40000000 +command_timeout=12200000
 TOP_ARGS_cls_fill := $(FILL_ARGS)
