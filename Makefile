@@ -29,8 +29,13 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
 all: ci
 
-# The long jobs go first so that make -j starts them early
-ci: test mutants elab lint formal coverage
+# The two top-level Verilator builds run alone first. make -j defers a run whose build is
+# still going and starts every later job that can run, so with the builds going beside the
+# rest, the long top-level runs would start last. Once the builds are done, make test lists
+# the long runs first.
+ci:
+	$(MAKE) top-builds
+	$(MAKE) test mutants elab lint formal coverage
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt
