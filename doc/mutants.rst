@@ -69,12 +69,16 @@ line went when the report queues of sme_seq, sme_sad and sme_act moved into
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
 
-Rows m055 and m056 of sme_ins survive and are not settled. In m055 the free slot search of
+Rows m055 and m056 of sme_ins survive, and m056 is not settled. In m055 the free slot search of
 sme_ins_choose starts two ranks past the last tuple. The simulator reads those ranks as X and
-takes neither branch, so no test can see the mutant there. A proof of sme_ins_choose alone
-fails, because the prover lets an out-of-range read name any tuple, and with zero for it the
-two designs are equal only for an order that holds every tuple once, which sme_ins_order
-asserts but a proof of sme_ins_choose cannot assume. In m056 the search tree writes its next
+takes neither branch, so no test can see the mutant there. Synthesis may read them as any
+tuple, and when that tuple has a free slot the extra step sets the choice first. If the order
+holds every tuple once, the same tuple also sits at a real rank, and the later steps leave both
+designs with the lowest-ranked tuple that has a free slot. The proof in
+``dv/mutants/proofs/m055.sby`` feeds the two extra ranks from free inputs and assumes that the
+order holds every tuple. sme_ins_order checks this of its output in the simulation assertion
+``OrderIsPermutation``, which no proof of ``make formal`` covers. With one tuple allowed to be
+missing from the order, the proof fails. In m056 the search tree writes its next
 free node in every cycle, not only on a push. That node is read only while no operation is
 issued from it, so the mutant is equal to the design inside sme_ins_place, but not at the
 ports of sme_ins_tree, and a proof inside sme_ins_place must reach over the 384-node tree.
@@ -504,7 +508,7 @@ Mutants
      - ``for (int r = NumTuples - 1; r >= 0; r--) begin``
      - ``for (int r = NumTuples + 1; r >= 0; r--) begin``
      - ``test-ins``
-     - survived
+     - equivalent: dv/mutants/proofs/m055.sby
    * - m056
      - ins
      - ``rtl/ins/sme_ins_tree.sv:47``
