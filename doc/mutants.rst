@@ -71,14 +71,17 @@ breadth-first search replaced.
 
 Rows m055 and m056 of sme_ins survive, and m056 is not settled. In m055 the free slot search of
 sme_ins_choose starts two ranks past the last tuple. The simulator reads those ranks as X and
-takes neither branch, so no test can see the mutant there. Synthesis may read them as any
-tuple, and when that tuple has a free slot the extra step sets the choice first. If the order
-holds every tuple once, the same tuple also sits at a real rank, and the later steps leave both
-designs with the lowest-ranked tuple that has a free slot. The proof in
-``dv/mutants/proofs/m055.sby`` feeds the two extra ranks from free inputs and assumes that the
-order holds every tuple. sme_ins_order checks this of its output in the simulation assertion
-``OrderIsPermutation``, which no proof of ``make formal`` covers. With one tuple allowed to be
-missing from the order, the proof fails. In m056 the search tree writes its next
+takes neither branch, so no test can see the mutant there. If instead each extra rank names
+one tuple, the same in the test and in the choice of its step, a tuple with a free slot sets the
+choice first. When the order holds every tuple once, that tuple also sits at a real rank, and
+the later steps leave both designs with the lowest-ranked tuple that has a free slot. The proof
+in ``dv/mutants/proofs/m055.sby`` feeds the two extra ranks from free inputs and assumes that
+the order holds every tuple. sme_ins_order checks this of its output in the simulation
+assertion ``OrderIsPermutation``, which no proof of ``make formal`` covers. With one tuple
+allowed to be missing from the order, the proof fails. The prover's own reading of an
+out-of-range select is weaker, with free bits in each use, and with it the mutant sets
+``choice_found_o`` while ``free_i`` is all zero, even for an order that holds every tuple.
+In m056 the search tree writes its next
 free node in every cycle, not only on a push. That node is read only while no operation is
 issued from it, so the mutant is equal to the design inside sme_ins_place, but not at the
 ports of sme_ins_tree, and a proof inside sme_ins_place must reach over the 384-node tree.

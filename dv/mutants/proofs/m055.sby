@@ -4,15 +4,23 @@
 #   sby -f dv/mutants/proofs/m055.sby -d build/mutant-proofs/m055
 #
 # The mutated free slot search starts at rank NumTuples + 1, so its first two steps read past
-# the end of order_i. Whatever tuple such a step names, it only sets choice_found_o and the
-# tuple when that tuple has a free slot. With every tuple in the order, that tuple also sits at
-# a real rank, whose step runs later and overwrites both with the same or a lower-rank tuple,
-# so every output is the same. sme_ins_order checks that its order_o holds every tuple in the
-# simulation assertion OrderIsPermutation, and the miter assumes the same of order_i.
+# the end of order_i. Such a step sets choice_found_o and its tuple only when that tuple has a
+# free slot. With every tuple in the order, the same tuple also sits at a real rank whose step
+# runs later, so the search still ends on the lowest-ranked tuple with a free slot and every
+# output is the same. sme_ins_order checks its order_o in the simulation assertion
+# OrderIsPermutation, and the miter assumes the same of order_i. No proof of make formal covers
+# that assertion.
 #
-# The simulator reads the two ranks as X and never takes their branch, and synthesis may read
-# them as anything. To cover every tuple they could name, the copy's order port is widened by
-# two ranks, fed from free inputs, and the module is renamed so both designs share one top.
+# The simulator reads the two ranks as X and never takes their branch. Here each of them is
+# read as one tuple, the same in the test and in the choice of its step, as a synthesis that
+# ties the read to a constant would build it. To cover every tuple they could name, the copy's
+# order port is widened by two ranks and fed from free inputs, and the module is renamed so that
+# both designs sit under one top.
+#
+# The prover's own reading of the out-of-range select is weaker, with free bits in each use of
+# it. The test of an extra step can then hold with no free slot at all, and choice_found_o
+# differs even for an order that holds every tuple. This proof rests on the tuple reading.
+#
 # The module is combinational, so one step of bmc checks every input and is a complete proof.
 
 [options]
