@@ -61,6 +61,9 @@ Draws
    * - 49979687
      - m047 to m050
      - life
+   * - 67867967
+     - m051 to m066
+     - ins
 
 Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the table, because its
 line went when the report queues of sme_seq, sme_sad and sme_act moved into
@@ -81,13 +84,14 @@ assertion ``OrderIsPermutation``, which no proof of ``make formal`` covers. With
 allowed to be missing from the order, the proof fails. The prover's own reading of an
 out-of-range select is weaker, with free bits in each use, and with it the mutant sets
 ``choice_found_o`` while ``free_i`` is all zero, even for an order that holds every tuple.
-In m056 the search tree writes its next
-free node in every cycle, not only on a push. That node is read only while no operation is
-issued from it, so the mutant is equal to the design inside sme_ins_place, but not at the
-ports of sme_ins_tree, and a proof inside sme_ins_place must reach over the 384-node tree.
-   * - 67867967
-     - m051 to m066
-     - ins
+
+In m056 the search tree writes its next free node in every cycle, not only on a push. Only that
+node and the read outputs for it differ, so the mutant is equal at the ports of sme_ins_place
+if sme_ins_place never takes a read output at or past the count, which reading the code
+suggests but nothing proves. The miter of the tree in ``dv/mutants/proofs/m056.sby`` states the
+tree's half (equal count, probe flags and read outputs below the count), but its induction step
+did not finish in ten minutes. The row stays open and is listed in
+``dv/mutants/known_survivors.txt``, so ``make mutants`` reports it without failing.
 
 Mutants
 -------
