@@ -257,8 +257,16 @@ static task automatic test_reset_traffic();
       send_stream_checks(32'h4100, 2, 100000, 6);
     join_none
     repeat (300 + random_below(1200)) @(posedge clk);
-    crypto.hold_commits = chance(50);
+    crypto.hold_commits = round != 0 && chance(50);
     repeat (random_below(40)) @(posedge clk);
+    // The first round resets with a commit in flight, so that the test meets that case on
+    // every seed rather than by chance.
+    if (round == 0) begin
+      for (int unsigned wait_cycles = 0; wait_cycles < 4000 && crypto.outstanding.size() == 0;
+           wait_cycles++) begin
+        @(posedge clk);
+      end
+    end
     feed_stop = 1'b1;
     reset_dut(2 + random_below(6));
     crypto.hold_commits = 1'b0;
