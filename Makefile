@@ -29,12 +29,12 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
 all: ci
 
-# The two top-level Verilator builds run alone first. make -j defers a run whose build is
+# The two top-level Verilator builds, and the unit build that compiles longest, run alone first. make -j defers a run whose build is
 # still going and starts every later job that can run, so with the builds going beside the
 # rest, the long top-level runs would start last. Once the builds are done, make test lists
 # the long runs first.
 ci:
-	$(MAKE) top-builds
+	$(MAKE) ci-builds
 	$(MAKE) test mutants elab lint formal coverage
 
 # ---------------------------------------------------------------------------
@@ -167,6 +167,13 @@ gate-sim: $(GATE_NETLIST)
 # test: unit and top-level tests, each in the simulator and in Verilator
 # ---------------------------------------------------------------------------
 
+# Every file that a file list names, through nested -f lists, for the prerequisites of a build
+list_files = $(1) $(foreach list,$(shell sed -n 's/^-f *//p' $(1) 2>/dev/null),$(call list_files,$(list)))
+list_sources = $(call list_files,$(1)) $(shell sed -n '/^[^-+/ ]/p' $(call list_files,$(1)) 2>/dev/null)
+
+# Verilator builds that make ci runs ahead of everything else, added to by the fragments
+CI_BUILDS :=
+
 TEST_TARGETS :=
 -include dv/unit/*/*.mk
 -include dv/tests/*/*.mk
@@ -183,6 +190,9 @@ test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+.PHONY: ci-builds
+ci-builds: $(CI_BUILDS)
 
 # ---------------------------------------------------------------------------
 # Test helpers for the fragments

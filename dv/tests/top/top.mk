@@ -57,8 +57,7 @@ top_vl_runs = $(addprefix test-top-vl-,$(TOP_RUNS)) $(addprefix test-top46-vl-,$
 top_long = $(foreach run,$(TOP_LONG_RUNS),test-top-vl-$(run) test-top46-vl-$(run))
 top_first = $(filter $(top_vl_runs),$(top_long))
 
-.PHONY: top-builds
-top-builds: $(TOP_VL_DIR)/Vtb_top $(TOP46_VL_DIR)/Vtb_top
+CI_BUILDS += $(TOP_VL_DIR)/Vtb_top $(TOP46_VL_DIR)/Vtb_top
 
 .PHONY: test-top test-top-sim test-top-vl test-top46 test-top46-sim test-top46-vl
 test-top: $$(top_first) $$(filter-out $$(top_long),$$(top_vl_runs)) \
