@@ -29,10 +29,10 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
 all: ci
 
-# The two top-level Verilator builds, and the unit build that compiles longest, run alone first. make -j defers a run whose build is
-# still going and starts every later job that can run, so with the builds going beside the
-# rest, the long top-level runs would start last. Once the builds are done, make test lists
-# the long runs first.
+# The two top-level Verilator builds, and the unit build that compiles longest, run alone
+# first. make -j defers a run whose build is still going and starts every later job that can
+# run, so with the builds going beside the rest, the long top-level runs would start last.
+# Once the builds are done, make test lists the long runs first.
 ci:
 	$(MAKE) ci-builds
 	$(MAKE) test mutants elab lint formal coverage

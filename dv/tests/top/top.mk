@@ -19,9 +19,8 @@ TOP_LONG_RUNS := cls_fill_range.1 cls_fill.1 cls_fill_host.1 cls_fill_v6.1 cls_f
 # The Verilator builds depend on every file that their file lists name, through nested
 # -f lists, so that make refuses to start one while a file is missing instead of building
 # from what a wildcard happens to find. Headers are found by directory.
-top_lists = $(1) $(foreach list,$(shell sed -n 's/^-f *//p' $(1) 2>/dev/null),$(call top_lists,$(list)))
-top_sources = $(call top_lists,$(1)) $(shell sed -n '/^[^-+/ ]/p' $(call top_lists,$(1)) 2>/dev/null) \
-  $(wildcard rtl/*/*.svh dv/tb/*.svh dv/tests/*/*.svh) $(COVERAGE_CONFIG)
+top_sources = $(call list_sources,$(1)) $(wildcard rtl/*/*.svh dv/tb/*.svh dv/tests/*/*.svh) \
+  $(COVERAGE_CONFIG)
 
 top_test = $(basename $(1))
 top_seed = $(patsubst .%,%,$(suffix $(1)))
