@@ -1,0 +1,31 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_seq_pkg.sv sme_fifo.sv sme_ram_1r1w.sv sme_formal_codec.sv sme_seq_compute.sv sme_seq_update.sv sme_formal_seqfwd.sv --top sme_formal_seqfwd
+prep -top sme_formal_seqfwd
+memory_map
+opt -fast
+
+[files]
+../../rtl/cfg/gw4f/sme_cfg_pkg.sv
+../../rtl/common/sme_assert.svh
+../../rtl/pkg/sme_pkg.sv
+../../rtl/ecc/sme_ecc_pkg.sv
+../../rtl/seq/sme_seq_pkg.sv
+../../rtl/common/sme_fifo.sv
+../../rtl/common/sme_ram_1r1w.sv
+../../rtl/seq/sme_seq_compute.sv
+../../rtl/seq/sme_seq_update.sv
+sme_formal_codec.sv
+sme_formal_seqfwd.sv
