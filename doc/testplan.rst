@@ -2158,7 +2158,10 @@ failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 ``err_single_bank``, ``err_double_stash``, ``err_table_master``, ``err_table_replica`` and
 ``err_move``, each on seed 1. A copy of the file with the compare of five of its properties
 turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInOrder`` and
-``OperandAsWritten``) failed each of them in ``sa_random``.
+``OperandAsWritten``) failed each of them in ``sa_random``. The properties of ``seqfwd`` are
+there as ``OperandAsWritten``, ``AllocNext``, ``AllocNoWrap32``, ``AllocIncreases`` and
+``CommitOnce``. The ``seqwin`` and ``secded`` proofs have no concurrent form, because they are
+steps of the ``seqfwd`` proof, not properties of the block.
 
 Running
 -------
@@ -2170,7 +2173,11 @@ counterexample, an unknown answer, a tool error or a time-out fails. ``make form
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
 ``build/formal/proofs/NAME``. In the last run every proof passed, and ``make formal`` took
 2 min 20 s on the 8-core machine while other jobs kept its load average near 30. Most of that
-is the match proof (134 s). ``make formal-faults`` took 49 s.
+is the match proof (134 s). ``make formal-faults`` took 49 s. That run came before the proofs
+of the update pipeline, which were then run on their own with ``dv/formal/prove`` on the same
+machine at a load average near 18 (``seqfwd`` 112 s, ``seqfwd_bmc`` 85 s, ``seqwin``
+5 s, ``secded_state`` 43 s, ``secded_window`` 11 s), and so were their five planted faults,
+which took 2 min 19 s one at a time.
 
 Proofs
 ------
@@ -2230,6 +2237,36 @@ Proofs
        is not committed OK again by either of the next two ops, unless an add or delete came
        between.
      - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
+   * - ``seqfwd``
+     - ``sme_seq_update`` with its master RAM, forwarding and event row FIFO, the SECDED
+       codecs read as error free (see below)
+     - Ops of every kind come from free inputs through the real slot schedule, scrub and
+       event slots included. The compute stage starts every op from the row that a
+       reference gives, four rows kept in the harness and updated in op order with the row
+       each op writes back (``OperandAsWritten``), and no op meets an uncorrectable row. An
+       allocation answered OK takes the reference row's number plus one, never wraps at
+       2^64 and never passes 2^32-1 without ESN. For one SA row and one number, both picked
+       freely, once an allocation is answered OK with that number no later allocation is,
+       at any distance, until SA_ADD or SA_DELETE of that row. The same holds for commits,
+       which come in any order, at any spacing and with any forwarding.
+     - k-induction, smtbmc with bitwuzla, depth 2, unbounded
+   * - ``seqfwd_bmc``
+     - as ``seqfwd``
+     - The same assertions from reset, for the planted faults.
+     - smtbmc with bitwuzla, bounded, depth 14
+   * - ``seqwin``
+     - ``sme_seq_compute``
+     - Say a row holds a number when the number is at or below its top T and either T is
+       256 or more above it or its window bit is set. A commit answered OK leaves a row
+       that holds its number, a commit of a number that the row holds is not answered OK,
+       and every op but SA_ADD and SA_DELETE leaves a held number held.
+     - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
+   * - ``secded_state``, ``secded_window``
+     - ``sme_secded_enc`` and ``sme_secded_dec`` at 230 and 128 data bits
+     - Every code word decodes to its data with neither error flag, and the code of the
+       XOR of two words is the XOR of their codes.
+     - smtbmc with bitwuzla (230) and yices (128), depth 1, complete because the codecs
+       hold no state
    * - ``match``, ``group``, ``tree`` and ``epoch`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
@@ -2245,6 +2282,43 @@ minutes, so the tree proof ties the high bits of each key to zero. Two bits of p
 policy_id still let a candidate that the wiring drops, repeats or sends to the wrong group be
 the one minimum, so every wiring fault gives a counterexample, and the compares at full width
 are the ``group`` proof's.
+
+The seqfwd proof follows the design rather than a model of it. The harness runs the
+initialization sweep of ``sme_seq`` and then lets every input of ``sme_seq_update`` change
+freely in every cycle, under the assumptions listed below, so an SA row can be added,
+deleted, allocated from, committed to, scrubbed and read in any mix. Its reference keeps the
+four rows as the write stage leaves them. We prove the properties by 2-induction, and for
+that the harness also asserts how the pipeline relates to the reference. Every master word
+is the code of its reference row, a read in flight holds that code unless a younger write
+will be forwarded over it, and every row in the write stage or behind it is the reference
+row unless a younger write covers it. An answer in the write stage is what its row took,
+the commit helpers in the compute stage are ``commit_aux`` of the op's number, and at most
+one SA command is in flight, the one held in ``command_q``. The induction needs no bound on
+the distance between two ops on one SA, which is why the uniqueness holds at any distance.
+
+Two parts of the design are read through proved stand-ins. In the first forms of the
+harness, with the SECDED codecs and the window arithmetic both in the loop, the step had not
+finished after 5 minutes at depth 2 or after 8 minutes at depth 8, and the round trip
+through one codec alone keeps the solver busy for over a minute (``secded_state``). So
+``dv/formal/sme_formal_codec.sv`` stands in for both codecs, storing the data word as it is
+with zero check bits. This is exact while no error is injected, because ``secded_state``
+and ``secded_window`` prove that every code word decodes to its data without an error flag,
+and that the code is linear, which the write stage relies on when it adds the code of the
+reported bit to the row's code. No proof here injects an error or writes the poison word,
+and ``seqfwd`` asserts that no op meets an uncorrectable row and that no write carries
+poison. In the same way, ``seqfwd`` assumes the three window rules that ``seqwin`` proves on
+``sme_seq_compute`` alone, whenever the commit helpers of the op are those of its number.
+
+A depth-2 induction has a base case of two cycles, in which the design is still in reset
+and the sweep, so a planted fault shows up only as a failed induction step, which the
+solver answers as undecided. ``seqfwd_bmc`` therefore checks the same harness for 14 cycles
+from reset. That reaches an SA_ADD in the first command slot and ops on its row a few cycles
+apart, and the faults of the pipeline fail there at cycles 12 and 13. The bound serves the
+faults only, and the proof of the properties is ``seqfwd``. With the real codecs and without
+the rules of ``seqwin``, the run from reset passed cycle 12 but had not finished cycle 13
+after 5 minutes. A row starts at number 0, so no run from reset reaches the end of the
+number space, and the wrap checks of ``seqfwd`` have no planted fault of their own. The same
+checks on one compute stage fail on ``seq_wrap32`` in the ``seq`` proof.
 
 The match proof checks the candidates as they enter the output register of
 ``sme_tss_match``, which loads them and the context on every lookup and holds nothing else, so
@@ -2287,10 +2361,42 @@ assumptions of a harness are asserted on the side that drives them:
    * - The compute stage of ``sme_seq_update`` starts from the row as every older op left
        it, read from the master or forwarded from the four ops ahead.
      - ``seq``
-     - ``OperandAsWritten`` in the SVA file, in simulation only
+     - proved by ``seqfwd``, and ``OperandAsWritten`` in the SVA file
    * - The commit helpers of an op are ``commit_aux`` of its number.
-     - ``seq``
-     - read: the update pipeline registers ``commit_aux(decode_q.seq)`` directly
+     - ``seq``, ``seqwin``
+     - proved by ``seqfwd`` in the compute stage
+   * - The wheel phase counts up by one every cycle, from any value.
+     - ``seqfwd``
+     - ``PhaseCounts`` in ``sme_seq_update``
+   * - No allocation arrives in phase 0 or during the initialization sweep.
+     - ``seqfwd``
+     - ``NoAllocInPhase0`` and ``NoAllocDuringInit`` in ``sme_seq_update``
+   * - The sweep writes rows 0 to ``NumSas - 1`` in the cycles after reset, and nothing
+       issues before it ends.
+     - ``seqfwd``
+     - read: the harness runs the sweep of ``sme_seq`` as it stands
+   * - The event port reports at most one bit, and only one that the op in the write stage
+       owes.
+     - ``seqfwd``
+     - ``OneEventPosted`` in ``sme_life`` for the single bit. The rest is read:
+       ``reported_o`` is ``post`` while ``evt_taken_i`` is high, and ``post`` is picked from
+       ``owed_q``, which ``sme_life`` loads from ``owed_o`` of the op in the compute stage.
+   * - The master RAM holds only what the sweep and the write stage put there, and the
+       codecs are exact on code words.
+     - ``seqfwd``
+     - ``secded_state`` and ``secded_window``. No error is injected, and the paths of an
+       uncorrectable row are left to the error tests in simulation.
+   * - The compute stage keeps the window rules listed for ``seqwin``.
+     - ``seqfwd``
+     - ``seqwin``
+
+Every other input of ``seqfwd`` is free in every cycle: the commit queue head (any SA,
+generation, number, ICV result and sync flag, so commits arrive in any order), SA commands
+and their arguments, the limit compares of ``sme_life`` and the rows it asks events for.
+The SA command channel may also accept a command during the sweep, which the design does
+not do. Nothing issues before the sweep ends, so this only widens what is proved. The
+event row FIFO's read of an empty entry is undriven in the proof model and reads as a free
+row, which an event op may name anyway.
 
 Not proved
 ----------
@@ -2305,17 +2411,38 @@ tests:
   ``LookupLatency - 1`` cycles after acceptance are checked by ``ObLatency`` and
   ``IbLatency`` in the SVA file and ``ResultLatency`` in ``sme_act``, and the result order
   by ``ObInOrder`` and ``IbInOrder``.
-* The forwarding of ``sme_seq_update`` (``OperandAsWritten``), the SECDED codecs around the
-  command queue, and the event stage of ``sme_csr_evq`` in front of its FIFO.
-* Commits more than two ops apart on one SA. The window rules that the ``seq`` proof uses
-  do not depend on the distance, and ``seq_commit_stream`` commits one number twice at every
-  spacing from 0 to 20 cycles. ``CommitOnce`` in the SVA file checks every commit of a
-  top-level test against all earlier ones of its SA.
-* Allocations more than three ops apart follow from the proof by chaining, because every op
-  keeps or raises an outbound row's number and every allocation raises it.
+* The SECDED codecs around the command queue, and the event stage of ``sme_csr_evq`` in
+  front of its FIFO.
+* The update pipeline with an uncorrectable or corrected row, and the poison word. The
+  ``seqfwd`` proof injects no error, and these paths are left to the error tests, such as
+  ``err_sa_state`` and ``err_table_master``.
+* The rest of ``sme_seq`` around the update pipeline: the commit queue, ENGINE_SYNC (the
+  sync flag is a free input of ``seqfwd``), the check replica and ``sme_seq_check``, and the
+  limit compares of ``sme_life``, which are free inputs of ``seqfwd``.
 * Cuckoo moves of entries during an add, the action row's resolve against the lookup's
-  epoch in ``sme_act``, and the rekey's move of the outbound SA pointer, of which only the
-  refusal of an allocation on a stale generation is proved.
+  epoch in ``sme_act``, and the parts of the rekey described below.
+
+The rekey's pointer move
+------------------------
+
+An outbound SA pointer lives in the policy's action row in ``sme_act``, not in ``sme_seq``.
+Software adds the new SAs, POLICY_MODIFY writes the new handle into the staging epoch's
+copy of the action row, and COMMIT flips the epoch. Every lookup reads the copy of the epoch
+it was accepted in and asks ``sme_seq`` for a number with that copy's handle at
+``AllocStage``, so lookups accepted before the flip allocate from the old SA and later ones
+from the new SA. To ``sme_seq_update`` the two SAs are two rows like any other.
+
+``seqfwd`` covers the part in ``sme_seq``. Allocations carry any handle in any order, so
+every mix of old and new handles that the move can send is among its inputs, including an
+SA_DELETE of the old SA with its allocations still in the pipeline and an SA_ADD that reuses
+the row. On each row no number is answered OK twice between two adds or deletes, and every
+number follows the row's last one. ``seq`` proves that an allocation with a stale generation
+is refused. What the proofs leave out is ``sme_act``: that a lookup takes the handle of its
+own epoch's copy, that the copy it reads is the one the retire left, and that the results
+of one SA carry its numbers in packet order. The epoch proof stops at the tree output,
+``BestStage`` cycles after acceptance, before the action read. In simulation, ``sa_rekey``
+checks that the lookup after the COMMIT completion uses the new SA, and ``AllocIncreases`` in
+the SVA file that each SA's numbers rise in the order they are allocated.
 
 Planted faults
 --------------
@@ -2404,3 +2531,30 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - a commit behind the window top does not set its window bit
      - ``seq``
      - proof fails
+   * - ``seqwin_window_forgets``
+     - ``sme_seq_compute.sv``
+     - as ``seq_window_forgets``
+     - ``seqwin``
+     - proof fails
+   * - ``secded_last_bit_open``
+     - ``sme_secded_enc.sv``
+     - no check bit covers the last data bit of a segment
+     - ``secded_window``
+     - proof fails
+   * - ``seqfwd_wrong_stage``
+     - ``sme_seq_update.sv``
+     - every history source hands over the youngest history row, so an op two or three
+       ahead on the same row is forwarded from the wrong stage
+     - ``seqfwd_bmc``
+     - proof fails, cycle 13, the operand is not the reference row
+   * - ``seqfwd_alloc_not_written``
+     - ``sme_seq_update.sv``
+     - the write enable drops allocations, so the master keeps the number from before and
+       only the forwarding passes the new one on
+     - ``seqfwd_bmc``
+     - proof fails, cycle 12, the operand is not the reference row
+   * - ``seqfwd_window_half``
+     - ``sme_seq_update.sv``
+     - the upper half of the window is written back from the lower half
+     - ``seqfwd_bmc``
+     - proof fails, cycle 12, a master word is not the code of its reference row

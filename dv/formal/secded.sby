@@ -7,7 +7,8 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+state: smtbmc bitwuzla
+window: smtbmc yices
 
 [script]
 state: read_slang -D SYNTHESIS -D FORMAL sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_formal_secded.sv --top sme_formal_secded -G DataWidth=230

@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 14
 
 [engines]
 smtbmc bitwuzla
