@@ -2171,13 +2171,11 @@ wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof an
 ``N passed, N failed`` line. A proof passes only when SymbiYosys answers ``PASS``. A
 counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
-``build/formal/proofs/NAME``. In the last run every proof passed, and ``make formal`` took
-2 min 20 s on the 8-core machine while other jobs kept its load average near 30. Most of that
-is the match proof (134 s). ``make formal-faults`` took 49 s. That run came before the proofs
-of the update pipeline, which were then run on their own with ``dv/formal/prove`` on the same
-machine at a load average near 18 (``seqfwd`` 112 s, ``seqfwd_bmc`` 85 s, ``seqwin``
-5 s, ``secded_state`` 43 s, ``secded_window`` 11 s), and so were their five planted faults,
-which took 2 min 19 s one at a time.
+``build/formal/proofs/NAME``. In the last run every proof passed, and ``dv/formal/prove
+--jobs 2``, which is what ``make formal`` runs, took 3 min 40 s on the 8-core machine while
+other jobs kept its load average near 17. The longest proofs were ``match`` (127 s),
+``seqfwd`` (102 s), ``seqfwd_bmc`` (80 s) and ``secded_state`` (54 s). ``seqfwd_cover`` was
+added after that run and took 26 s on its own. ``make formal-faults`` took FAULTS_TIME.
 
 Proofs
 ------
@@ -2254,6 +2252,12 @@ Proofs
      - as ``seqfwd``
      - The same assertions from reset, for the planted faults.
      - smtbmc with bitwuzla, bounded, depth 14
+   * - ``seqfwd_cover``
+     - as ``seqfwd``
+     - Within 14 cycles of reset, an allocation on the watched row is answered OK after the
+       watched number was, and the watched number is committed again after its commit was
+       answered OK, so neither uniqueness check holds for want of a second op.
+     - smtbmc with bitwuzla, cover, depth 14
    * - ``seqwin``
      - ``sme_seq_compute``
      - Say a row holds a number when the number is at or below its top T and either T is

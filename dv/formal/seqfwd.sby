@@ -1,12 +1,15 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
 bmc: depth 14
+cover: mode cover
+cover: depth 14
 
 [engines]
 smtbmc bitwuzla

@@ -261,6 +261,11 @@ module sme_formal_seqfwd
   assign watched_commit = commit_ok && write_op.index == watched_row_q &&
                           write_op.seq == watched_seq_q;
 
+  // the watched number committed again, whatever the answer
+  logic watched_commit_seen;
+  assign watched_commit_seen = commit_done && write_op.index == watched_row_q &&
+                               write_op.seq == watched_seq_q;
+
   // the watched number has been taken since the row's last add or delete
   logic allocated_q;
   logic committed_q;
@@ -363,6 +368,8 @@ module sme_formal_seqfwd
       end
 
       // a number is allocated or committed OK once per add or delete of its SA
+      cover (allocated_q && alloc_ok && write_op.index == watched_row_q);
+      cover (committed_q && watched_commit_seen);
       assert (!(allocated_q && watched_alloc));
       assert (!(committed_q && watched_commit));
 
