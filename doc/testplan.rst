@@ -2175,7 +2175,8 @@ part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files l
 --jobs 2``, which is what ``make formal`` runs, took 3 min 40 s on the 8-core machine while
 other jobs kept its load average near 17. The longest proofs were ``match`` (127 s),
 ``seqfwd`` (102 s), ``seqfwd_bmc`` (80 s) and ``secded_state`` (54 s). ``seqfwd_cover`` was
-added after that run and took 26 s on its own. ``make formal-faults`` took FAULTS_TIME.
+added after that run and took 26 s on its own. ``dv/formal/prove --faults --jobs 2``, which
+is what ``make formal-faults`` runs, took 1 min 34 s.
 
 Proofs
 ------
