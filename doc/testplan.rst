@@ -2304,7 +2304,7 @@ the distance between two ops on one SA, which is why the uniqueness holds at any
 Two parts of the design are read through proved stand-ins. In the first forms of the
 harness, with the SECDED codecs and the window arithmetic both in the loop, the step had not
 finished after 5 minutes at depth 2 or after 8 minutes at depth 8, and the round trip
-through one codec alone keeps the solver busy for over a minute (``secded_state``). So
+through one codec alone keeps the solver busy for about a minute (``secded_state``). So
 ``dv/formal/sme_formal_codec.sv`` stands in for both codecs, storing the data word as it is
 with zero check bits. This is exact while no error is injected, because ``secded_state``
 and ``secded_window`` prove that every code word decodes to its data without an error flag,
@@ -2313,6 +2313,10 @@ reported bit to the row's code. No proof here injects an error or writes the poi
 and ``seqfwd`` asserts that no op meets an uncorrectable row and that no write carries
 poison. In the same way, ``seqfwd`` assumes the three window rules that ``seqwin`` proves on
 ``sme_seq_compute`` alone, whenever the commit helpers of the op are those of its number.
+
+The two codec widths run on different solvers. Bitwuzla had not finished the 128-bit round
+trip after 10 minutes, where yices takes under 30 s, and yices was stopped on the 230-bit
+one after 90 s, where bitwuzla takes about a minute.
 
 A depth-2 induction has a base case of two cycles, in which the design is still in reset
 and the sweep, so a planted fault shows up only as a failed induction step, which the
