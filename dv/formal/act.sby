@@ -6,6 +6,7 @@ result
 mode prove
 order: depth 24
 result: depth 30
+result: vcd off
 
 [engines]
 order: smtbmc yices
