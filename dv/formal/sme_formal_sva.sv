@@ -321,6 +321,111 @@ module sme_formal_result_sva
 
 endmodule
 
+// Result rules of sme_act against the row decoded for each lookup, the copy of its own epoch
+module sme_formal_act_sva
+  import sme_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     check_valid,
+    input logic                     check_found,
+    input logic [PolicyIdWidth-1:0] check_policy_id,
+    input lookup_ctx_t              check_ctx,
+    input action_row_t              check_row,
+    input logic                     check_bad,
+    input logic                     alloc_rsp_valid_i,
+    input alloc_rsp_t               alloc_rsp_i,
+    input logic                     ob_push,
+    input logic                     ib_push,
+    input sel_res_t                 push_data
+);
+
+  typedef struct packed {
+    logic     outbound;
+    logic     protect;
+    sel_res_t res;
+  } expected_t;
+
+  expected_t    expected_q[$];
+  expected_t    checked;
+  expected_t    head;
+  sel_res_t     merged;
+  action_copy_t copy;
+  logic         answer_valid_q;
+  alloc_rsp_t   answer_q;
+
+  // expected result before the allocation answer
+  always_comb begin
+    copy             = check_row.copy[check_ctx.epoch];
+    checked          = '0;
+    checked.outbound = check_ctx.dir == DIR_OUT;
+    checked.res.tag  = check_ctx.tag;
+    if (check_ctx.ecc_error || (check_found && (check_bad || !copy.present))) begin
+      checked.res.action = ACTION_DISCARD;
+      checked.res.reason = REASON_ECC;
+    end else if (!check_found) begin
+      checked.res.action = ACTION_DISCARD;
+      checked.res.reason = REASON_NO_MATCH;
+    end else begin
+      checked.res.matched = 1'b1;
+      checked.res.policy  = '{id: check_policy_id, gen: copy.gen};
+      if (check_ctx.dir == DIR_IN && check_ctx.owner_valid &&
+          (check_ctx.owner != checked.res.policy || copy.action != ACTION_PROTECT)) begin
+        checked.res.action = ACTION_DISCARD;
+        checked.res.reason = REASON_IB_MISMATCH;
+      end else if (check_ctx.dir == DIR_IN && !check_ctx.owner_valid &&
+                   copy.action == ACTION_PROTECT) begin
+        checked.res.action = ACTION_DISCARD;
+        checked.res.reason = REASON_IB_CLEAR;
+      end else begin
+        checked.res.action = copy.action;
+        checked.res.reason = REASON_MATCH;
+        if (copy.action == ACTION_PROTECT) begin
+          checked.res.sa  = copy.sa;
+          checked.protect = check_ctx.dir == DIR_OUT;
+        end
+      end
+    end
+  end
+
+  // The answer is merged on the way into the last delay stage, one cycle before the push
+  always_comb begin
+    head   = expected_q.size() != 0 ? expected_q[0] : '0;
+    merged = head.res;
+    if (head.protect) begin
+      if (answer_valid_q && answer_q.status == ALLOC_OK) begin
+        merged.seq = answer_q.seq;
+      end else begin
+        merged.action = ACTION_DISCARD;
+        merged.reason = !answer_valid_q ? REASON_SA_ERROR :
+                        answer_q.status == ALLOC_STOPPED ? REASON_SA_STOPPED :
+                        answer_q.status == ALLOC_STALE ? REASON_SA_STALE : REASON_SA_ERROR;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q.delete();
+      answer_valid_q <= 1'b0;
+    end else begin
+      if ((ob_push || ib_push) && expected_q.size() != 0) void'(expected_q.pop_front());
+      if (check_valid) expected_q.push_back(checked);
+      answer_valid_q <= alloc_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    answer_q <= alloc_rsp_i;
+  end
+
+  ActResultFromOwnCopy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ob_push || ib_push |-> expected_q.size() != 0 && push_data == merged &&
+                             ob_push == head.outbound)
+    else $error("assertion ActResultFromOwnCopy failed");
+
+endmodule
+
 // Binds
 bind sme_fifo sme_formal_fifo_sva #(
     .Width(Width),
@@ -363,4 +468,20 @@ bind sme_top sme_formal_result_sva u_formal_result_sva (
     .ib_res   (ib_res_o),
     .ob_push  (u_act.ob_push),
     .ib_push  (u_act.ib_push)
+);
+
+bind sme_act sme_formal_act_sva u_formal_act_sva (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .check_valid      (check_valid_q),
+    .check_found      (check_q.found),
+    .check_policy_id  (check_q.policy_id),
+    .check_ctx        (check_q.ctx),
+    .check_row        (check_row),
+    .check_bad        (check_bad),
+    .alloc_rsp_valid_i(alloc_rsp_valid_i),
+    .alloc_rsp_i      (alloc_rsp_i),
+    .ob_push          (ob_push),
+    .ib_push          (ib_push),
+    .push_data        (u_ob_fifo.push_data_i)
 );
