@@ -2146,10 +2146,10 @@ rows, 8 policies, 4 SAs and 4 SA hash rows. The sizes that the package fixes (12
 candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as they are.
 
 The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
-binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
-``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
-for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every top-level run of
-both builds carries it. Before that, it was run on gw4 with a copy of
+binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match``,
+``sme_seq_update`` and ``sme_act``, and into ``sme_top`` for the epoch, result order and
+latency checks and for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every
+top-level run of both builds carries it. Before that, it was run on gw4 with a copy of
 ``dv/tests/top/top.f`` that named it, in these runs, all of which passed with no assertion
 failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 ``cls_reset_traffic``, ``cls_empty_commit``, ``sa_random``, ``sa_rekey``,
@@ -2160,6 +2160,22 @@ failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInOrder`` and
 ``OperandAsWritten``) failed each of them in ``sa_random``.
 
+The result rules of the ``act_result`` proof are ``ActResultFromOwnCopy``, bound into
+``sme_act``. It was added later, and was first run in the simulator in the ``sme_act`` unit
+testbench (seed 1, with a copy of ``dv/unit/act/act.f`` that named the SVA file, all 17 tests
+passing) and then through ``tb.f`` in these top-level runs of seed 1, all passing with no
+assertion failing: ``cls_latency``, ``cls_random``, ``cls_churn``, ``cls_reset_traffic``,
+``cls_empty_commit``, ``sa_random``, ``sa_rekey``, ``sa_modify_limits``, ``sa_esn_wrap``,
+``sa_reorder``, ``sa_commands``, ``sa_pipe_ob``, ``sa_events``, ``evq_order``,
+``cmdq_overflow``, ``random``, ``err_sa_state``, ``err_single_bank``, ``err_double_stash``,
+``err_table_master``, ``err_table_replica``, ``err_move``, ``err_repair_modify``,
+``err_repair_delete``, ``err_repair_clear`` and ``err_repair_codes`` on gw4, and
+``cls_latency``, ``cls_random``, ``sa_random`` and ``err_repair_modify`` on gw46. It failed
+in the unit testbench with the ``act_other_generation`` fault in a copy of the RTL, and in
+``sa_random`` with ``act_merge_early``. The order and latency properties of ``act_order``
+are ``ObLatency``, ``IbLatency``, ``ObInOrder`` and ``IbInOrder`` in the SVA file and
+``ResultLatency``, ``ObNoPushWhenFull`` and ``IbNoPushWhenFull`` in ``sme_act``.
+
 Running
 -------
 
@@ -2169,8 +2185,9 @@ wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof an
 counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
 ``build/formal/proofs/NAME``. In the last run every proof passed, and ``make formal`` took
-2 min 20 s on the 8-core machine while other jobs kept its load average near 30. Most of that
-is the match proof (134 s). ``make formal-faults`` took 49 s.
+1 min 42 s on the 8-core machine at a load average near 11. Most of that is the match proof
+(99 s), with ``act_result`` beside it (65 s). ``make formal-faults`` took 4 min 14 s, most
+of it the ``act_other_generation`` fault (192 s).
 
 Proofs
 ------
@@ -2230,10 +2247,37 @@ Proofs
        is not committed OK again by either of the next two ops, unless an add or delete came
        between.
      - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
-   * - ``match``, ``group``, ``tree`` and ``epoch`` together
+   * - ``act_order``
+     - ``sme_act`` with its RAM wrappers, result queues, ``sme_act_maint`` and
+       ``sme_act_counter``, 8 policies
+     - Each channel pushes into its result queue exactly the lookups of that channel that
+       left the tree ``LookupLatency - 1 - BestStage`` cycles (11) before, and nothing else,
+       so every push belongs to one tree output and results enter each queue in tree order,
+       none lost or repeated. No push meets a full queue. A lookup picked at random that is
+       pushed into an empty queue is valid at the port with its own tag in the next cycle.
+       ``count_o`` of each queue equals pushes less pops.
+     - k-induction, smtbmc with yices, depth 24, unbounded
+   * - ``act_result``
+     - as for ``act_order``, with the descriptor RAM's read word and its decoder flags cut to
+       free values
+     - A lookup picked at random reads its own policy's action row at ``ActionReadStage``,
+       and pushes the result that the result rules give for its own context, its best hit
+       and that word, taking the action, SA handle and generation from the copy of the
+       lookup's epoch. An outbound protect result asks for its sequence number at
+       ``AllocStage`` with that copy's SA handle and the lookup's length, takes the answer to
+       its own request, and no other result asks.
+     - k-induction, smtbmc with bitwuzla, depth 30, unbounded
+   * - ``match``, ``group``, ``tree``, ``epoch`` and ``act_result`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
-       entries, the one it was accepted in.
+       entries, the one it was accepted in, with the action, SA handle and generation of that
+       epoch's copy of the policy's action row.
+     -
+   * - ``epoch``, ``act_order`` and the FIFO proofs together
+     - as above
+     - A lookup accepted in cycle c leaves the tree at c+12, is pushed into its own
+       channel's queue at c+23 and is valid at the port at c+24 when that queue was empty.
+       Results leave each channel in request order, none lost or repeated.
      -
 
 The tree proof is bounded. Its four register stages have no feedback, and each is loaded
@@ -2256,6 +2300,36 @@ queue and the completion and event queue are ``sme_fifo_ram`` with 64. Depth cha
 pointer and count widths and where the pointers wrap, and Depth 3 has the wrap of a depth
 that is not a power of two, Depth 4 that of one that is. By the random pick, the order proof
 holds for data of any width.
+
+The two ``act`` proofs run the whole of ``sme_act`` and stop at its ports, with the best hit,
+the allocation answers, the maintenance requests and both result readies free. The proof flow
+drops every bit that no assertion depends on, so ``act_order`` keeps the control and the tags,
+with the product's two 32-entry result queues, and ``act_result`` keeps the action RAM, the
+maintenance engine and the pipeline but not the result queues, because it checks the result
+as it is pushed. In ``act_result`` the descriptor RAM's read word and its decoder flags are
+cut with Yosys's ``cutpoint``, so they take new free values in every cycle. This only adds
+behaviours, and it keeps the 248-bit descriptor decoder out of the proof.
+
+Both proofs close by k-induction in about 13 steps, because the harness also asserts facts
+that hold in every reachable state: each queue's count, head, full flag and body count agree
+with its pushes less pops, and the tracked hit's action word is the one read at
+``ActionReadStage`` and decoded at the check stage. The depths are larger than the induction
+needs, so that every planted fault shows as a counterexample from reset. The sweep fills the
+first 9 cycles, so the first result is pushed at step 20 or so, and a row that a
+read-modify-write has given two different generations reaches a push only at step 27
+(``act_other_generation``).
+
+``act_result`` runs on bitwuzla and writes no VCD trace. With yices its base case had not
+reached the ``act_other_generation`` counterexample after 7 minutes, and bitwuzla found it in
+5 but then spent more than 9 minutes writing its VCD file. The witness file
+(``engine_0/trace.yw``) and the trace's testbench (``engine_0/trace_tb.v``) are still
+written.
+
+The two proofs meet the FIFO proofs at the push. ``act_order`` shows that every push finds
+room and that a result pushed into an empty queue is at the head one cycle later. The FIFO
+proofs show that every entry leaves after exactly the entries pushed before it and with the
+data it was pushed with, which for the result queues is the result that ``act_result``
+checks.
 
 Assumptions at the cuts
 -----------------------
@@ -2291,6 +2365,23 @@ assumptions of a harness are asserted on the side that drives them:
    * - The commit helpers of an op are ``commit_aux`` of its number.
      - ``seq``
      - read: the update pipeline registers ``commit_aux(decode_q.seq)`` directly
+   * - Best hits reach ``sme_act`` only after its sweep, and a hit names a row below
+       ``NumPolicies``.
+     - ``act_order``, ``act_result``
+     - ``NoLookupDuringInit`` and ``BestRowInRange`` in ``sme_act``
+   * - A lookup of a channel is let through only while the results held in that channel's
+       queue and the lookups of that channel between the tree output and the push are fewer
+       than ``ResultFifoDepth``. The wheel takes the credit at acceptance, ``BestStage``
+       cycles before the tree output, so it lets through no more than the harness does.
+     - ``act_order``
+     - ``TakeHasCredit``, ``TakeHasCreditIb`` and ``CreditNoOverflow`` in
+       ``sme_tss_wheel``
+   * - ``sme_seq`` answers every allocation request exactly ``AllocLatency`` cycles later and
+       at no other time. The harness drives ``alloc_rsp_valid_i`` that way, and the answer's
+       status and number are free.
+     - ``act_order``, ``act_result``
+     - ``AllocLatencyFixed`` and ``AllocAnsweredOnlyWhenAsked`` in ``sme_seq_update``, and
+       ``AllocRspOnTime`` in ``sme_act``
 
 Not proved
 ----------
@@ -2300,11 +2391,16 @@ tests:
 
 * The whole of ``sme_top``. The proofs take the units above, and their cuts are asserted in
   simulation.
-* The 24-cycle latency past the tree. The epoch proof covers acceptance to the tree output
-  (``BestStage`` cycles). The delay line of ``sme_act`` and the push into the result queue
-  ``LookupLatency - 1`` cycles after acceptance are checked by ``ObLatency`` and
-  ``IbLatency`` in the SVA file and ``ResultLatency`` in ``sme_act``, and the result order
-  by ``ObInOrder`` and ``IbInOrder``.
+* A discard on an uncorrectable action row. The ``act`` proofs inject no errors, and after
+  the sweep every action word is written through the encoder, so the ``ECC`` answer for a
+  bad row is in the expected result but is not reached from reset. The ``ECC`` answer for a
+  lookup that ``sme_tss`` marks with ``ecc_error`` is proved. The ``err_*`` top-level tests
+  cover the bad row (``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``).
+* That an action row's copy of the committed epoch is not rewritten between a lookup's
+  acceptance and its action read. ``act_result`` proves that the result takes the copy as it
+  is read. Staging writes go to the other copy, and the retire scan of ``sme_ins_retire``
+  starts once the old epoch has drained and writes action rows after its bank rows.
+  ``RowsAfterDrain`` asserts the drain for the bank row writes only.
 * The forwarding of ``sme_seq_update`` (``OperandAsWritten``), the SECDED codecs around the
   command queue, and the event stage of ``sme_csr_evq`` in front of its FIFO.
 * Commits more than two ops apart on one SA. The window rules that the ``seq`` proof uses
@@ -2313,9 +2409,8 @@ tests:
   top-level test against all earlier ones of its SA.
 * Allocations more than three ops apart follow from the proof by chaining, because every op
   keeps or raises an outbound row's number and every allocation raises it.
-* Cuckoo moves of entries during an add, the action row's resolve against the lookup's
-  epoch in ``sme_act``, and the rekey's move of the outbound SA pointer, of which only the
-  refusal of an allocation on a stale generation is proved.
+* Cuckoo moves of entries during an add, and the rekey's move of the outbound SA pointer, of
+  which only the refusal of an allocation on a stale generation is proved.
 
 Planted faults
 --------------
@@ -2403,4 +2498,46 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - ``sme_seq_compute.sv``
      - a commit behind the window top does not set its window bit
      - ``seq``
+     - proof fails
+   * - ``act_push_early``
+     - ``sme_act.sv``
+     - the outbound push taps the delay line one stage short, so an outbound result is pushed
+       at ``LookupLatency - 2``
+     - ``act_order``
+     - proof fails
+   * - ``act_wrong_channel``
+     - ``sme_act.sv``
+     - the inbound queue takes outbound results instead of inbound ones
+     - ``act_order``
+     - proof fails
+   * - ``act_credit_early``
+     - ``sme_act.sv``
+     - the outbound credit goes back whenever a result is at the port, popped or not
+     - ``act_order``
+     - proof fails
+   * - ``act_port_late``
+     - ``sme_fifo.sv``
+     - the bypass no longer fills the head, so a result pushed into an empty queue is not at
+       the port in the next cycle
+     - ``act_order``
+     - proof fails
+   * - ``act_other_copy``
+     - ``sme_act_resolve.sv``
+     - the result takes the action row's copy of the other epoch
+     - ``act_result``
+     - proof fails
+   * - ``act_other_generation``
+     - ``sme_act_resolve.sv``
+     - the result's policy generation comes from the other epoch's copy
+     - ``act_result``
+     - proof fails
+   * - ``act_alloc_inbound``
+     - ``sme_act.sv``
+     - an inbound protect result asks for a sequence number too
+     - ``act_result``
+     - proof fails
+   * - ``act_merge_early``
+     - ``sme_act.sv``
+     - the allocation answer is merged one delay stage early, into the result behind its own
+     - ``act_result``
      - proof fails
