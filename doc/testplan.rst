@@ -2146,10 +2146,10 @@ rows, 8 policies, 4 SAs and 4 SA hash rows. The sizes that the package fixes (12
 candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as they are.
 
 The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
-binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
-``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
-for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every top-level run of
-both builds carries it. Before that, it was run on gw4 with a copy of
+binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match``,
+``sme_seq_update`` and ``sme_act``, and into ``sme_top`` for the epoch, result order and
+latency checks and for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every
+top-level run of both builds carries it. Before that, it was run on gw4 with a copy of
 ``dv/tests/top/top.f`` that named it, in these runs, all of which passed with no assertion
 failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 ``cls_reset_traffic``, ``cls_empty_commit``, ``sa_random``, ``sa_rekey``,
@@ -2162,6 +2162,22 @@ turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInO
 there as ``OperandAsWritten``, ``AllocNext``, ``AllocNoWrap32``, ``AllocIncreases`` and
 ``CommitOnce``. The ``seqwin`` and ``secded`` proofs have no concurrent form, because they are
 steps of the ``seqfwd`` proof, not properties of the block.
+
+The result rules of the ``act_result`` proof are ``ActResultFromOwnCopy``, bound into
+``sme_act``. It was added later, and was first run in the simulator in the ``sme_act`` unit
+testbench (seed 1, with a copy of ``dv/unit/act/act.f`` that named the SVA file, all 17 tests
+passing) and then through ``tb.f`` in these top-level runs of seed 1, all passing with no
+assertion failing: ``cls_latency``, ``cls_random``, ``cls_churn``, ``cls_reset_traffic``,
+``cls_empty_commit``, ``sa_random``, ``sa_rekey``, ``sa_modify_limits``, ``sa_esn_wrap``,
+``sa_reorder``, ``sa_commands``, ``sa_pipe_ob``, ``sa_events``, ``evq_order``,
+``cmdq_overflow``, ``random``, ``err_sa_state``, ``err_single_bank``, ``err_double_stash``,
+``err_table_master``, ``err_table_replica``, ``err_move``, ``err_repair_modify``,
+``err_repair_delete``, ``err_repair_clear`` and ``err_repair_codes`` on gw4, and
+``cls_latency``, ``cls_random``, ``sa_random`` and ``err_repair_modify`` on gw46. It failed
+in the unit testbench with the ``act_other_generation`` fault in a copy of the RTL, and in
+``sa_random`` with ``act_merge_early``. The order and latency properties of ``act_order``
+are ``ObLatency``, ``IbLatency``, ``ObInOrder`` and ``IbInOrder`` in the SVA file and
+``ResultLatency``, ``ObNoPushWhenFull`` and ``IbNoPushWhenFull`` in ``sme_act``.
 
 Running
 -------
@@ -2272,10 +2288,37 @@ Proofs
        XOR of two words is the XOR of their codes.
      - smtbmc with bitwuzla (230) and yices (128), depth 1, complete because the codecs
        hold no state
-   * - ``match``, ``group``, ``tree`` and ``epoch`` together
+   * - ``act_order``
+     - ``sme_act`` with its RAM wrappers, result queues, ``sme_act_maint`` and
+       ``sme_act_counter``, 8 policies
+     - Each channel pushes into its result queue exactly the lookups of that channel that
+       left the tree ``LookupLatency - 1 - BestStage`` cycles (11) before, and nothing else,
+       so every push belongs to one tree output and results enter each queue in tree order,
+       none lost or repeated. No push meets a full queue. A lookup picked at random that is
+       pushed into an empty queue is valid at the port with its own tag in the next cycle.
+       ``count_o`` of each queue equals pushes less pops.
+     - k-induction, smtbmc with yices, depth 24, unbounded
+   * - ``act_result``
+     - as for ``act_order``, with the descriptor RAM's read word and its decoder flags cut to
+       free values
+     - A lookup picked at random reads its own policy's action row at ``ActionReadStage``,
+       and pushes the result that the result rules give for its own context, its best hit
+       and that word, taking the action, SA handle and generation from the copy of the
+       lookup's epoch. An outbound protect result asks for its sequence number at
+       ``AllocStage`` with that copy's SA handle and the lookup's length, takes the answer to
+       its own request, and no other result asks.
+     - k-induction, smtbmc with bitwuzla, depth 30, unbounded
+   * - ``match``, ``group``, ``tree``, ``epoch`` and ``act_result`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
-       entries, the one it was accepted in.
+       entries, the one it was accepted in, with the action, SA handle and generation of that
+       epoch's copy of the policy's action row.
+     -
+   * - ``epoch``, ``act_order`` and the FIFO proofs together
+     - as above
+     - A lookup accepted in cycle c leaves the tree at c+12, is pushed into its own
+       channel's queue at c+23 and is valid at the port at c+24 when that queue was empty.
+       Results leave each channel in request order, none lost or repeated.
      -
 
 The tree proof is bounded. Its four register stages have no feedback, and each is loaded
@@ -2340,6 +2383,36 @@ pointer and count widths and where the pointers wrap, and Depth 3 has the wrap o
 that is not a power of two, Depth 4 that of one that is. By the random pick, the order proof
 holds for data of any width.
 
+The two ``act`` proofs run the whole of ``sme_act`` and stop at its ports, with the best hit,
+the allocation answers, the maintenance requests and both result readies free. The proof flow
+drops every bit that no assertion depends on, so ``act_order`` keeps the control and the tags,
+with the product's two 32-entry result queues, and ``act_result`` keeps the action RAM, the
+maintenance engine and the pipeline but not the result queues, because it checks the result
+as it is pushed. In ``act_result`` the descriptor RAM's read word and its decoder flags are
+cut with Yosys's ``cutpoint``, so they take new free values in every cycle. This only adds
+behaviours, and it keeps the 248-bit descriptor decoder out of the proof.
+
+Both proofs close by k-induction in about 13 steps, because the harness also asserts facts
+that hold in every reachable state: each queue's count, head, full flag and body count agree
+with its pushes less pops, and the tracked hit's action word is the one read at
+``ActionReadStage`` and decoded at the check stage. The depths are larger than the induction
+needs, so that every planted fault shows as a counterexample from reset. The sweep fills the
+first 9 cycles, so the first result is pushed at step 20 or so, and a row that a
+read-modify-write has given two different generations reaches a push only at step 27
+(``act_other_generation``).
+
+``act_result`` runs on bitwuzla and writes no VCD trace. With yices its base case had not
+reached the ``act_other_generation`` counterexample after 7 minutes, and bitwuzla found it in
+5 but then spent more than 9 minutes writing its VCD file. The witness file
+(``engine_0/trace.yw``) and the trace's testbench (``engine_0/trace_tb.v``) are still
+written.
+
+The two proofs meet the FIFO proofs at the push. ``act_order`` shows that every push finds
+room and that a result pushed into an empty queue is at the head one cycle later. The FIFO
+proofs show that every entry leaves after exactly the entries pushed before it and with the
+data it was pushed with, which for the result queues is the result that ``act_result``
+checks.
+
 Assumptions at the cuts
 -----------------------
 
@@ -2398,6 +2471,23 @@ assumptions of a harness are asserted on the side that drives them:
    * - The compute stage keeps the window rules listed for ``seqwin``.
      - ``seqfwd``
      - ``seqwin``
+   * - Best hits reach ``sme_act`` only after its sweep, and a hit names a row below
+       ``NumPolicies``.
+     - ``act_order``, ``act_result``
+     - ``NoLookupDuringInit`` and ``BestRowInRange`` in ``sme_act``
+   * - A lookup of a channel is let through only while the results held in that channel's
+       queue and the lookups of that channel between the tree output and the push are fewer
+       than ``ResultFifoDepth``. The wheel takes the credit at acceptance, ``BestStage``
+       cycles before the tree output, so it lets through no more than the harness does.
+     - ``act_order``
+     - ``TakeHasCredit``, ``TakeHasCreditIb`` and ``CreditNoOverflow`` in
+       ``sme_tss_wheel``
+   * - ``sme_seq`` answers every allocation request exactly ``AllocLatency`` cycles later and
+       at no other time. The harness drives ``alloc_rsp_valid_i`` that way, and the answer's
+       status and number are free.
+     - ``act_order``, ``act_result``
+     - ``AllocLatencyFixed`` and ``AllocAnsweredOnlyWhenAsked`` in ``sme_seq_update``, and
+       ``AllocRspOnTime`` in ``sme_act``
 
 Every other input of ``seqfwd`` is free in every cycle: the commit queue head (any SA,
 generation, number, ICV result and sync flag, so commits arrive in any order), SA commands
@@ -2415,11 +2505,6 @@ tests:
 
 * The whole of ``sme_top``. The proofs take the units above, and their cuts are asserted in
   simulation.
-* The 24-cycle latency past the tree. The epoch proof covers acceptance to the tree output
-  (``BestStage`` cycles). The delay line of ``sme_act`` and the push into the result queue
-  ``LookupLatency - 1`` cycles after acceptance are checked by ``ObLatency`` and
-  ``IbLatency`` in the SVA file and ``ResultLatency`` in ``sme_act``, and the result order
-  by ``ObInOrder`` and ``IbInOrder``.
 * The SECDED codecs around the command queue, and the event stage of ``sme_csr_evq`` in
   front of its FIFO.
 * The update pipeline with an uncorrectable or corrected row, and the poison word. The
@@ -2428,8 +2513,17 @@ tests:
 * The rest of ``sme_seq`` around the update pipeline: the commit queue, ENGINE_SYNC (the
   sync flag is a free input of ``seqfwd``), the check replica and ``sme_seq_check``, and the
   limit compares of ``sme_life``, which are free inputs of ``seqfwd``.
-* Cuckoo moves of entries during an add, the action row's resolve against the lookup's
-  epoch in ``sme_act``, and the parts of the rekey described below.
+* A discard on an uncorrectable action row. The ``act`` proofs inject no errors, and after
+  the sweep every action word is written through the encoder, so the ``ECC`` answer for a
+  bad row is in the expected result but is not reached from reset. The ``ECC`` answer for a
+  lookup that ``sme_tss`` marks with ``ecc_error`` is proved. The ``err_*`` top-level tests
+  cover the bad row (``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``).
+* That an action row's copy of the committed epoch is not rewritten between a lookup's
+  acceptance and its action read. ``act_result`` proves that the result takes the copy as it
+  is read. Staging writes go to the other copy, and the retire scan of ``sme_ins_retire``
+  starts once the old epoch has drained and writes action rows after its bank rows.
+  ``RowsAfterDrain`` asserts the drain for the bank row writes only.
+* Cuckoo moves of entries during an add, and the parts of the rekey described below.
 
 The rekey's pointer move
 ------------------------
@@ -2446,10 +2540,10 @@ every mix of old and new handles that the move can send is among its inputs, inc
 SA_DELETE of the old SA with its allocations still in the pipeline and an SA_ADD that reuses
 the row. On each row no number is answered OK twice between two adds or deletes, and every
 number follows the row's last one. ``seq`` proves that an allocation with a stale generation
-is refused. What the proofs leave out is ``sme_act``: that a lookup takes the handle of its
-own epoch's copy, that the copy it reads is the one the retire left, and that the results
-of one SA carry its numbers in packet order. The epoch proof stops at the tree output,
-``BestStage`` cycles after acceptance, before the action read. In simulation, ``sa_rekey``
+is refused. In ``sme_act``, ``act_result`` proves that a lookup asks for its number with
+the handle of its own epoch's copy of the row it reads. What the proofs leave out is that
+the copy it reads is the one the retire left, and that the results of one SA carry its
+numbers in packet order. In simulation, ``sa_rekey``
 checks that the lookup after the COMMIT completion uses the new SA, and ``AllocIncreases`` in
 the SVA file that each SA's numbers rise in the order they are allocated.
 
@@ -2567,3 +2661,45 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - the upper half of the window is written back from the lower half
      - ``seqfwd_bmc``
      - proof fails, cycle 12, a master word is not the code of its reference row
+   * - ``act_push_early``
+     - ``sme_act.sv``
+     - the outbound push taps the delay line one stage short, so an outbound result is pushed
+       at ``LookupLatency - 2``
+     - ``act_order``
+     - proof fails
+   * - ``act_wrong_channel``
+     - ``sme_act.sv``
+     - the inbound queue takes outbound results instead of inbound ones
+     - ``act_order``
+     - proof fails
+   * - ``act_credit_early``
+     - ``sme_act.sv``
+     - the outbound credit goes back whenever a result is at the port, popped or not
+     - ``act_order``
+     - proof fails
+   * - ``act_port_late``
+     - ``sme_fifo.sv``
+     - the bypass no longer fills the head, so a result pushed into an empty queue is not at
+       the port in the next cycle
+     - ``act_order``
+     - proof fails
+   * - ``act_other_copy``
+     - ``sme_act_resolve.sv``
+     - the result takes the action row's copy of the other epoch
+     - ``act_result``
+     - proof fails
+   * - ``act_other_generation``
+     - ``sme_act_resolve.sv``
+     - the result's policy generation comes from the other epoch's copy
+     - ``act_result``
+     - proof fails
+   * - ``act_alloc_inbound``
+     - ``sme_act.sv``
+     - an inbound protect result asks for a sequence number too
+     - ``act_result``
+     - proof fails
+   * - ``act_merge_early``
+     - ``sme_act.sv``
+     - the allocation answer is merged one delay stage early, into the result behind its own
+     - ``act_result``
+     - proof fails
