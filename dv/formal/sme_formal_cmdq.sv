@@ -1,0 +1,137 @@
+// Order and conservation of the command queue at its full depth, for the proof flow
+module sme_formal_cmdq
+  import sme_pkg::*;
+  import sme_ecc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push_valid_i,
+    input cmd_t push_i,
+    input logic pop_ready_i,
+    input logic pick_i
+);
+
+  localparam int unsigned Depth = CmdFifoDepth;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned AddressWidth = $clog2(Depth);
+  localparam int unsigned SegmentWidth = $bits(cmd_t) / 2;
+  localparam int unsigned CodeWidth = 2 * (SegmentWidth + secded_parity_width(SegmentWidth));
+
+  logic                  push_ready;
+  logic                  pop_valid;
+  cmd_t                  pop_data;
+  logic                  pop_uncorrectable;
+  logic [CountWidth-1:0] count;
+  logic                  push;
+  logic                  pop;
+
+  sme_csr_cmdq u_cmdq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .push_valid_i       (push_valid_i),
+      .push_ready_o       (push_ready),
+      .push_i             (push_i),
+      .pop_valid_o        (pop_valid),
+      .pop_ready_i        (pop_ready_i),
+      .pop_o              (pop_data),
+      .pop_uncorrectable_o(pop_uncorrectable),
+      .count_o            (count)
+  );
+
+  assign push = push_valid_i && push_ready;
+  assign pop  = pop_valid && pop_ready_i;
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // Shadow occupancy
+  logic [CountWidth-1:0] held_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= '0;
+    else held_q <= held_q + CountWidth'(push) - CountWidth'(pop);
+  end
+
+  // One command picked at random is followed from push to pop, as the word that the encoder
+  // writes for it. Because the pick is free, the proof holds for every command, which gives
+  // order, and no loss or duplicate.
+  logic                  tracking_q;
+  logic [ CodeWidth-1:0] tracked_word_q;
+  logic [CountWidth-1:0] ahead_q;
+  logic                  tracked_head;
+
+  assign tracked_head = tracking_q && pop_valid && ahead_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q     <= 1'b0;
+      tracked_word_q <= '0;
+      ahead_q        <= '0;
+    end else if (!tracking_q) begin
+      if (push && pick_i) begin
+        tracking_q     <= 1'b1;
+        tracked_word_q <= u_cmdq.push_code;
+        ahead_q        <= held_q - CountWidth'(pop);
+      end
+    end else if (tracked_head && pop_ready_i) begin
+      tracking_q <= 1'b0;
+    end else if (pop) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // An entry waits at most one cycle for the head, the read register of the RAM
+  logic stalled_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stalled_q <= 1'b0;
+    else stalled_q <= held_q != '0 && !pop_valid;
+  end
+
+  // Where the tracked word sits: the read register when it is next, else the RAM row ahead_q
+  // rows past the read pointer, less one while the read register holds another entry
+  logic                    head_valid;
+  logic [  CountWidth-1:0] stored;
+  logic [AddressWidth-1:0] read_ptr;
+  logic [  CountWidth-1:0] offset;
+  logic [  CountWidth-1:0] row_sum;
+  logic [AddressWidth-1:0] tracked_row;
+  logic [  CountWidth-1:0] write_sum;
+  logic [AddressWidth-1:0] write_row;
+
+  assign head_valid = u_cmdq.u_fifo.head_valid_q;
+  assign stored = u_cmdq.u_fifo.stored_q;
+  assign read_ptr = u_cmdq.u_fifo.read_ptr_q;
+  assign offset = ahead_q - CountWidth'(head_valid);
+  assign row_sum = CountWidth'(read_ptr) + offset;
+  assign tracked_row = AddressWidth'(32'(row_sum) >= Depth ? 32'(row_sum) - Depth : 32'(row_sum));
+  assign write_sum = CountWidth'(read_ptr) + stored;
+  assign write_row = AddressWidth'(32'(write_sum) >= Depth ? 32'(write_sum) - Depth : 32'(write_sum));
+
+  // Properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (32'(held_q) <= Depth);
+      assert (count == held_q);
+      assert (push_ready == (32'(held_q) < Depth));
+      assert (!stalled_q || pop_valid);
+      assert (!pop_valid || held_q != '0);
+      assert (!tracking_q || ahead_q < held_q);
+      assert (!tracked_head || u_cmdq.pop_code == tracked_word_q);
+    end
+  end
+
+  // FIFO state that makes the proof inductive
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (u_cmdq.u_fifo.count_q == stored + CountWidth'(head_valid));
+      assert (u_cmdq.u_fifo.full_q == (32'(held_q) == Depth));
+      assert (u_cmdq.u_fifo.write_ptr_q == write_row);
+      assert (!tracking_q || !(ahead_q == '0 && head_valid) ||
+              u_cmdq.u_fifo.u_ram.g_array.rdata_q == tracked_word_q);
+      assert (!tracking_q || (ahead_q == '0 && head_valid) ||
+              u_cmdq.u_fifo.u_ram.g_array.mem_q[tracked_row] == tracked_word_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,195 @@
+// Admission, order and conservation of the completion and event queue, for the proof flow
+module sme_formal_evq
+  import sme_pkg::*;
+  import sme_ecc_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       cpl_valid_i,
+    input evq_entry_t cpl_i,
+    input logic       evt_valid_i,
+    input evt_t       evt_i,
+    input logic       pop_i,
+    input logic       pick_i,
+    input logic       pick_event_i
+);
+
+  localparam int unsigned Depth = EvqDepth;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned AddressWidth = $clog2(Depth);
+  localparam int unsigned EntryWidth = $bits(evq_entry_t);
+  localparam int unsigned CodeWidth = EntryWidth + secded_parity_width(EntryWidth);
+
+  logic                  cpl_taken;
+  logic                  evt_taken;
+  logic                  evt_dropped;
+  logic                  head_valid;
+  evq_entry_t            head;
+  logic [CountWidth-1:0] count;
+  logic                  pop;
+
+  sme_csr_evq u_evq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cpl_valid_i  (cpl_valid_i),
+      .cpl_i        (cpl_i),
+      .cpl_taken_o  (cpl_taken),
+      .evt_valid_i  (evt_valid_i),
+      .evt_i        (evt_i),
+      .evt_taken_o  (evt_taken),
+      .evt_dropped_o(evt_dropped),
+      .head_valid_o (head_valid),
+      .head_o       (head),
+      .pop_i        (pop_i),
+      .count_o      (count)
+  );
+
+  assign pop = head_valid && pop_i;
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // Entries taken and not yet popped, and those of them not yet counted in count_o. Staged
+  // events move into the FIFO one a cycle, in every cycle that takes no completion.
+  logic [CountWidth-1:0] held_q;
+  logic [CountWidth-1:0] staged;
+  logic                  stage_move;
+  logic [CountWidth-1:0] room_used;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= '0;
+    else held_q <= held_q + CountWidth'(cpl_taken) + CountWidth'(evt_taken) - CountWidth'(pop);
+  end
+
+  assign staged = held_q - count;
+  assign stage_move = staged != '0 && !cpl_taken;
+  assign room_used = held_q + CountWidth'(cpl_taken);
+
+  evq_entry_t event_entry;
+  always_comb begin
+    event_entry          = '0;
+    event_entry.is_event = 1'b1;
+    event_entry.kind     = evt_i.kind;
+    event_entry.data     = evt_i.data;
+  end
+
+  // One entry picked at random is followed from the cycle it is taken to its pop. A completion
+  // joins the FIFO at once, behind every entry there. An event waits in the stage behind the
+  // events staged before it.
+  logic                  tracking_q;
+  logic                  in_stage_q;
+  logic                  stage_slot_q;
+  evq_entry_t            tracked_q;
+  logic [ CodeWidth-1:0] tracked_word_q;
+  logic [CountWidth-1:0] ahead_q;
+  logic                  tracked_enters;
+  logic                  tracked_head;
+  logic                  pick_cpl;
+  logic                  pick_evt;
+
+  assign pick_cpl = !tracking_q && pick_i && cpl_taken && !pick_event_i;
+  assign pick_evt = !tracking_q && pick_i && evt_taken && (pick_event_i || !cpl_taken);
+  assign tracked_enters = tracking_q && in_stage_q && stage_move && !stage_slot_q;
+  assign tracked_head = tracking_q && !in_stage_q && head_valid && ahead_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q     <= 1'b0;
+      in_stage_q     <= 1'b0;
+      stage_slot_q   <= 1'b0;
+      tracked_q      <= '0;
+      tracked_word_q <= '0;
+      ahead_q        <= '0;
+    end else if (pick_cpl) begin
+      tracking_q     <= 1'b1;
+      in_stage_q     <= 1'b0;
+      tracked_q      <= cpl_i;
+      tracked_word_q <= u_evq.push_code;
+      ahead_q        <= count - CountWidth'(pop);
+    end else if (pick_evt) begin
+      tracking_q   <= 1'b1;
+      in_stage_q   <= 1'b1;
+      stage_slot_q <= 1'(staged - CountWidth'(stage_move));
+      tracked_q    <= event_entry;
+    end else if (tracking_q && in_stage_q) begin
+      if (tracked_enters) begin
+        in_stage_q     <= 1'b0;
+        tracked_word_q <= u_evq.push_code;
+        ahead_q        <= count - CountWidth'(pop);
+      end else if (stage_move) begin
+        stage_slot_q <= 1'b0;
+      end
+    end else if (tracked_head && pop_i) begin
+      tracking_q <= 1'b0;
+    end else if (pop) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // An entry in the FIFO waits at most one cycle for the head, the read register of the RAM
+  logic stalled_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stalled_q <= 1'b0;
+    else stalled_q <= count != '0 && !head_valid;
+  end
+
+  // Properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // an offered event is taken or dropped, never both, and taken exactly when the entries
+      // held, with this cycle's completion, leave it room below EvqDatapathLimit
+      assert (2'(evt_taken) + 2'(evt_dropped) == 2'(evt_valid_i));
+      assert (!evt_valid_i || evt_taken == (32'(room_used) < EvqDatapathLimit));
+      // a completion is taken only with room, and waits with room only for a competing event
+      assert (!cpl_taken || cpl_valid_i);
+      assert (!cpl_taken || 32'(held_q) < Depth);
+      assert (!(cpl_valid_i && !cpl_taken) || 32'(held_q) == Depth || evt_valid_i);
+      assert (32'(held_q) <= Depth);
+      assert (count <= held_q && staged <= CountWidth'(2));
+      assert (!stalled_q || head_valid);
+      assert (!head_valid || count != '0);
+      // the tracked entry enters the FIFO as itself and leaves after exactly the entries ahead
+      assert (!pick_cpl || u_evq.push_entry == cpl_i);
+      assert (!tracked_enters || u_evq.push_entry == tracked_q);
+      assert (!tracking_q || in_stage_q || ahead_q < count);
+      assert (!tracked_head || u_evq.pop_code == tracked_word_q);
+    end
+  end
+
+  // Stage and FIFO state that makes the proof inductive
+  logic                    fifo_head;
+  logic [  CountWidth-1:0] stored;
+  logic [AddressWidth-1:0] read_ptr;
+  logic [  CountWidth-1:0] offset;
+  logic [  CountWidth-1:0] row_sum;
+  logic [AddressWidth-1:0] tracked_row;
+  logic [  CountWidth-1:0] write_sum;
+  logic [AddressWidth-1:0] write_row;
+
+  assign fifo_head = u_evq.u_fifo.head_valid_q;
+  assign stored = u_evq.u_fifo.stored_q;
+  assign read_ptr = u_evq.u_fifo.read_ptr_q;
+  assign offset = ahead_q - CountWidth'(fifo_head);
+  assign row_sum = CountWidth'(read_ptr) + offset;
+  assign tracked_row = AddressWidth'(32'(row_sum) >= Depth ? 32'(row_sum) - Depth : 32'(row_sum));
+  assign write_sum = CountWidth'(read_ptr) + stored;
+  assign write_row = AddressWidth'(32'(write_sum) >= Depth ? 32'(write_sum) - Depth : 32'(write_sum));
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (CountWidth'(u_evq.stage_count_q) == staged);
+      assert (u_evq.u_fifo.count_q == stored + CountWidth'(fifo_head));
+      assert (u_evq.u_fifo.full_q == (32'(count) == Depth));
+      assert (u_evq.u_fifo.write_ptr_q == write_row);
+      assert (!(tracking_q && in_stage_q) || CountWidth'(stage_slot_q) < staged);
+      assert (!(tracking_q && in_stage_q) || u_evq.stage_q[stage_slot_q] == tracked_q);
+      assert (!(tracking_q && !in_stage_q && ahead_q == '0 && fifo_head) ||
+              u_evq.u_fifo.u_ram.g_array.rdata_q == tracked_word_q);
+      assert (!(tracking_q && !in_stage_q) || (ahead_q == '0 && fifo_head) ||
+              u_evq.u_fifo.u_ram.g_array.mem_q[tracked_row] == tracked_word_q);
+    end
+  end
+
+endmodule
