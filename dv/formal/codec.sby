@@ -9,8 +9,8 @@ depth 1
 
 [engines]
 cmdq: smtbmc yices
-cmdq_flip: smtbmc bitwuzla
 evq: smtbmc yices
+cmdq_flip: smtbmc yices
 
 [script]
 cmdq: read_slang -D SYNTHESIS -D FORMAL sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_formal_codec.sv --top sme_formal_codec -G DataWidth=396
