@@ -20,13 +20,13 @@ module sme_formal_evq
   localparam int unsigned EntryWidth = $bits(evq_entry_t);
   localparam int unsigned CodeWidth = EntryWidth + secded_parity_width(EntryWidth);
 
-  logic                  cpl_taken;
-  logic                  evt_taken;
-  logic                  evt_dropped;
-  logic                  head_valid;
-  evq_entry_t            head;
-  logic [CountWidth-1:0] count;
-  logic                  pop;
+  logic                        cpl_taken;
+  logic                        evt_taken;
+  logic                        evt_dropped;
+  logic                        head_valid;
+  evq_entry_t                  head;
+  logic       [CountWidth-1:0] count;
+  logic                        pop;
 
   sme_csr_evq u_evq (
       .clk_i        (clk_i),
@@ -78,16 +78,16 @@ module sme_formal_evq
   // One entry picked at random is followed from the cycle it is taken to its pop. A completion
   // joins the FIFO at once, behind every entry there. An event waits in the stage behind the
   // events staged before it.
-  logic                  tracking_q;
-  logic                  in_stage_q;
-  logic                  stage_slot_q;
-  evq_entry_t            tracked_q;
-  logic [ CodeWidth-1:0] tracked_word_q;
-  logic [CountWidth-1:0] ahead_q;
-  logic                  tracked_enters;
-  logic                  tracked_head;
-  logic                  pick_cpl;
-  logic                  pick_evt;
+  logic                        tracking_q;
+  logic                        in_stage_q;
+  logic                        stage_slot_q;
+  evq_entry_t                  tracked_q;
+  logic       [ CodeWidth-1:0] tracked_word_q;
+  logic       [CountWidth-1:0] ahead_q;
+  logic                        tracked_enters;
+  logic                        tracked_head;
+  logic                        pick_cpl;
+  logic                        pick_evt;
 
   assign pick_cpl = !tracking_q && pick_i && cpl_taken && !pick_event_i;
   assign pick_evt = !tracking_q && pick_i && evt_taken && (pick_event_i || !cpl_taken);

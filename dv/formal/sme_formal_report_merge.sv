@@ -8,13 +8,13 @@ module sme_formal_report_merge
     localparam int unsigned HeldWidth   = $clog2(Depth + 1),
     localparam int unsigned DropWidth   = $clog2(Sources + 1)
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic   [Sources-1:0]          src_valid_i,
-    input table_e [Sources-1:0]          src_table_i,
-    input logic   [Sources-1:0][   31:0] src_address_i,
-    input logic                          pick_i,
-    input logic   [SourceWidth-1:0]      pick_source_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic   [    Sources-1:0]       src_valid_i,
+    input table_e [    Sources-1:0]       src_table_i,
+    input logic   [    Sources-1:0][31:0] src_address_i,
+    input logic                           pick_i,
+    input logic   [SourceWidth-1:0]       pick_source_i
 );
 
   typedef struct packed {
@@ -22,10 +22,10 @@ module sme_formal_report_merge
     logic [31:0] address;
   } report_t;
 
-  logic                 err_valid;
-  table_e               err_table;
-  logic  [        31:0] err_address;
-  logic  [DropWidth-1:0] drop_count;
+  logic                   err_valid;
+  table_e                 err_table;
+  logic   [         31:0] err_address;
+  logic   [DropWidth-1:0] drop_count;
 
   sme_ecc_report_merge #(
       .NumSources(Sources),
@@ -93,13 +93,13 @@ module sme_formal_report_merge
   end
 
   // One queued report picked at random is followed to the log port
-  logic                 tracking_q;
-  logic [SourceWidth-1:0] tracked_source_q;
-  report_t              tracked_q;
-  logic [HeldWidth-1:0] ahead_q;
-  logic                 tracked_grant;
-  logic                 tracked_out_q;
-  logic                 granted_q;
+  logic                      tracking_q;
+  logic    [SourceWidth-1:0] tracked_source_q;
+  report_t                   tracked_q;
+  logic    [  HeldWidth-1:0] ahead_q;
+  logic                      tracked_grant;
+  logic                      tracked_out_q;
+  logic                      granted_q;
 
   assign tracked_grant = tracking_q && granted[tracked_source_q] && ahead_q == '0;
 
@@ -116,11 +116,13 @@ module sme_formal_report_merge
       granted_q     <= granted != '0;
       if (!tracking_q) begin
         if (pick_i && queued[pick_source_i]) begin
-          tracking_q       <= 1'b1;
+          tracking_q <= 1'b1;
           tracked_source_q <= pick_source_i;
-          tracked_q        <= '{table_id: src_table_i[pick_source_i],
-                                address: src_address_i[pick_source_i]};
-          ahead_q          <= held_q[pick_source_i] - HeldWidth'(granted[pick_source_i]);
+          tracked_q <= '{
+              table_id: src_table_i[pick_source_i],
+              address: src_address_i[pick_source_i]
+          };
+          ahead_q <= held_q[pick_source_i] - HeldWidth'(granted[pick_source_i]);
         end
       end else if (tracked_grant) begin
         tracking_q <= 1'b0;
