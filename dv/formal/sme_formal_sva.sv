@@ -321,6 +321,191 @@ module sme_formal_result_sva
 
 endmodule
 
+// Command queue: every command leaves with its own fields and no uncorrectable flag
+module sme_formal_cmdq_sva
+  import sme_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push_valid_i,
+    input logic push_ready_o,
+    input cmd_t push_i,
+    input logic pop_valid_o,
+    input logic pop_ready_i,
+    input cmd_t pop_o,
+    input logic pop_uncorrectable_o
+);
+
+  logic push;
+  logic pop;
+  cmd_t expected_q[$];
+  cmd_t expected_head;
+
+  // An error test that makes a stored command uncorrectable clears this
+  bit   data_checked = 1'b1;
+
+  assign push = push_valid_i && push_ready_o;
+  assign pop  = pop_valid_o && pop_ready_i;
+
+  always_comb expected_head = expected_q.size() != 0 ? expected_q[0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q.delete();
+    end else begin
+      if (pop && expected_q.size() != 0) void'(expected_q.pop_front());
+      if (push) expected_q.push_back(push_i);
+    end
+  end
+
+  CmdqOwnCommand : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop && !pop_uncorrectable_o |-> pop_o == expected_head)
+    else $error("assertion CmdqOwnCommand failed");
+  CmdqNoUncorrectable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_o && data_checked |-> !pop_uncorrectable_o)
+    else $error("assertion CmdqNoUncorrectable failed");
+
+endmodule
+
+// Completion and event queue: admission, and every entry at the head once, in order per kind
+module sme_formal_evq_sva
+  import sme_pkg::*;
+#(
+    parameter int unsigned CountWidth = 7
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  cpl_valid_i,
+    input evq_entry_t            cpl_i,
+    input logic                  cpl_taken_o,
+    input logic                  evt_valid_i,
+    input evq_entry_t            event_entry,
+    input logic                  evt_taken_o,
+    input logic                  evt_dropped_o,
+    input logic                  head_valid_o,
+    input evq_entry_t            head_o,
+    input logic                  pop_i,
+    input logic [CountWidth-1:0] count_o
+);
+
+  logic       pop;
+  evq_entry_t completions_q[$];
+  evq_entry_t events_q[$];
+  evq_entry_t expected_head;
+  int unsigned held;
+
+  // An error test that corrupts a stored entry clears this
+  bit data_checked = 1'b1;
+
+  assign pop = head_valid_o && pop_i;
+
+  always_comb begin
+    held = completions_q.size() + events_q.size();
+    if (head_o.is_event) expected_head = events_q.size() != 0 ? events_q[0] : '0;
+    else expected_head = completions_q.size() != 0 ? completions_q[0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completions_q.delete();
+      events_q.delete();
+    end else begin
+      if (pop && head_o.is_event && events_q.size() != 0) void'(events_q.pop_front());
+      if (pop && !head_o.is_event && completions_q.size() != 0) void'(completions_q.pop_front());
+      if (cpl_taken_o) completions_q.push_back(cpl_i);
+      if (evt_taken_o) events_q.push_back(event_entry);
+    end
+  end
+
+  EvqTakenOrDropped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(evt_taken_o) + 32'(evt_dropped_o) == 32'(evt_valid_i))
+    else $error("assertion EvqTakenOrDropped failed");
+  EvqDropRule : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_valid_i |-> evt_taken_o == (held + 32'(cpl_taken_o) < EvqDatapathLimit))
+    else $error("assertion EvqDropRule failed");
+  EvqCplWaitsForRoom : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_taken_o |-> held == EvqDepth || evt_valid_i)
+    else $error("assertion EvqCplWaitsForRoom failed");
+  EvqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held <= EvqDepth && 32'(count_o) <= held && held <= 32'(count_o) + 2)
+    else $error("assertion EvqHeld failed");
+  EvqOwnEntry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop && data_checked |-> head_o == expected_head)
+    else $error("assertion EvqOwnEntry failed");
+
+endmodule
+
+// Error report merge: queued or counted as dropped, the burst rule, and every report once
+module sme_formal_report_merge_sva
+  import sme_pkg::*;
+#(
+    parameter int unsigned NumSources = 3,
+    parameter int unsigned Depth      = 4,
+    parameter int unsigned DropWidth  = 2
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic   [NumSources-1:0]         src_valid_i,
+    input table_e [NumSources-1:0]         src_table_i,
+    input logic   [NumSources-1:0][31:0]   src_address_i,
+    input logic   [NumSources-1:0]         room,
+    input logic   [NumSources-1:0]         grant,
+    input logic                            err_valid_o,
+    input table_e                          err_table_o,
+    input logic   [31:0]                   err_address_o,
+    input logic   [DropWidth-1:0]          drop_count_o
+);
+
+  logic [35:0] reports_q[NumSources][$];
+  int unsigned burst_q[NumSources];
+  logic [35:0] expected_q;
+  logic        expected_valid_q;
+  int unsigned dropped;
+  logic [NumSources-1:0] burst_kept;
+
+  always_comb begin
+    dropped = 0;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      dropped += 32'(src_valid_i[s] && !room[s]);
+      burst_kept[s] = !src_valid_i[s] || reports_q[s].size() != 0 && burst_q[s] >= Depth || room[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        reports_q[s].delete();
+        burst_q[s] = 0;
+      end
+      expected_valid_q <= 1'b0;
+    end else begin
+      expected_valid_q <= 1'b0;
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        if (reports_q[s].size() == 0) burst_q[s] = 0;
+        if (grant[s] && reports_q[s].size() != 0) begin
+          expected_q       <= reports_q[s].pop_front();
+          expected_valid_q <= 1'b1;
+        end
+        if (src_valid_i[s]) burst_q[s] += 1;
+        if (src_valid_i[s] && room[s]) reports_q[s].push_back({src_table_i[s], src_address_i[s]});
+      end
+    end
+  end
+
+  MergeQueuedOrDropped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(drop_count_o) == dropped)
+    else $error("assertion MergeQueuedOrDropped failed");
+  MergeBurstKept : assert property (@(posedge clk_i) disable iff (!rst_ni) &burst_kept)
+    else $error("assertion MergeBurstKept failed");
+  MergeOneOutPerGrant : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o == expected_valid_q)
+    else $error("assertion MergeOneOutPerGrant failed");
+  MergeOwnFields : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o |-> {err_table_o, err_address_o} == expected_q)
+    else $error("assertion MergeOwnFields failed");
+
+endmodule
+
 // Binds
 bind sme_fifo sme_formal_fifo_sva #(
     .Width(Width),
@@ -363,4 +548,42 @@ bind sme_top sme_formal_result_sva u_formal_result_sva (
     .ib_res   (ib_res_o),
     .ob_push  (u_act.ob_push),
     .ib_push  (u_act.ib_push)
+);
+
+bind sme_csr_cmdq sme_formal_cmdq_sva u_formal_cmdq_sva (.*);
+
+bind sme_csr_evq sme_formal_evq_sva #(
+    .CountWidth(CountWidth)
+) u_formal_evq_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cpl_valid_i  (cpl_valid_i),
+    .cpl_i        (cpl_i),
+    .cpl_taken_o  (cpl_taken_o),
+    .evt_valid_i  (evt_valid_i),
+    .event_entry  (event_entry),
+    .evt_taken_o  (evt_taken_o),
+    .evt_dropped_o(evt_dropped_o),
+    .head_valid_o (head_valid_o),
+    .head_o       (head_o),
+    .pop_i        (pop_i),
+    .count_o      (count_o)
+);
+
+bind sme_ecc_report_merge sme_formal_report_merge_sva #(
+    .NumSources(NumSources),
+    .Depth     (Depth),
+    .DropWidth (DropWidth)
+) u_formal_report_merge_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .src_valid_i  (src_valid_i),
+    .src_table_i  (src_table_i),
+    .src_address_i(src_address_i),
+    .room         (room),
+    .grant        (grant),
+    .err_valid_o  (err_valid_o),
+    .err_table_o  (err_table_o),
+    .err_address_o(err_address_o),
+    .drop_count_o (drop_count_o)
 );
