@@ -2137,18 +2137,20 @@ Formal proofs
 =============
 
 The proofs take the properties that simulation checks least well (queue order and
-conservation, epoch atomicity and sequence numbers) and prove them with SymbiYosys on the
-units that own them, at small sizes. Each proof has a harness in ``dv/formal`` that drives
-the unit's inputs freely, under the assumptions listed below, and checks the properties with
-immediate assertions, because the proof flow reads no implication or sequence. Units that
+conservation, event admission, epoch atomicity and sequence numbers) and prove them with
+SymbiYosys on the units that own them, at small sizes where a size is a parameter. Each
+proof has a harness in ``dv/formal`` that drives the unit's inputs freely, under the
+assumptions listed below, and checks the properties with immediate assertions, because the
+proof flow reads no implication or sequence. Units that
 import the build configuration are read with ``rtl/cfg/gw4f``, a gw4 configuration of 4 bank
 rows, 8 policies, 4 SAs and 4 SA hash rows. The sizes that the package fixes (128
 candidates, the 256-bit window, 64-bit numbers, the pipeline depths) stay as they are.
 
 The same properties are written as concurrent SVA in ``dv/formal/sme_formal_sva.sv``. It
 binds them into every ``sme_fifo`` and ``sme_fifo_ram``, into ``sme_tss_match`` and
-``sme_seq_update``, and into ``sme_top`` for the epoch, result order and latency checks and
-for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every top-level run of
+``sme_seq_update``, into ``sme_csr_cmdq``, ``sme_csr_evq`` and every
+``sme_ecc_report_merge``, and into ``sme_top`` for the epoch, result order and latency checks
+and for the assumptions at the cuts. ``dv/tb/tb.f`` names the file, so every top-level run of
 both builds carries it. Before that, it was run on gw4 with a copy of
 ``dv/tests/top/top.f`` that named it, in these runs, all of which passed with no assertion
 failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
@@ -2158,7 +2160,12 @@ failing: ``cls_latency``, ``cls_random``, ``cls_churn``,
 ``err_single_bank``, ``err_double_stash``, ``err_table_master``, ``err_table_replica`` and
 ``err_move``, each on seed 1. A copy of the file with the compare of five of its properties
 turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInOrder`` and
-``OperandAsWritten``) failed each of them in ``sa_random``.
+``OperandAsWritten``) failed each of them in ``sa_random``. The modules for the command
+queue, the completion and event queue and the report merge came later. With them bound,
+``evq_order``, ``cmdq_overflow``, ``err_queue_ecc`` and ``err_report_burst`` passed on gw4 in
+Verilator on seed 1 with no assertion failing. These modules have not yet been run with a
+property turned round. ``err_queue_ecc`` clears their ``data_checked`` flags where it makes an
+entry uncorrectable, as it does for the FIFO's.
 
 Running
 -------
@@ -2169,8 +2176,9 @@ wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof an
 counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
 ``build/formal/proofs/NAME``. In the last run every proof passed, and ``make formal`` took
-2 min 20 s on the 8-core machine while other jobs kept its load average near 30. Most of that
-is the match proof (134 s). ``make formal-faults`` took 49 s.
+3 min 13 s on the 8-core machine while other jobs kept its load average near 17. Most of that
+is the match proof (129 s), the command queue proof (67 s) and the report merge proof (57 s).
+``make formal-faults`` took 59 s.
 
 Proofs
 ------
@@ -2230,6 +2238,52 @@ Proofs
        is not committed OK again by either of the next two ops, unless an add or delete came
        between.
      - smtbmc with bitwuzla, depth 1, complete because the stage holds no state
+   * - ``cmdq``
+     - ``sme_csr_cmdq`` with ``sme_fifo_ram`` and ``sme_ram_1r1w``, 64 entries
+     - A command picked at random leaves at the head as the code word that the encoder wrote
+       for it, after exactly the commands pushed before it. ``count_o`` equals pushes less
+       pops, ``push_ready_o`` is high exactly while fewer than 64 commands are held, the head
+       is valid only while a command is held, and a held command waits at most one cycle for
+       it.
+     - k-induction, smtbmc with yices, depth 6, unbounded
+   * - ``codec_cmdq``
+     - ``sme_secded_enc`` and ``sme_secded_dec``, 396 data bits, one segment of a command
+     - A word from the encoder decodes to its own data, with neither flag raised.
+     - smtbmc with yices, depth 1, complete because the codecs are combinational
+   * - ``codec_cmdq_flip``
+     - as ``codec_cmdq``
+     - The code word of an all-zero segment with any one of its 406 bits flipped decodes to
+       zero, with the correctable flag raised and the uncorrectable one low. With
+       ``codec_cmdq`` this gives the same for every segment, as explained below.
+     - smtbmc with yices, depth 1, complete
+   * - ``evq``
+     - ``sme_csr_evq`` with ``sme_fifo_ram`` and ``sme_ram_1r1w``, 64 entries
+     - An offered event is either taken or reported dropped, never both, and it is taken
+       exactly when the entries held, counting the completion taken in the same cycle, are
+       fewer than 63. A completion is taken only with room, and waits while there is room only
+       in a cycle that offers an event. An entry picked at random from the completions and
+       events taken enters the FIFO as itself and leaves at the head as its own code word,
+       after exactly the entries ahead of it. The order is the one that
+       ``sme_csr_evq`` describes: a completion goes behind every entry in the FIFO, an event
+       waits in the stage behind the events taken before it, and the stage moves one event a
+       cycle into the FIFO in every cycle that takes no completion. Completions therefore
+       leave in the order taken, and so do events. ``count_o`` is never more than the entries
+       held and never fewer than those held less two staged events.
+     - k-induction, smtbmc with yices, depth 6, unbounded
+   * - ``codec_evq``
+     - ``sme_secded_enc`` and ``sme_secded_dec``, 185 data bits, one queue entry
+     - As ``codec_cmdq``.
+     - smtbmc with yices, depth 1, complete
+   * - ``report_merge``
+     - ``sme_ecc_report_merge`` with its ``sme_fifo`` queues and ``sme_rr_arb``, 3 sources of
+       4 reports, the product's sizes
+     - Every report offered is either queued or counted in ``drop_count_o``, never both and
+       never neither. A source that has made at most 4 reports since its queue was last empty
+       drops none of them, which covers the burst rule of the specification. A report picked
+       at random reaches the log port one cycle after its grant with its own table and
+       address, and the port shows one report for every grant and none otherwise. A source
+       with a waiting report is granted within 3 cycles.
+     - abc pdr, unbounded
    * - ``match``, ``group``, ``tree`` and ``epoch`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
@@ -2256,6 +2310,34 @@ queue and the completion and event queue are ``sme_fifo_ram`` with 64. Depth cha
 pointer and count widths and where the pointers wrap, and Depth 3 has the wrap of a depth
 that is not a power of two, Depth 4 that of one that is. By the random pick, the order proof
 holds for data of any width.
+
+The command queue and the completion and event queue take their depth from the package, so
+their proofs run at the full 64 entries. abc pdr would need the RAM as 52,000 flops, so these
+two proofs keep the RAM as an array and use k-induction instead. Their harnesses read the FIFO
+pointers and counts, the RAM row that holds the tracked word and the event stage, and assert
+how these relate to the harness's own counts, which makes the proof inductive at depth 6. A
+depth of 2 closes as well, but then a planted fault that needs a few cycles to show gives an
+induction failure instead of a trace, so the depth is set where each planted fault of these
+proofs ends in a trace.
+
+The queue proofs follow code words, and the codec proofs close the step from a word to its
+data. We tried to follow the decoded command itself in the queue proof, but the solver must
+then see that decoding undoes encoding through the RAM and the harness registers, and it did
+not finish in 15 minutes. A flip anywhere in a 406-bit segment on top of free data passed
+once with bitwuzla but took 5 min 10 s, and split into parts, the parts of 99 bits of the
+upper data bits still ran over 3 minutes. ``codec_cmdq_flip`` therefore flips a bit of the word of an all-zero
+segment. The decoder's syndrome is an XOR of the stored bits, so the syndrome of a code word
+with a flip is the syndrome of the flip alone, because that of the clean code word is zero
+by ``codec_cmdq``. The flags and the bit to correct come from the syndrome only, and the
+data out is the stored data with that bit turned back, so what the proof shows for the
+all-zero word holds for every word. This step is read from the RTL and not proved. Both
+halves of a command are 396-bit segments with the same code, so one codec proof covers both,
+and a flipped bit lies in one of them while the other is clean. With the queue proof, which
+shows that the head shows the word written for its command, this gives that every command
+leaves with its own data and that ``pop_uncorrectable_o`` stays low, also with one flipped
+bit in its stored word. The flip goes into the word at the codec's input in the proof, not
+into the RAM, because the RAM wrapper has no way to change a stored word without a change to
+the product.
 
 Assumptions at the cuts
 -----------------------
@@ -2291,6 +2373,11 @@ assumptions of a harness are asserted on the side that drives them:
    * - The commit helpers of an op are ``commit_aux`` of its number.
      - ``seq``
      - read: the update pipeline registers ``commit_aux(decode_q.seq)`` directly
+   * - The word that reaches the head of the command queue or the completion and event
+       queue is the word the encoder wrote for that entry, with no bit changed except the
+       flipped one.
+     - ``codec_cmdq``, ``codec_cmdq_flip``, ``codec_evq``
+     - proved by ``cmdq`` and ``evq``, and in simulation by ``FifoOrder`` in the SVA file
 
 Not proved
 ----------
@@ -2305,8 +2392,26 @@ tests:
   ``LookupLatency - 1`` cycles after acceptance are checked by ``ObLatency`` and
   ``IbLatency`` in the SVA file and ``ResultLatency`` in ``sme_act``, and the result order
   by ``ObInOrder`` and ``IbInOrder``.
-* The forwarding of ``sme_seq_update`` (``OperandAsWritten``), the SECDED codecs around the
-  command queue, and the event stage of ``sme_csr_evq`` in front of its FIFO.
+* The forwarding of ``sme_seq_update`` (``OperandAsWritten``).
+* Decoded data at the head of the command queue and the completion and event queue in one
+  proof. It follows from a queue proof and a codec proof together, as described above, and a
+  flip on top of data other than zero follows from the linear syndrome, which is read from
+  the RTL. ``CmdqOwnCommand`` and ``EvqOwnEntry`` in the SVA file check the decoded data in
+  simulation.
+* The slices that connect ``sme_csr_cmdq``'s two segments to its encoders and decoders. The
+  codec proofs take one segment, and the queue proof follows the whole code word.
+* Two or more flipped bits in a queue entry, the error entry that ``sme_csr_evq`` shows in
+  place of an uncorrectable head, and the ``ECC_ERROR`` completion of an uncorrectable
+  command. The error test ``err_queue_ecc`` makes entries of both queues uncorrectable.
+* How long a completion waits. The ``evq`` proof shows that it waits with room only in a cycle
+  that offers an event. Reading the RTL, with the stage full, an event offered in every
+  cycle and the head popped in every cycle, the completion waits as long as that goes on,
+  although the specification says that a completion always finds room. Whether the block's
+  event sources and AXI4-Lite pops can keep that pattern up was not checked.
+* The order of events against completions. The specification says that events are posted
+  between completions as they occur. A completion taken while one or two events wait in the
+  stage goes ahead of them, so an event taken one or two cycles before a completion can reach
+  the head after it. The ``evq`` proof states the order that the RTL gives.
 * Commits more than two ops apart on one SA. The window rules that the ``seq`` proof uses
   do not depend on the distance, and ``seq_commit_stream`` commits one number twice at every
   spacing from 0 to 20 cycles. ``CommitOnce`` in the SVA file checks every commit of a
@@ -2403,4 +2508,45 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - ``sme_seq_compute.sv``
      - a commit behind the window top does not set its window bit
      - ``seq``
+     - proof fails
+   * - ``cmdq_write_stuck``
+     - ``sme_fifo_ram.sv``
+     - the write pointer never advances, so every push overwrites the same row
+     - ``cmdq``
+     - proof fails
+   * - ``codec_drops_bit``
+     - ``sme_secded_dec.sv``
+     - data bit 0 of every segment is read as 0
+     - ``codec_cmdq``
+     - proof fails
+   * - ``codec_no_correction``
+     - ``sme_secded_dec.sv``
+     - the decoder finds a flipped data bit but does not turn it back
+     - ``codec_cmdq_flip``
+     - proof fails
+   * - ``evq_event_twice``
+     - ``sme_csr_evq.sv``
+     - the stage keeps an event that it has passed to the FIFO, so the event is queued twice
+     - ``evq``
+     - proof fails
+   * - ``evq_taken_and_dropped``
+     - ``sme_csr_evq.sv``
+     - every offered event is reported dropped, also when it is taken
+     - ``evq``
+     - proof fails
+   * - ``evq_event_lost``
+     - ``sme_csr_evq.sv``
+     - the stage passes an event on in a cycle that takes a completion, and the completion
+       takes the write port, so the event is lost
+     - ``evq``
+     - proof fails
+   * - ``merge_silent_drop``
+     - ``sme_ecc_report_merge.sv``
+     - a report that finds its queue full is dropped without being counted
+     - ``report_merge``
+     - proof fails
+   * - ``merge_wrong_source``
+     - ``sme_ecc_report_merge.sv``
+     - the output register takes the head of source 0 whichever source is granted
+     - ``report_merge``
      - proof fails
