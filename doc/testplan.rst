@@ -2403,11 +2403,16 @@ tests:
 * Two or more flipped bits in a queue entry, the error entry that ``sme_csr_evq`` shows in
   place of an uncorrectable head, and the ``ECC_ERROR`` completion of an uncorrectable
   command. The error test ``err_queue_ecc`` makes entries of both queues uncorrectable.
-* How long a completion waits. The ``evq`` proof shows that it waits with room only in a cycle
-  that offers an event. Reading the RTL, with the stage full, an event offered in every
-  cycle and the head popped in every cycle, the completion waits as long as that goes on,
-  although the specification says that a completion always finds room. Whether the block's
-  event sources and AXI4-Lite pops can keep that pattern up was not checked.
+* How long a completion waits, which is a known issue. The ``evq`` proof shows that a
+  completion waits with room only in a cycle that offers an event, but the specification
+  says that a completion always finds room. Task ``wait`` of ``dv/formal/evq.sby`` asks that a
+  completion offered with room is taken within 8 cycles, and fails at depth 14 (2 min): an
+  event taken in cycle 1 and a completion with an event in cycle 2 fill the stage, and a
+  completion offered from cycle 3 with an event in every cycle waits 8 cycles while the
+  queue holds 3 to 8 entries. Each cycle the stage passes one event on and takes the next, so
+  the completion waits until events have filled 63 entries, or for as long as pops keep pace
+  with the events. The task is not in ``make formal``. Whether the block's event sources can
+  offer an event in every cycle for that long was not checked.
 * The order of events against completions. The specification says that events are posted
   between completions as they occur. A completion taken while one or two events wait in the
   stage goes ahead of them, so an event taken one or two cycles before a completion can reach

@@ -1,12 +1,19 @@
+[tasks]
+queue
+wait
+
 [options]
-mode prove
-depth 6
+queue: mode prove
+queue: depth 6
+wait: mode bmc
+wait: depth 14
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq
+queue: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq
+wait: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq -G WaitBound=8
 prep -flatten -top sme_formal_evq
 
 [files]

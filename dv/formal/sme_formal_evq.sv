@@ -2,7 +2,9 @@
 module sme_formal_evq
   import sme_pkg::*;
   import sme_ecc_pkg::*;
-(
+#(
+    parameter int unsigned WaitBound = 0
+) (
     input logic       clk_i,
     input logic       rst_ni,
     input logic       cpl_valid_i,
@@ -155,6 +157,21 @@ module sme_formal_evq
       assert (!tracked_enters || u_evq.push_entry == tracked_q);
       assert (!tracking_q || in_stage_q || ahead_q < count);
       assert (!tracked_head || u_evq.pop_code == tracked_word_q);
+    end
+  end
+
+  // With WaitBound set, a completion offered with room must be taken within WaitBound cycles.
+  // The RTL does not meet this, so the check runs only as the known issue's bounded search.
+  if (WaitBound != 0) begin : g_wait
+    logic [7:0] waited_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) waited_q <= '0;
+      else if (cpl_valid_i && !cpl_taken && 32'(held_q) < Depth) waited_q <= waited_q + 1'b1;
+      else waited_q <= '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) assert (32'(waited_q) < WaitBound);
     end
   end
 
