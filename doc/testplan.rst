@@ -2324,20 +2324,20 @@ The queue proofs follow code words, and the codec proofs close the step from a w
 data. We tried to follow the decoded command itself in the queue proof, but the solver must
 then see that decoding undoes encoding through the RAM and the harness registers, and it did
 not finish in 15 minutes. A flip anywhere in a 406-bit segment on top of free data passed
-once with bitwuzla but took 5 min 10 s, and split into parts, the parts of 99 bits of the
-upper data bits still ran over 3 minutes. ``codec_cmdq_flip`` therefore flips a bit of the word of an all-zero
-segment. The decoder's syndrome is an XOR of the stored bits, so the syndrome of a code word
-with a flip is the syndrome of the flip alone, because that of the clean code word is zero
-by ``codec_cmdq``. The flags and the bit to correct come from the syndrome only, and the
-data out is the stored data with that bit turned back, so what the proof shows for the
-all-zero word holds for every word. This step is read from the RTL and not proved. Both
-halves of a command are 396-bit segments with the same code, so one codec proof covers both,
-and a flipped bit lies in one of them while the other is clean. With the queue proof, which
-shows that the head shows the word written for its command, this gives that every command
-leaves with its own data and that ``pop_uncorrectable_o`` stays low, also with one flipped
-bit in its stored word. The flip goes into the word at the codec's input in the proof, not
-into the RAM, because the RAM wrapper has no way to change a stored word without a change to
-the product.
+once with bitwuzla but took 5 min 10 s, and split into parts of 99 bits, the parts over the
+upper data bits still ran over 3 minutes. ``codec_cmdq_flip`` therefore flips a bit of the
+word of an all-zero segment. The decoder's syndrome is an XOR of the stored bits, so the
+syndrome of a code word with a flip is the syndrome of the flip alone, because that of the
+clean code word is zero by ``codec_cmdq``. The flags and the bit to correct come from the
+syndrome only, and the data out is the stored data with that bit turned back, so what the
+proof shows for the all-zero word holds for every word. This step is read from the RTL and
+not proved. Both halves of a command are 396-bit segments with the same code, so one codec
+proof covers both, and a flipped bit lies in one of them while the other is clean. With the
+queue proof, which shows that each command reaches the head as the word written for it, this
+gives that every command leaves with its own data and that ``pop_uncorrectable_o`` stays
+low, also with one flipped bit in its stored word. The flip goes into the word at the
+codec's input in the proof, not into the RAM, because the RAM wrapper has no way to change a
+stored word without a change to the product.
 
 Assumptions at the cuts
 -----------------------
