@@ -2163,9 +2163,14 @@ turned round (``FifoHeld``, ``MatchOwnEpoch``, ``AnsweredFromOwnEpoch``, ``ObInO
 ``OperandAsWritten``) failed each of them in ``sa_random``. The modules for the command
 queue, the completion and event queue and the report merge came later. With them bound,
 ``evq_order``, ``cmdq_overflow``, ``err_queue_ecc`` and ``err_report_burst`` passed on gw4 in
-Verilator on seed 1 with no assertion failing. These modules have not yet been run with a
-property turned round. ``err_queue_ecc`` clears their ``data_checked`` flags where it makes an
-entry uncorrectable, as it does for the FIFO's.
+Verilator on seed 1 with no assertion failing. A copy of the file with the compare of
+``CmdqOwnCommand``, ``EvqOwnEntry``, ``EvqDropRule``, ``MergeOwnFields`` and
+``MergeQueuedOrDropped`` turned round, built outside the Makefile and run with
+``+verilator+error+limit+1000000`` so that one failing property does not hide the others,
+failed each of them in ``err_report_burst``, and all but ``EvqDropRule`` and
+``MergeOwnFields`` in ``evq_order`` and ``cmdq_overflow`` as well. ``err_queue_ecc`` clears
+the ``data_checked`` flags of the new modules where it corrupts an entry, as it does for the
+FIFO's.
 
 Running
 -------
