@@ -236,6 +236,12 @@ package sme_ref_pkg;
   // lists up to this version still fail closed on the policy's entries.
   int unsigned repaired_actions[int unsigned];
 
+  // A repair in the open batch of a policy that has entries in the tables. ABORT leaves
+  // such a policy absent in both copies with its entries in place: it still counts as
+  // present, its lookups fail closed, and only another repair removes or revives it.
+  bit repaired_in_batch[int unsigned];
+  bit stranded_actions[int unsigned];
+
   // Error log: one entry per address in order of first report, one event each
   typedef struct packed {
     logic [3:0]  table_id;
@@ -468,7 +474,9 @@ package sme_ref_pkg;
     static function automatic void refresh_live_ids();
       ref_live_ids.delete();
       for (int unsigned id = 0; id < NumPolicies; id++) begin
-        if (policies[0][id].present || policies[1][id].present) ref_live_ids.push_back(id);
+        if (policies[0][id].present || policies[1][id].present || stranded_actions.exists(id)) begin
+          ref_live_ids.push_back(id);
+        end
       end
     endfunction
 
@@ -477,6 +485,12 @@ package sme_ref_pkg;
       snapshot.version = ref_version;
       for (int unsigned id = 0; id < NumPolicies; id++) begin
         if (policies[epoch][id].present) snapshot.list.push_back(policies[epoch][id]);
+        else if (stranded_actions.exists(id)) begin
+          // its entries still match, and fail closed on the absent copy
+          ref_policy_t stranded = policies[epoch][id];
+          stranded.present = 1'b1;
+          snapshot.list.push_back(stranded);
+        end
       end
       snapshot.list.sort() with ({item.prio, item.id});
       snapshots.push_back(snapshot);
@@ -543,7 +557,11 @@ package sme_ref_pkg;
     endfunction
 
     static function automatic bit ref_is_free(input int unsigned id);
-      return !policies[0][id].present && !policies[1][id].present;
+      return !policies[0][id].present && !policies[1][id].present && !stranded_actions.exists(id);
+    endfunction
+
+    static function automatic bit ref_is_stranded(input int unsigned id);
+      return stranded_actions.exists(id);
     endfunction
 
     // the staged copy of a live policy, or the committed one while a delete is staged
@@ -819,6 +837,8 @@ package sme_ref_pkg;
       poisoned_counters.delete();
       poisoned_descriptors.delete();
       repaired_actions.delete();
+      repaired_in_batch.delete();
+      stranded_actions.delete();
       ref_log_words.delete();
       lost_entries.delete();
     endfunction
@@ -1005,7 +1025,10 @@ package sme_ref_pkg;
         return CODE_BAD_FIELD;
       end
       if (poisoned_actions.exists(policy.id)) return CODE_ECC_ERROR;
-      if (policies[0][policy.id].present || policies[1][policy.id].present) return CODE_ID_IN_USE;
+      if (policies[0][policy.id].present || policies[1][policy.id].present ||
+          stranded_actions.exists(policy.id)) begin
+        return CODE_ID_IN_USE;
+      end
       if (ref_sa_built && sel.dir == DIR_OUT && policy.action == ACTION_PROTECT &&
           policy_handle_code(policy.sa) != CODE_OK) begin
         return policy_handle_code(policy.sa);
@@ -1018,14 +1041,17 @@ package sme_ref_pkg;
 
     // POLICY_MODIFY and POLICY_DELETE of a policy whose action row is uncorrectable
     static function automatic bit repairs_action(input int unsigned id);
-      return ref_repair_built && poisoned_actions.exists(id);
+      return ref_repair_built && (poisoned_actions.exists(id) || stranded_actions.exists(id));
     endfunction
 
     // Both copies are written absent with the given generation. Lookups of the lists
     // committed so far still match the policy's entries and fail closed.
     static function automatic void rewrite_action(input int unsigned id,
                                                   input logic [PolicyGenWidth-1:0] gen);
-      if (policies[0][id].present || policies[1][id].present) repaired_actions[id] = ref_version;
+      if (policies[0][id].present || policies[1][id].present || stranded_actions.exists(id)) begin
+        repaired_actions[id] = ref_version;
+      end
+      stranded_actions.delete(id);
       poisoned_actions.delete(id);
       for (int unsigned copy = 0; copy < 2; copy++) begin
         policies[copy][id].present = 1'b0;
@@ -1126,6 +1152,7 @@ package sme_ref_pkg;
           else if (!policies[!epoch][id].present) expected.code = CODE_NO_POLICY;
           else if (ref_policy_poisoned(id)) expected.code = CODE_ECC_ERROR;
           if (expected.code == CODE_OK && repairs_action(id)) begin
+            if (!ref_is_free(id)) repaired_in_batch[id] = 1'b1;
             rewrite_action(id, cmd.args[2][PolicyGenWidth-1:0]);
             policies[!epoch][id].present = 1'b0;
             deleted_in_batch[id] = 1'b1;
@@ -1160,6 +1187,7 @@ package sme_ref_pkg;
             expected.code = CODE_ECC_ERROR;
           end
           if (expected.code == CODE_OK && repairs_action(id)) begin
+            if (!ref_is_free(id)) repaired_in_batch[id] = 1'b1;
             rewrite_action(id, cmd.args[2][PolicyGenWidth-1:0]);
             policies[!epoch][id].present = 1'b1;
           end
@@ -1177,6 +1205,7 @@ package sme_ref_pkg;
           if (batch_failed) begin
             expected.code = CODE_BATCH_FAILED;
           end else if (staged_changes != 0) begin
+            repaired_in_batch.delete();
             epoch = !epoch;
             expected.data[0] = 32'(epoch);
             data_mask[0] = 32'h1;
@@ -1192,6 +1221,11 @@ package sme_ref_pkg;
         end
 
         OP_ABORT: begin
+          foreach (repaired_in_batch[policy_id]) begin
+            stranded_actions[policy_id] = 1'b1;
+            repaired_actions[policy_id] = '1;
+          end
+          repaired_in_batch.delete();
           for (int unsigned policy_id = 0; policy_id < NumPolicies; policy_id++) begin
             policies[!epoch][policy_id] = policies[epoch][policy_id];
             deleted_in_batch[policy_id] = 1'b0;
