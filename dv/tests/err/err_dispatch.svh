@@ -14,6 +14,7 @@ if (1) begin : err_area
     `include "err/err_table_lib.svh"
     `include "err/err_table_tests.svh"
     `include "err/err_repair_tests.svh"
+    `include "err/err_repair_edge_tests.svh"
     `include "err/err_report_tests.svh"
     `include "err/err_queue_tests.svh"
     `include "err/err_seq_tests.svh"
@@ -55,6 +56,9 @@ if (1) begin : err_area
   `ERR_TEST("err_repair_modify", err_tests::test_repair_modify())
   `ERR_TEST("err_repair_delete", err_tests::test_repair_delete())
   `ERR_TEST("err_repair_clear", err_tests::test_repair_clear())
+  `ERR_TEST("err_repair_big_batch", err_tests::test_repair_big_batch())
+  `ERR_TEST("err_repair_free_id", err_tests::test_repair_free_id())
+  `ERR_TEST("err_repair_abort", err_tests::test_repair_abort())
   `TB_TOP_TEST("err_event_merge", err_tests::test_event_merge())
   `TB_TOP_TEST("err_report_burst", err_tests::test_report_burst())
   `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
