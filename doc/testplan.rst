@@ -1808,7 +1808,11 @@ channels at 60 % while they work, and pause them where a test reads counters tha
 be exact. ``err_repair_codes`` holds the completion code of every repair command and of
 every command that stays refused on a poisoned row. The other repair tests follow one
 repair each through more traffic. The model predicts the finished repair unless
-``ref_repair_built`` is cleared.
+``ref_repair_built`` is cleared. When an ABORT drops a repaired POLICY_MODIFY or
+POLICY_DELETE of a policy that has entries, the model keeps the policy as stranded: it
+counts as present, its lookups answer ``ECC`` in every later list, POLICY_ADD of its id
+answers ``ID_IN_USE``, and only another repaired POLICY_DELETE or POLICY_MODIFY (with ARG2)
+removes or revives it.
 
 .. list-table::
    :header-rows: 1
@@ -1861,6 +1865,36 @@ repair each through more traffic. The model predicts the finished repair unless
        second one ``NOT_POISONED``, and the add then returns the generation of the clear
        and its action is seen. A poisoned counter row cleared by SLOT_CLEAR counts again
        from 0.
+   * - ``err_repair_big_batch``
+     - Policy 40 is added twice, so that its generation is 1, and its action row turns
+       uncorrectable. A repaired POLICY_DELETE with ARG2 goes into a batch with two adds.
+       After the COMMIT the lookups of 40 find no match and POLICY_ADD of 40 returns
+       generation ARG2 + 1. The row turns uncorrectable again, and the repaired delete goes
+       into a batch of 70 adds of other ids, at a place in the batch drawn from the seed.
+       After that COMMIT the adds match, 40 finds no match and POLICY_ADD returns ARG2 + 1
+       again. The log holds the row once, with one event.
+   * - ``err_repair_free_id``
+     - TUPLE_SET of tuple 7 with its reset value (so that a wrong ``OK`` changes no hash)
+       answers ``OK`` on empty tables and ``TABLES_NOT_EMPTY`` with policy 42 present. The
+       action row of the free id 43 turns uncorrectable and the scrubber logs it. A repaired
+       POLICY_DELETE of 43 answers ``OK`` and leaves both copies absent with ARG2, and it
+       commits together with a priority change of 42. TUPLE_SET answers
+       ``TABLES_NOT_EMPTY`` before and after that COMMIT, and POLICY_ADD of 43 then returns
+       ARG2 + 1 and is aborted. A repaired POLICY_MODIFY of 42 keeps TUPLE_SET refused
+       before and after its COMMIT. After the delete of 42 and its COMMIT, TUPLE_SET
+       answers ``OK``, and a new add of 42 is seen by the lookups.
+   * - ``err_repair_abort``
+     - Two parts, each from a reset. A repaired POLICY_MODIFY of policy 40 (generation 1)
+       is dropped by ABORT. POLICY_READ then answers ``OK`` with both copies absent and the
+       generation of ARG2, and the lookups of 40 answer ``ECC`` while the row's repeat
+       count stays put and the row keeps its one event. In the first part a COMMIT of
+       another policy changes nothing for 40, and POLICY_DELETE of 40 with ARG2 answers
+       ``OK``. After its COMMIT the lookups match policy 41, which covers 40 at a lower
+       priority, the tables hold no entry of 40, and POLICY_ADD of 40 returns ARG2 + 1.
+       In the second part 40 is the only policy. POLICY_ADD of it answers ``ID_IN_USE``
+       and TUPLE_SET ``TABLES_NOT_EMPTY``. A repaired POLICY_MODIFY to protect then
+       commits, after which the lookups match with protect, the SA and ARG2, and both
+       copies read the same. ``+part=1`` or ``+part=2`` runs one part alone.
    * - ``err_event_merge``
      - Without the model. 33 trials, each with a new SA whose soft and hard packet
        limits are 1 and a new poisoned empty bank slot. The lookup that reads the slot

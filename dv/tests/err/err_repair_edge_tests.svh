@@ -139,6 +139,7 @@ static task automatic test_repair_big_batch();
   expect_command(OP_POLICY_ADD, policy_args(batch_policy(EdgeBatchBase + 1)), CODE_OK,
                  "add in the small batch");
   expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the small batch");
+  wait_idle();
   expect_freed(EdgeVictim, gen, "the small batch");
   gen++;
   stop_on_error("small batch");
@@ -158,6 +159,7 @@ static task automatic test_repair_big_batch();
     end
   end
   expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the large batch");
+  wait_idle();
   for (int unsigned k = 0; k < 4; k++) begin
     id = EdgeBatchBase + 2 + random_below(EdgeBigBatch);
     expect_match(request_in(batch_policy(id)), id, 8'd0, ACTION_DISCARD, "lookup of an add of the large batch");
