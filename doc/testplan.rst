@@ -1933,6 +1933,20 @@ in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1`
 about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
 and the Verilator runs have not been repeated since the repair was built.
 
+``err_repair_big_batch``, ``err_repair_free_id`` and ``err_repair_abort`` fail on gw4 in
+Verilator on seeds 1, 2 and 3 (``make test-top-vl-TEST.SEED``) and are listed in
+``dv/known_failures.txt``. In ``err_repair_big_batch`` the small batch passes, but after the
+COMMIT of the large batch (the repaired delete after 22, 3 and 37 of the 70 adds on the
+three seeds) ``STATUS.BUSY`` is still set 25,600 cycles later, while a command after the
+other COMMITs of the test waits about 4,200 cycles for the retire. In ``err_repair_free_id`` TUPLE_SET answers ``OK`` right after the repaired
+POLICY_DELETE of the free id, with policy 42 present. In ``err_repair_abort`` the POLICY_DELETE
+after the ABORT answers ``NO_POLICY``, and the second part alone (``+part=2``, seed 1) fails
+where POLICY_ADD of the id after the ABORT answers ``OK`` with generation 1. Every step before
+these passed, so the steps after them have not yet run against a design that gets them right.
+With the model's handling of ABORT after a repair, ``err_repair_codes``,
+``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``, ``err_repair_counter``
+and ``err_double_action`` pass again on gw4 in Verilator, seed 1.
+
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
 COUNTER_READ of an uncorrectable counter row answered ``ECC_ERROR`` and repaired the row.
