@@ -1933,11 +1933,12 @@ in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1`
 about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
 and the Verilator runs have not been repeated since the repair was built.
 
-``err_repair_big_batch``, ``err_repair_free_id`` and ``err_repair_abort`` fail on gw4 in
-Verilator on seeds 1, 2 and 3 (``make test-top-vl-TEST.SEED``) and are listed in
+``err_repair_big_batch``, ``err_repair_free_id`` and ``err_repair_abort`` fail on gw4 and
+gw46 in Verilator on seeds 1, 2 and 3 (``make test-top-vl-TEST.SEED``,
+``make test-top46-vl-TEST.SEED``), at the same step on both builds, and are listed in
 ``dv/known_failures.txt``. In ``err_repair_big_batch`` the small batch passes, but after the
-COMMIT of the large batch (the repaired delete after 22, 3 and 37 of the 70 adds on the
-three seeds) ``STATUS.BUSY`` is still set 25,600 cycles later, while a command after the
+COMMIT of the large batch (the repaired delete after 22, 3 and 37 of the 70 adds on gw4, and
+after 57, 57 and 3 on gw46) ``STATUS.BUSY`` is still set 25,600 cycles later, while a command after the
 other COMMITs of the test waits about 4,200 cycles for the retire. In ``err_repair_free_id`` TUPLE_SET answers ``OK`` right after the repaired
 POLICY_DELETE of the free id, with policy 42 present. In ``err_repair_abort`` the POLICY_DELETE
 after the ABORT answers ``NO_POLICY``, and the second part alone (``+part=2``, seed 1) fails
