@@ -649,13 +649,20 @@ to refuse a correct one with ``NOT_POISONED``, then sends ``WRITE_ROW`` with an 
 the counter clear.
 
 A repair leaves the committed copy absent, so the retire could not tell a repaired delete from
-a policy added and deleted in the same batch, which keeps its generation. The journal therefore
-marks every id repaired in the batch, and the retire frees a marked id that ends absent with
-the next generation, as the specification requires. An overflowed journal carries no marks, so
-a repaired delete in a batch that touches more than 64 ids keeps the generation of ARG2 (known
-issue). The present count used by TUPLE_SET also assumes that a repaired policy was present,
-because presence was in the lost row. A repaired delete of an id that was free therefore counts
-down one policy too many, and a repaired modify that is aborted leaves an absent policy counted.
+a policy added and deleted in the same batch, which keeps its generation. We keep a mark in the
+action row itself (``row_mark_t``), which ``WRITE_ROW`` takes from the request. ``repaired``
+says that a repair of the staged batch wrote the row. Because the mark sits in the row, the
+retire sees it on the journal's ids and on the walk over every id alike, so an overflowed batch
+frees a repaired delete like any other. The retire of a COMMIT frees a repaired row that ends
+absent with the next generation: it writes that generation into the new copy and then sends
+``RETIRE``, which copies it over the old one and clears the mark. The retire of an ABORT clears
+the mark as well. The present count used by TUPLE_SET still assumes that a repaired policy was
+present, because presence was in the lost row. A repaired delete of an id that was free
+therefore counts down one policy too many, and a repaired modify that is aborted leaves an
+absent policy counted.
+
+The mark widens the row from 66 to 67 bits. It keeps its 8 check bits and still fits two
+columns of 39-bit RAM tiles.
 
 ``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
 ``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
@@ -711,7 +718,7 @@ project's own models of these macros.
    * - Action table
      - sme_act
      - 1RW
-     - 4,096 x 66 plus code
+     - 4,096 x 67 plus code
    * - Policy counters
      - sme_act
      - 1R1W

@@ -969,8 +969,8 @@ The presence check (``NO_POLICY``) is skipped, because presence is kept in the u
 row. The other checks and the entry work are as above, and a priority change (bit 30) is
 made as usual. At the COMMIT, the retire copies the staging copy over the committed one, so
 lookups accepted after the COMMIT completion see the new action, or no match after a
-delete. After a delete's COMMIT the id is free, with the generation of ARG2 plus one, and
-POLICY_ADD of the same id then works as on any free id.
+delete. After a delete's COMMIT the id is free, with the generation of ARG2 plus one, in a
+batch of any size, and POLICY_ADD of the same id then works as on any free id.
 
 For example, policy 7 was added with generation 3 and its action row turns uncorrectable.
 Lookups that match it return ``ECC`` and the log holds table 2, address 7. Software pushes

@@ -92,7 +92,10 @@ module sme_act_maint
 
   state_e                           state_q;
   state_e                           state_d;
+  // the marks of WRITE_ROW go into the whole row as the op is accepted
+  /* verilator lint_off UNUSEDSIGNAL */
   act_req_t                         req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   act_rsp_t                         rsp_q;
   action_row_t                      write_row_q;
   logic                             slot_read_q;
@@ -161,20 +164,25 @@ module sme_act_maint
 
   always_comb begin
     whole_row                            = '0;
+    whole_row.mark                       = act_req_i.mark;
     whole_row.copy[act_req_i.epoch]      = act_req_i.copy;
     whole_row.copy[!act_req_i.epoch]     = '0;
     whole_row.copy[!act_req_i.epoch].gen = act_req_i.copy.gen;
   end
 
-  // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch
+  // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch. Every retire
+  // clears the repaired mark.
   always_comb begin
     modified_row = action_rdata_i;
     if (req_q.op == ACT_OP_WRITE_COPY) begin
       modified_row.copy[req_q.epoch] = req_q.copy;
-    end else if (req_q.revert) begin
-      modified_row.copy[req_q.epoch] = action_rdata_i.copy[!req_q.epoch];
     end else begin
-      modified_row.copy[!req_q.epoch] = action_rdata_i.copy[req_q.epoch];
+      modified_row.mark.repaired = 1'b0;
+      if (req_q.revert) begin
+        modified_row.copy[req_q.epoch] = action_rdata_i.copy[!req_q.epoch];
+      end else begin
+        modified_row.copy[!req_q.epoch] = action_rdata_i.copy[req_q.epoch];
+      end
     end
   end
 

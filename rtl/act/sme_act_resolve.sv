@@ -9,7 +9,10 @@ module sme_act_resolve
     input  logic                            found_i,
     input  logic        [PolicyIdWidth-1:0] policy_id_i,
     input  lookup_ctx_t                     ctx_i,
+    // a lookup reads only its own copy, and the repair marks belong to maintenance
+    /* verilator lint_off UNUSEDSIGNAL */
     input  action_row_t                     row_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            row_uncorrectable_i,
     output sel_res_t                        res_o,
     output logic                            matched_o

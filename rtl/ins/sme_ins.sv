@@ -79,7 +79,6 @@ module sme_ins
   code_e                                  policy_code;
   logic         [CplDataWords-1:0][31:0]  policy_data;
   logic                                   policy_other_present;
-  logic                                   policy_repaired;
 
   logic                                   place_start;
   logic         [      PolicyIdWidth-1:0] policy_id;
@@ -181,7 +180,6 @@ module sme_ins
       .code_o             (policy_code),
       .data_o             (policy_data),
       .other_present_o    (policy_other_present),
-      .repaired_o         (policy_repaired),
       .policy_id_o        (policy_id),
       .prio_o             (prio),
       .r2p_start_o        (r2p_start_o),
@@ -218,28 +216,27 @@ module sme_ins
   );
 
   sme_ins_retire u_retire (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (retire_start),
-      .revert_i          (retire_revert),
-      .stage_epoch_i     (stage_epoch),
-      .epoch_i           (epoch_i),
-      .drained_i         (drained_i),
-      .done_o            (retire_done),
-      .released_o        (retire_released),
-      .journal_add_i     (journal_add),
-      .journal_id_i      (policy_id),
-      .journal_repaired_i(policy_repaired),
-      .staged_o          (staged),
-      .mnt_req_valid_o   (retire_mnt_valid),
-      .mnt_req_ready_i   (mnt_req_ready_i),
-      .mnt_req_o         (retire_mnt_req),
-      .mnt_rsp_valid_i   (mnt_rsp_valid_i),
-      .act_req_valid_o   (retire_act_valid),
-      .act_req_ready_i   (act_req_ready_i),
-      .act_req_o         (retire_act_req),
-      .act_rsp_valid_i   (act_rsp_valid_i),
-      .act_rsp_i         (act_rsp_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (retire_start),
+      .revert_i       (retire_revert),
+      .stage_epoch_i  (stage_epoch),
+      .epoch_i        (epoch_i),
+      .drained_i      (drained_i),
+      .done_o         (retire_done),
+      .released_o     (retire_released),
+      .journal_add_i  (journal_add),
+      .journal_id_i   (policy_id),
+      .staged_o       (staged),
+      .mnt_req_valid_o(retire_mnt_valid),
+      .mnt_req_ready_i(mnt_req_ready_i),
+      .mnt_req_o      (retire_mnt_req),
+      .mnt_rsp_valid_i(mnt_rsp_valid_i),
+      .act_req_valid_o(retire_act_valid),
+      .act_req_ready_i(act_req_ready_i),
+      .act_req_o      (retire_act_req),
+      .act_rsp_valid_i(act_rsp_valid_i),
+      .act_rsp_i      (act_rsp_i)
   );
 
   sme_ins_place u_place (

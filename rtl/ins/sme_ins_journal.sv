@@ -2,8 +2,7 @@
 //
 // A short list of distinct policy ids feeds the action retire. An id already listed is not
 // added again. When the list is full and a new id arrives, the overflow flag is set and the
-// retire walks every policy id instead, which is slower but touches the same rows. Each id also
-// carries a mark that a repair of its action row set in this batch.
+// retire walks every policy id instead, which is slower but touches the same rows.
 `include "sme_assert.svh"
 
 module sme_ins_journal
@@ -14,17 +13,14 @@ module sme_ins_journal
     input  logic                         rst_ni,
     input  logic                         add_i,
     input  logic [    PolicyIdWidth-1:0] add_id_i,
-    input  logic                         add_repaired_i,
     input  logic                         clear_i,
     input  logic [JournalIndexWidth-1:0] index_i,
     output logic [    PolicyIdWidth-1:0] id_o,
-    output logic                         repaired_o,
     output logic [JournalCountWidth-1:0] count_o,
     output logic                         overflow_o
 );
 
   logic [     JournalDepth-1:0][PolicyIdWidth-1:0] id_q;
-  logic [     JournalDepth-1:0]                    repaired_q;
   logic [JournalCountWidth-1:0]                    count_q;
   logic                                            overflow_q;
   logic [     JournalDepth-1:0]                    listed;
@@ -59,18 +55,10 @@ module sme_ins_journal
   always_ff @(posedge clk_i) begin
     if (append && !clear_i) begin
       id_q[count_q[JournalIndexWidth-1:0]] <= add_id_i;
-      repaired_q[count_q[JournalIndexWidth-1:0]] <= add_repaired_i;
-    end
-
-    for (int unsigned i = 0; i < JournalDepth; i++) begin
-      if (add_i && add_repaired_i && !clear_i && listed[i]) begin
-        repaired_q[i] <= 1'b1;
-      end
     end
   end
 
   assign id_o       = id_q[index_i];
-  assign repaired_o = repaired_q[index_i];
   assign count_o    = count_q;
   assign overflow_o = overflow_q;
 

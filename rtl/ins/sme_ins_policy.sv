@@ -30,7 +30,6 @@ module sme_ins_policy
     output code_e                                     code_o,
     output logic    [CplDataWords-1:0][         31:0] data_o,
     output logic                                      other_present_o,
-    output logic                                      repaired_o,
     output logic    [PolicyIdWidth-1:0]               policy_id_o,
     output logic    [    PrioWidth-1:0]               prio_o,
 
@@ -110,7 +109,10 @@ module sme_ins_policy
   pass_e                                                 pass_q;
   pass_e                                                 pass_d;
 
+  // the repair mark is the retire's to read
+  /* verilator lint_off UNUSEDSIGNAL */
   action_row_t                                           row_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  repair_q;
   logic                                                  repair_d;
   selector_t                                             selector_q;
@@ -518,10 +520,11 @@ module sme_ins_policy
           end
         endcase
         if (repair_q) begin
-          act_next.op           = ACT_OP_WRITE_ROW;
-          act_next.copy         = '0;
-          act_next.copy.present = opcode_i == OP_POLICY_MODIFY;
-          act_next.copy.gen     = arg_gen;
+          act_next.op            = ACT_OP_WRITE_ROW;
+          act_next.copy          = '0;
+          act_next.copy.present  = opcode_i == OP_POLICY_MODIFY;
+          act_next.copy.gen      = arg_gen;
+          act_next.mark.repaired = !slot_clear;
           if (opcode_i == OP_POLICY_MODIFY) begin
             act_next.copy.action = arg_action;
             act_next.copy.sa     = arg_sa;
@@ -675,7 +678,6 @@ module sme_ins_policy
   assign data_o             = finish_data;
   // a repair writes the committed copy absent, so a repaired delete is counted down at once
   assign other_present_o    = !repair_q && row_q.copy[!stage_epoch_i].present;
-  assign repaired_o         = repair_q && opcode_i != OP_SLOT_CLEAR;
   assign policy_id_o        = policy_id;
   assign prio_o             = arg_prio;
 

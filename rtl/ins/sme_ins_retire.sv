@@ -1,10 +1,10 @@
 // Retire and abort scans
 //
 // Once no lookup of the old epoch is left, we send one retire per bank row (all 16 banks at
-// once) and one for the stash, then walk the journal of policy ids the batch touched. Each
-// journaled action row is read first: an id that the batch deleted is freed with the next
-// generation in both copies, and every other row gets the action retire. A repair writes the
-// committed copy absent, so a repaired id that ends absent is freed on its journal mark. ABORT
+// once) and one for the stash, then walk the journal of policy ids the batch touched, or every id
+// when it overflowed. Each action row is read first. An id that the batch deleted, or that a repair
+// in the batch left absent, gets the next generation in its new copy, and then every row gets the
+// action retire, which copies that copy over the old one and clears the row's repair marks. ABORT
 // runs the same scans with revert set, which copies the committed epoch back over the staged one.
 `include "sme_assert.svh"
 
@@ -28,7 +28,6 @@ module sme_ins_retire
     // journal
     input  logic                     journal_add_i,
     input  logic [PolicyIdWidth-1:0] journal_id_i,
-    input  logic                     journal_repaired_i,
     output logic                     staged_o,
 
     // table maintenance
@@ -71,20 +70,18 @@ module sme_ins_retire
   logic          [        ScanWidth-1:0] scan_q;
   logic          [    PolicyIdWidth-1:0] id_q;
   action_copy_t                          new_copy_q;
-  logic                                  free_copy_q;
   logic                                  released;
   logic                                  released_q;
 
   logic                                  journal_clear;
   logic          [    PolicyIdWidth-1:0] journal_id;
-  logic                                  journal_repaired;
-  logic                                  scan_repaired;
   logic          [JournalCountWidth-1:0] journal_count;
   logic                                  journal_overflow;
   logic                                  scan_end;
   logic          [    PolicyIdWidth-1:0] scan_id;
   logic                                  new_present;
   logic                                  old_present;
+  row_mark_t                             mark;
 
   logic                                  mnt_valid_q;
   logic                                  mnt_wait_q;
@@ -105,17 +102,15 @@ module sme_ins_retire
   // ---------------------------------------------------------------------------
 
   sme_ins_journal u_journal (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .add_i         (journal_add_i),
-      .add_id_i      (journal_id_i),
-      .add_repaired_i(journal_repaired_i),
-      .clear_i       (journal_clear),
-      .index_i       (JournalIndexWidth'(scan_q)),
-      .id_o          (journal_id),
-      .repaired_o    (journal_repaired),
-      .count_o       (journal_count),
-      .overflow_o    (journal_overflow)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .add_i     (journal_add_i),
+      .add_id_i  (journal_id_i),
+      .clear_i   (journal_clear),
+      .index_i   (JournalIndexWidth'(scan_q)),
+      .id_o      (journal_id),
+      .count_o   (journal_count),
+      .overflow_o(journal_overflow)
   );
 
   assign staged_o = (journal_count != '0) || journal_overflow;
@@ -125,16 +120,13 @@ module sme_ins_retire
   assign scan_end = journal_overflow ? (32'(scan_q) == NumPolicies) :
                                        (JournalCountWidth'(scan_q) == journal_count);
 
-  // The walk over every id has no marks, so a repaired id deleted in an overflowed batch is not
-  // freed and keeps the generation it was given.
-  assign scan_repaired = !journal_overflow && journal_repaired;
-
   assign mnt_done = mnt_wait_q && mnt_rsp_valid_i;
   assign act_busy = act_valid_q || act_wait_q;
   assign act_done = act_wait_q && act_rsp_valid_i;
 
   assign new_present = act_rsp_i.row.copy[epoch_q].present;
   assign old_present = act_rsp_i.row.copy[!epoch_q].present;
+  assign mark = act_rsp_i.row.mark;
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -194,7 +186,8 @@ module sme_ins_retire
           end else begin
             // present in either epoch before, and absent after the scan
             released = (new_present || old_present) && !(revert_q ? old_present : new_present);
-            state_d  = (!revert_q && (old_present || scan_repaired) && !new_present) ? R_FREE : R_RETIRE;
+            state_d  = (!revert_q && (old_present || mark.repaired) && !new_present) ? R_FREE :
+                                                                                     R_RETIRE;
           end
         end
       end
@@ -207,16 +200,15 @@ module sme_ins_retire
         end
       end
 
-      // A freed id gets its next generation in both copies
+      // A freed id gets its next generation, which the retire then copies to both epochs
       R_FREE: begin
         act_next.op           = ACT_OP_WRITE_COPY;
-        act_next.epoch        = free_copy_q;
         act_next.copy         = new_copy_q;
         act_next.copy.present = 1'b0;
         act_next.copy.gen     = new_copy_q.gen + 1'b1;
         act_issue             = !act_busy;
-        if (act_done && free_copy_q) begin
-          state_d = R_NEXT;
+        if (act_done) begin
+          state_d = R_RETIRE;
         end
       end
 
@@ -241,7 +233,6 @@ module sme_ins_retire
       released_q  <= 1'b0;
       row_q       <= '0;
       scan_q      <= '0;
-      free_copy_q <= 1'b0;
       mnt_valid_q <= 1'b0;
       mnt_wait_q  <= 1'b0;
       act_valid_q <= 1'b0;
@@ -257,12 +248,6 @@ module sme_ins_retire
         row_q <= row_q + 1'b1;
       end else if (state_q == R_NEXT) begin
         scan_q <= scan_q + 1'b1;
-      end
-
-      if (state_q == R_READ) begin
-        free_copy_q <= 1'b0;
-      end else if (state_q == R_FREE && act_done) begin
-        free_copy_q <= 1'b1;
       end
 
       if (mnt_issue) begin

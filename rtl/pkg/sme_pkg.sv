@@ -479,7 +479,14 @@ package sme_pkg;
     logic [PolicyGenWidth-1:0] gen;
   } action_copy_t;
 
+  // Repair mark of an action row. Repaired is set by a repair and cleared by the retire of the
+  // next COMMIT or ABORT.
   typedef struct packed {
+    logic repaired;
+  } row_mark_t;
+
+  typedef struct packed {
+    row_mark_t          mark;
     action_copy_t [1:0] copy;
   } action_row_t;
 
@@ -554,6 +561,7 @@ package sme_pkg;
     logic                     revert;
     logic                     clear;
     action_copy_t             copy;
+    row_mark_t                mark;
     descriptor_t              desc;
   } act_req_t;
 

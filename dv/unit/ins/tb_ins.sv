@@ -401,6 +401,9 @@ module tb_ins;
   // ---------------------------------------------------------------------------
 
   action_copy_t                 model_copy   [NumPolicies] [2];
+  row_mark_t                    model_mark   [NumPolicies];
+  // entries that stay in an epoch after a repair wrote the policy's copy there absent
+  bit                           model_hold   [NumPolicies] [2];
   logic         [PrioWidth-1:0] model_prio   [NumPolicies] [2];
   selector_t                    model_sel    [NumPolicies];
   bit                           model_known  [NumPolicies];
@@ -416,6 +419,9 @@ module tb_ins;
     for (int i = 0; i < NumPolicies; i++) begin
       model_copy[i][0] = '0;
       model_copy[i][1] = '0;
+      model_mark[i]    = '0;
+      model_hold[i][0] = 1'b0;
+      model_hold[i][1] = 1'b0;
       model_prio[i][0] = '0;
       model_prio[i][1] = '0;
       model_sel[i]     = '0;
@@ -431,6 +437,10 @@ module tb_ins;
 
   function automatic bit model_present(int id);
     return model_copy[id][0].present || model_copy[id][1].present;
+  endfunction
+
+  function automatic bit model_in_tables(int id, int epoch);
+    return model_copy[id][epoch].present || model_hold[id][epoch];
   endfunction
 
   function automatic bit [NumPolicies-1:0] model_present_mask();
@@ -469,6 +479,10 @@ module tb_ins;
           tb_error($sformatf("action row %0d copy %0d is %p, expected %p", id, e, got, want));
         end
       end
+      if (u_act.row[id].mark != model_mark[id]) begin
+        tb_error($sformatf("action row %0d marks are %p, expected %p", id, u_act.row[id].mark,
+                           model_mark[id]));
+      end
     end
   endfunction
 
@@ -483,7 +497,7 @@ module tb_ins;
       if (!model_known[id]) begin
         continue;
       end
-      if (!model_present(id) && !model_exempt[id]) begin
+      if (!model_in_tables(id, 0) && !model_in_tables(id, 1) && !model_exempt[id]) begin
         continue;
       end
       expand(model_sel[id], entries);
@@ -507,10 +521,10 @@ module tb_ins;
         end
         /*verilator unroll_disable*/
         for (int e = 0; e < 2; e++) begin
-          if (found.valid[e] != model_copy[id][e].present) begin
+          if (found.valid[e] != model_in_tables(id, e)) begin
             tb_error($sformatf("policy %0d entry %0d valid[%0d] is %0d", id, k, e, found.valid[e]));
           end
-          if (model_copy[id][e].present && found.prio[e] != model_prio[id][e]) begin
+          if (model_in_tables(id, e) && found.prio[e] != model_prio[id][e]) begin
             tb_error($sformatf(
                      "policy %0d entry %0d prio[%0d] is %0d, expected %0d",
                      id,
@@ -688,17 +702,39 @@ module tb_ins;
     end
   endtask
 
+  // A repair of an uncorrectable row skips the presence check, gives ARG2 the generation that
+  // the model holds and writes the row whole
+  function automatic void model_repair(int id, logic stage, action_copy_t staged);
+    model_hold[id][!stage]       = model_in_tables(id, !stage);
+    model_hold[id][stage]        = 1'b0;
+    model_copy[id][stage]        = staged;
+    model_copy[id][!stage]       = '0;
+    model_copy[id][!stage].gen   = staged.gen;
+    model_mark[id]               = '{repaired: 1'b1};
+    model_staged                 = 1'b1;
+  endfunction
+
   task automatic exec_delete(input int id, input code_e forced);
-    logic  stage;
-    code_e want;
-    cpl_t  result;
-    stage = !model_epoch;
-    want  = u_act.row_bad[id] ? CODE_ECC_ERROR :
-            model_copy[id][stage].present ? forced : CODE_NO_POLICY;
-    exec_send(OP_POLICY_DELETE, id_args(id), result);
+    logic         stage;
+    code_e        want;
+    cpl_t         result;
+    args_t        args;
+    bit           repair;
+    action_copy_t staged;
+    stage  = !model_epoch;
+    repair = u_act.row_bad[id];
+    want   = repair || model_copy[id][stage].present ? forced : CODE_NO_POLICY;
+    args   = id_args(id);
+    args[2][7:0] = model_copy[id][stage].gen;
+    exec_send(OP_POLICY_DELETE, args, result);
     check_code($sformatf("DELETE %0d", id), result, want);
-    if (result.code == CODE_OK) begin
+    if (result.code == CODE_OK && repair) begin
+      staged         = '0;
+      staged.gen     = model_copy[id][stage].gen;
+      model_repair(id, stage, staged);
+    end else if (result.code == CODE_OK) begin
       model_copy[id][stage].present = 1'b0;
+      model_hold[id][stage] = 1'b0;
       model_staged = 1'b1;
     end else begin
       model_failed = 1'b1;
@@ -716,14 +752,18 @@ module tb_ins;
     sa_handle_t  new_sa;
     bit          sa_checked;
     int unsigned asked_before;
-    stage = !model_epoch;
-    want           = u_act.row_bad[id] ? CODE_ECC_ERROR :
-                     model_copy[id][stage].present ? forced : CODE_NO_POLICY;
+    bit          repair;
+    stage  = !model_epoch;
+    repair = u_act.row_bad[id];
+    if (repair) begin
+      want = set_action && set_sa ? forced : CODE_ECC_ERROR;
+    end else begin
+      want = model_copy[id][stage].present ? forced : CODE_NO_POLICY;
+    end
     new_action = set_action ? action : model_copy[id][stage].action;
     new_sa     = set_sa ? sa : model_copy[id][stage].sa;
     sa_checked = 1'b0;
-    if (!u_act.row_bad[id] && model_copy[id][stage].present && (set_action || set_sa) &&
-        new_action == ACTION_PROTECT) begin
+    if (want == forced && (set_action || set_sa) && new_action == ACTION_PROTECT) begin
       // the direction comes from the stored descriptor
       if (u_act.desc_bad[id]) begin
         want = CODE_ECC_ERROR;
@@ -741,12 +781,19 @@ module tb_ins;
     args[0][29] = set_sa;
     args[0][30] = set_prio;
     args[1][23:0] = 24'(prio);
+    args[2][7:0] = model_copy[id][stage].gen;
     args[3][21:8] = sa.index;
     args[3][7:0] = sa.gen;
     exec_send(OP_POLICY_MODIFY, args, result);
     check_code($sformatf("MODIFY %0d", id), result, want);
     check_asked($sformatf("MODIFY %0d", id), asked_before, sa_checked, new_sa);
-    if (result.code == CODE_OK) begin
+    if (result.code == CODE_OK && repair) begin
+      model_repair(id, stage, '{present: 1'b1, action: action, sa: sa,
+                               gen: model_copy[id][stage].gen});
+      if (set_prio) begin
+        model_prio[id][stage] = PrioWidth'(prio);
+      end
+    end else if (result.code == CODE_OK) begin
       if (set_action) begin
         model_copy[id][stage].action = action;
       end
@@ -785,11 +832,14 @@ module tb_ins;
       model_epoch = new_epoch;
       /*verilator unroll_disable*/
       for (int id = 0; id < NumPolicies; id++) begin
-        if (model_copy[id][!new_epoch].present && !model_copy[id][new_epoch].present) begin
+        if ((model_copy[id][!new_epoch].present || model_mark[id].repaired) &&
+            !model_copy[id][new_epoch].present) begin
           model_copy[id][new_epoch].gen = model_copy[id][new_epoch].gen + 1'b1;
         end
         model_copy[id][!new_epoch] = model_copy[id][new_epoch];
         model_prio[id][!new_epoch] = model_prio[id][new_epoch];
+        model_hold[id][!new_epoch] = model_hold[id][new_epoch];
+        model_mark[id].repaired    = 1'b0;
       end
       model_staged = 1'b0;
     end
@@ -810,8 +860,10 @@ module tb_ins;
     check_code("ABORT", result, CODE_OK);
     /*verilator unroll_disable*/
     for (int id = 0; id < NumPolicies; id++) begin
-      model_copy[id][stage] = model_copy[id][!stage];
-      model_prio[id][stage] = model_prio[id][!stage];
+      model_copy[id][stage]   = model_copy[id][!stage];
+      model_prio[id][stage]   = model_prio[id][!stage];
+      model_hold[id][stage]   = model_hold[id][!stage];
+      model_mark[id].repaired = 1'b0;
     end
     model_failed = 1'b0;
     model_staged = 1'b0;
@@ -2379,6 +2431,43 @@ module tb_ins;
     end_test();
   endtask
 
+  // Repairs of an action row. Each victim is added, deleted and added again first, so that its
+  // generation is 1 and a repair that loses ARG2 shows.
+  task automatic repair_victim(input int id, input selector_t sel);
+    code_e got;
+    do_add(id, sel, 40, ACTION_BYPASS, '0, 1'b0, got);
+    do_commit();
+    do_delete(id, CODE_OK);
+    do_commit();
+    do_add(id, sel, 40, ACTION_BYPASS, '0, 1'b0, got);
+    do_commit();
+    if (model_copy[id][model_epoch].gen != 1) begin
+      tb_error($sformatf("victim %0d has generation %0d", id, model_copy[id][model_epoch].gen));
+    end
+  endtask
+
+  // A repaired delete in a batch of 71 ids, past the journal, is freed with ARG2 plus one
+  task automatic test_repair_big_batch();
+    code_e got;
+    start_test("repair_big_batch");
+    repair_victim(300, host_selector(30, 32'h0A1E_0001, 32'h0A1E_0002, 80));
+    u_act.row_bad[300] = 1'b1;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 70; i++) begin
+      do_add(400 + i, host_selector(40, 32'h0A28_0000 + i, 32'h0B28_0000, 443), 60 + i,
+             ACTION_DISCARD, '0, 1'b0, got);
+    end
+    do_delete(300, CODE_OK);
+    if (!u_dut.u_retire.journal_overflow) begin
+      tb_error("a batch of 71 ids left the journal without overflow");
+    end
+    do_commit();
+    do_add(300, host_selector(30, 32'h0A1E_0001, 32'h0A1E_0002, 80), 41, ACTION_PROTECT,
+           handle_a, 1'b0, got);
+    do_commit();
+    end_test();
+  endtask
+
   function automatic key_t prefix_key(selector_t sel);
     prefix_entry_t entries[$];
     expand(sel, entries);
@@ -2413,6 +2502,7 @@ module tb_ins;
     test_poison_during_move();
     test_write_refusals();
     test_retire_blocks_commands();
+    test_repair_big_batch();
     test_reset_mid_command();
     test_too_many_entries();
     test_sa_handle_check();

@@ -66,6 +66,14 @@ module tb_ins_act
         end
         row[id].copy[req.epoch] = req.copy;
       end
+      // written whole without a read, the other epoch absent with the same generation
+      ACT_OP_WRITE_ROW: begin
+        row[id]                      = '0;
+        row[id].mark                 = req.mark;
+        row[id].copy[req.epoch]      = req.copy;
+        row[id].copy[!req.epoch].gen = req.copy.gen;
+        row_bad[id]                  = 1'b0;
+      end
       ACT_OP_RETIRE: begin
         retires++;
         if (!retire_allowed) begin
@@ -80,6 +88,7 @@ module tb_ins_act
           end else begin
             row[id].copy[!req.epoch] = row[id].copy[req.epoch];
           end
+          row[id].mark.repaired = 1'b0;
         end
       end
       ACT_OP_COUNTER_READ: begin
