@@ -649,20 +649,39 @@ to refuse a correct one with ``NOT_POISONED``, then sends ``WRITE_ROW`` with an 
 the counter clear.
 
 A repair leaves the committed copy absent, so the retire could not tell a repaired delete from
-a policy added and deleted in the same batch, which keeps its generation. We keep a mark in the
-action row itself (``row_mark_t``), which ``WRITE_ROW`` takes from the request. ``repaired``
-says that a repair of the staged batch wrote the row. Because the mark sits in the row, the
-retire sees it on the journal's ids and on the walk over every id alike, so an overflowed batch
-frees a repaired delete like any other. The retire of a COMMIT frees a repaired row that ends
-absent with the next generation: it writes that generation into the new copy and then sends
-``RETIRE``, which copies it over the old one and clears the mark. The retire of an ABORT clears
-the mark as well. The present count used by TUPLE_SET still assumes that a repaired policy was
-present, because presence was in the lost row. A repaired delete of an id that was free
-therefore counts down one policy too many, and a repaired modify that is aborted leaves an
-absent policy counted.
+a policy added and deleted in the same batch, which keeps its generation. We keep two marks in
+the action row itself (``row_mark_t``), which ``WRITE_ROW`` takes from the request. ``repaired``
+says that a repair of the staged batch wrote the row, and ``held`` that the policy is present
+although its copies are absent. Because the marks sit in the row, the retire sees them on the
+journal's ids and on the walk over every id alike, so an overflowed batch frees a repaired
+delete like any other. The retire of a COMMIT frees a repaired row that ends absent with the
+next generation: it writes that generation into the new copy and then sends ``RETIRE``, which
+copies it over the old one and clears both marks. The retire of an ABORT clears ``repaired``
+only, so a row whose repair was aborted stays held with both copies absent, and the walk over
+every id keeps that hold on a row that the batch did not touch. The policy engine refuses
+POLICY_ADD of any marked row with ``ID_IN_USE``. A held row whose repair was aborted still
+answers POLICY_DELETE with ``NO_POLICY`` (known issue).
 
-The mark widens the row from 66 to 67 bits. It keeps its 8 check bits and still fits two
-columns of 39-bit RAM tiles.
+Presence was in the unreadable row, so the repair of an uncorrectable row runs the check pass of
+the entry walk, also for a POLICY_MODIFY without a priority change, and sets ``held`` when the
+pass finds one of the policy's entries. The pass reads the priority of the first entry it finds,
+so its ``prio_valid_o`` is the found flag. The present count that TUPLE_SET checks counts every
+id whose row has a present copy or is held, and it moves only where that changes:
+
+* POLICY_ADD and a POLICY_MODIFY repair that finds no entries count up, because both make a
+  free id present.
+* POLICY_DELETE that is not a repair counts down at once when the committed copy is absent and
+  the row is not held, which is a policy added in the same batch.
+* The retire counts down a row that was present or held before it and is neither after it.
+
+For example, a repaired delete of a policy with entries leaves the row held and the count as it
+was, and the retire of its COMMIT counts it down. A repaired delete of a free id finds nothing,
+so the row is only marked ``repaired``, the count never moves, and the COMMIT still gives the id
+its next generation.
+
+The marks widen the row from 66 to 68 bits. It keeps its 8 check bits and still fits two
+columns of 39-bit RAM tiles. A present policy whose every entry SLOT_CLEAR removed looks free
+to a repair, so its repaired delete leaves it counted (see the README's known issues).
 
 ``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
 ``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
@@ -718,7 +737,7 @@ project's own models of these macros.
    * - Action table
      - sme_act
      - 1RW
-     - 4,096 x 67 plus code
+     - 4,096 x 68 plus code
    * - Policy counters
      - sme_act
      - 1R1W

@@ -967,10 +967,22 @@ the row whole, without reading it, and the write clears the poison:
 
 The presence check (``NO_POLICY``) is skipped, because presence is kept in the unreadable
 row. The other checks and the entry work are as above, and a priority change (bit 30) is
-made as usual. At the COMMIT, the retire copies the staging copy over the committed one, so
-lookups accepted after the COMMIT completion see the new action, or no match after a
-delete. After a delete's COMMIT the id is free, with the generation of ARG2 plus one, in a
-batch of any size, and POLICY_ADD of the same id then works as on any free id.
+made as usual. Both commands look for the policy's entries in the tables, POLICY_MODIFY
+without bit 30 as well, and a policy whose entries are found counts as present. Until the
+COMMIT, POLICY_ADD of a repaired id completes with ``ID_IN_USE``. At the COMMIT, the retire
+copies the staging copy over the committed one, so lookups accepted after the COMMIT
+completion see the new action, or no match after a delete. After a delete's COMMIT the id is
+free, with the generation of ARG2 plus one, in a batch of any size, and POLICY_ADD of the
+same id then works as on any free id.
+
+A repair changes the count of present policies that TUPLE_SET checks only where it makes a
+free id present. A policy whose entries are found counts until the COMMIT of its delete, and
+an id that was free does not count. POLICY_DELETE also repairs the uncorrectable row of a
+free id. It completes with OK, and its COMMIT leaves the id free with the generation of ARG2
+plus one. With one other policy present, TUPLE_SET then completes with
+``TABLES_NOT_EMPTY``, and after that policy's delete and COMMIT it completes with OK.
+POLICY_MODIFY of a free id makes the id present without entries, and it counts from then
+on.
 
 For example, policy 7 was added with generation 3 and its action row turns uncorrectable.
 Lookups that match it return ``ECC`` and the log holds table 2, address 7. Software pushes

@@ -1518,8 +1518,8 @@ testbench.
        ``tuple_set``, ``slot_clear``, ``counter_read``, ``ecc_errors``, ``cuckoo_moves``,
        ``move_bound_rollback``, ``search_depth_bound``, ``hidden_path``, ``revisit_rule``,
        ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals``,
-       ``retire_blocks_commands``, ``repair_big_batch``, ``reset_mid_command``,
-       ``sa_handle_check``, ``too_many_entries``, ``wide_port_groups``
+       ``retire_blocks_commands``, ``repair_big_batch``, ``repair_free_id``,
+       ``reset_mid_command``, ``sa_handle_check``, ``too_many_entries``, ``wide_port_groups``
    * - ``tb_tss``
      - ``make test-tss``, seeds 1 and 2 in the simulator, seed 1 in Verilator
      - ``tss_init``, ``tss_epoch``, ``tss_throughput``, ``tss_credit``, ``tss_ecc``,

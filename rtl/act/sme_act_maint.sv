@@ -171,7 +171,7 @@ module sme_act_maint
   end
 
   // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch. Every retire
-  // clears the repaired mark.
+  // clears the repaired mark, and only a COMMIT's retire of a repaired row clears the hold.
   always_comb begin
     modified_row = action_rdata_i;
     if (req_q.op == ACT_OP_WRITE_COPY) begin
@@ -182,6 +182,7 @@ module sme_act_maint
         modified_row.copy[req_q.epoch] = action_rdata_i.copy[!req_q.epoch];
       end else begin
         modified_row.copy[!req_q.epoch] = action_rdata_i.copy[req_q.epoch];
+        modified_row.mark.held = action_rdata_i.mark.held && !action_rdata_i.mark.repaired;
       end
     end
   end
@@ -521,6 +522,9 @@ module sme_act_maint
   `SME_ASSERT(
       CopyActionDefined,
       act_req_valid_i && act_req_i.op inside {ACT_OP_WRITE_COPY, ACT_OP_WRITE_ROW} && act_req_i.copy.present |-> act_req_i.copy.action inside {ACTION_BYPASS, ACTION_DISCARD, ACTION_PROTECT})
+  `SME_ASSERT(
+      HeldOnlyWhenRepaired,
+      act_req_valid_i && act_req_i.op == ACT_OP_WRITE_ROW |-> act_req_i.mark.repaired || !act_req_i.mark.held)
   `SME_ASSERT(RspPulse, act_rsp_valid_o |=> !act_rsp_valid_o)
   `SME_ASSERT(SlotOnlyWhenFree, action_read_o || action_write_o || counter_op_o |-> $past
                                 (slot_free_i))

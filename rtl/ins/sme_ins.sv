@@ -78,7 +78,8 @@ module sme_ins
   logic                                   policy_done;
   code_e                                  policy_code;
   logic         [CplDataWords-1:0][31:0]  policy_data;
-  logic                                   policy_other_present;
+  logic                                   policy_count_up;
+  logic                                   policy_count_down;
 
   logic                                   place_start;
   logic         [      PolicyIdWidth-1:0] policy_id;
@@ -159,7 +160,8 @@ module sme_ins
       .policy_done_i         (policy_done),
       .policy_code_i         (policy_code),
       .policy_data_i         (policy_data),
-      .policy_other_present_i(policy_other_present),
+      .policy_count_up_i     (policy_count_up),
+      .policy_count_down_i   (policy_count_down),
       .retire_start_o        (retire_start),
       .retire_revert_o       (retire_revert),
       .retire_done_i         (retire_done),
@@ -179,7 +181,8 @@ module sme_ins
       .done_o             (policy_done),
       .code_o             (policy_code),
       .data_o             (policy_data),
-      .other_present_o    (policy_other_present),
+      .count_up_o         (policy_count_up),
+      .count_down_o       (policy_count_down),
       .policy_id_o        (policy_id),
       .prio_o             (prio),
       .r2p_start_o        (r2p_start_o),

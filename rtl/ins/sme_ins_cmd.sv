@@ -56,7 +56,8 @@ module sme_ins_cmd
     input  logic                                      policy_done_i,
     input  code_e                                     policy_code_i,
     input  logic    [CplDataWords-1:0][         31:0] policy_data_i,
-    input  logic                                      policy_other_present_i,
+    input  logic                                      policy_count_up_i,
+    input  logic                                      policy_count_down_i,
 
     // retire scan and journal
     output logic retire_start_o,
@@ -277,8 +278,8 @@ module sme_ins_cmd
         state_d = (opcode == OP_COMMIT && flipped_q) ? ST_RETIRE : ST_IDLE;
         if (staging_op && cpl_code_q == CODE_OK) begin
           journal_add = 1'b1;
-          count_up    = opcode == OP_POLICY_ADD;
-          count_down  = opcode == OP_POLICY_DELETE && !policy_other_present_i;
+          count_up    = policy_count_up_i;
+          count_down  = policy_count_down_i;
         end
       end
 

@@ -29,7 +29,8 @@ module sme_ins_policy
     output logic                                      done_o,
     output code_e                                     code_o,
     output logic    [CplDataWords-1:0][         31:0] data_o,
-    output logic                                      other_present_o,
+    output logic                                      count_up_o,
+    output logic                                      count_down_o,
     output logic    [PolicyIdWidth-1:0]               policy_id_o,
     output logic    [    PrioWidth-1:0]               prio_o,
 
@@ -109,12 +110,11 @@ module sme_ins_policy
   pass_e                                                 pass_q;
   pass_e                                                 pass_d;
 
-  // the repair mark is the retire's to read
-  /* verilator lint_off UNUSEDSIGNAL */
   action_row_t                                           row_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                  unreadable_q;
   logic                                                  repair_q;
   logic                                                  repair_d;
+  logic                                                  found_q;
   selector_t                                             selector_q;
   logic          [     PolicyGenWidth-1:0]               gen_q;
   logic          [ExpansionCountWidth-1:0]               count_q;
@@ -240,11 +240,22 @@ module sme_ins_policy
   logic         add_needs_check;
   logic         modify_may_check;
   logic         modify_needs_check;
+  logic         rsp_marked;
+  logic         find_entries;
+  logic         held;
+  logic         other_held;
 
   assign stage_copy        = row_q.copy[stage_epoch_i];
   assign rsp_stage_present = act_rsp_i.row.copy[stage_epoch_i].present;
   assign rsp_stage_action  = act_rsp_i.row.copy[stage_epoch_i].action;
   assign rsp_other_present = act_rsp_i.row.copy[!stage_epoch_i].present;
+  assign rsp_marked        = act_rsp_i.row.mark.repaired || act_rsp_i.row.mark.held;
+
+  // Presence was in the unreadable row, so its repair looks for the policy's entries, and finding
+  // any holds the id
+  assign find_entries = repair_q && unreadable_q;
+  assign held         = unreadable_q ? found_q : row_q.mark.held;
+  assign other_held   = row_q.copy[!stage_epoch_i].present || row_q.mark.held;
 
   // The SA handle is checked only where the policy will be outbound with action protect. A
   // modify does not carry the direction, so it reads the descriptor for it.
@@ -315,7 +326,7 @@ module sme_ins_policy
               OP_POLICY_MODIFY: begin
                 if (change_action && change_sa) begin
                   repair_d = 1'b1;
-                  state_d  = (change_prio || modify_may_check) ? P_DESC_READ : P_COPY_WRITE;
+                  state_d  = P_DESC_READ;
                 end else begin
                   finish      = 1'b1;
                   finish_code = CODE_ECC_ERROR;
@@ -329,7 +340,7 @@ module sme_ins_policy
           end else begin
             unique case (opcode_i)
               OP_POLICY_ADD: begin
-                if (rsp_stage_present || rsp_other_present) begin
+                if (rsp_stage_present || rsp_other_present || rsp_marked) begin
                   finish      = 1'b1;
                   finish_code = CODE_ID_IN_USE;
                 end else if (add_needs_check) begin
@@ -382,7 +393,7 @@ module sme_ins_policy
             finish_code = CODE_ECC_ERROR;
           end else if (modify_needs_check) begin
             state_d = P_HCHECK;
-          end else if (opcode_i == OP_POLICY_DELETE || change_prio) begin
+          end else if (opcode_i == OP_POLICY_DELETE || change_prio || find_entries) begin
             pass_d  = PASS_CHECK;
             state_d = P_EXPAND;
           end else begin
@@ -401,7 +412,7 @@ module sme_ins_policy
           end else if (opcode_i == OP_POLICY_ADD) begin
             pass_d  = PASS_PLACE;
             state_d = P_EXPAND;
-          end else if (change_prio) begin
+          end else if (change_prio || find_entries) begin
             pass_d  = PASS_CHECK;
             state_d = P_EXPAND;
           end else begin
@@ -456,9 +467,11 @@ module sme_ins_policy
               if (walk_ecc_error_i) begin
                 finish      = 1'b1;
                 finish_code = CODE_ECC_ERROR;
-              end else begin
+              end else if (opcode_i == OP_POLICY_DELETE || change_prio) begin
                 pass_d  = PASS_WRITE;
                 state_d = P_EXPAND;
+              end else begin
+                state_d = P_COPY_WRITE;
               end
             end
             PASS_WRITE: begin
@@ -525,6 +538,7 @@ module sme_ins_policy
           act_next.copy.present  = opcode_i == OP_POLICY_MODIFY;
           act_next.copy.gen      = arg_gen;
           act_next.mark.repaired = !slot_clear;
+          act_next.mark.held     = !slot_clear && held;
           if (opcode_i == OP_POLICY_MODIFY) begin
             act_next.copy.action = arg_action;
             act_next.copy.sa     = arg_sa;
@@ -597,6 +611,7 @@ module sme_ins_policy
       state_q        <= P_IDLE;
       pass_q         <= PASS_PLACE;
       repair_q       <= 1'b0;
+      unreadable_q   <= 1'b0;
       r2p_start_q    <= 1'b0;
       act_valid_q    <= 1'b0;
       act_wait_q     <= 1'b0;
@@ -607,6 +622,11 @@ module sme_ins_policy
       pass_q      <= pass_d;
       repair_q    <= repair_d;
       r2p_start_q <= state_q == P_EXPAND && state_d == P_COUNT;
+      if (state_q == P_IDLE && start_i) begin
+        unreadable_q <= 1'b0;
+      end else if (state_q == P_ROW_READ && act_done) begin
+        unreadable_q <= act_rsp_i.uncorrectable;
+      end
 
       if (act_issue) begin
         act_valid_q <= 1'b1;
@@ -653,9 +673,14 @@ module sme_ins_policy
       stashed_q <= place_stashed_i;
     end
 
+    // the check pass reads a priority from the first of the policy's entries that it finds
+    if (state_q == P_IDLE && start_i) begin
+      found_q <= 1'b0;
+    end
     if (state_q == P_WALK && walk_done_i) begin
       if (pass_q == PASS_CHECK) begin
         saved_prio_q <= walk_prio_valid_i ? walk_prio_i : arg_prio;
+        found_q      <= walk_prio_valid_i;
       end
       restore_limit_q <= walk_failed_index_i + 1'b1;
     end
@@ -676,8 +701,11 @@ module sme_ins_policy
   assign done_o             = finish;
   assign code_o             = finish_code;
   assign data_o             = finish_data;
-  // a repair writes the committed copy absent, so a repaired delete is counted down at once
-  assign other_present_o    = !repair_q && row_q.copy[!stage_epoch_i].present;
+  // The present count changes only where presence is known to change. A repair of an unreadable
+  // row that finds no entries took a free id, and a held row counts until its COMMIT retires it.
+  assign count_up_o         = opcode_i == OP_POLICY_ADD ||
+                              (opcode_i == OP_POLICY_MODIFY && find_entries && !found_q);
+  assign count_down_o       = opcode_i == OP_POLICY_DELETE && !repair_q && !other_held;
   assign policy_id_o        = policy_id;
   assign prio_o             = arg_prio;
 

@@ -82,6 +82,8 @@ module sme_ins_retire
   logic                                  new_present;
   logic                                  old_present;
   row_mark_t                             mark;
+  logic                                  held_after;
+  logic                                  present_after;
 
   logic                                  mnt_valid_q;
   logic                                  mnt_wait_q;
@@ -127,6 +129,11 @@ module sme_ins_retire
   assign new_present = act_rsp_i.row.copy[epoch_q].present;
   assign old_present = act_rsp_i.row.copy[!epoch_q].present;
   assign mark = act_rsp_i.row.mark;
+
+  // A held row counts as present. An ABORT keeps the hold, and a COMMIT keeps it only on a row
+  // that no repair of this batch wrote, which the walk over every id can meet.
+  assign held_after = mark.held && (revert_q || !mark.repaired);
+  assign present_after = (revert_q ? old_present : new_present) || held_after;
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -185,7 +192,7 @@ module sme_ins_retire
             state_d = R_NEXT;
           end else begin
             // present in either epoch before, and absent after the scan
-            released = (new_present || old_present) && !(revert_q ? old_present : new_present);
+            released = (new_present || old_present || mark.held) && !present_after;
             state_d  = (!revert_q && (old_present || mark.repaired) && !new_present) ? R_FREE :
                                                                                      R_RETIRE;
           end
@@ -309,6 +316,9 @@ module sme_ins_retire
   // A commit's retire runs on the new epoch only, and an abort never follows a flip
   `SME_ASSERT(RetireAfterFlip, state_q != R_IDLE && !revert_q |-> epoch_i == epoch_q)
   `SME_ASSERT(AbortWithoutFlip, state_q != R_IDLE && revert_q |-> epoch_i != epoch_q)
+  `SME_ASSERT(
+      HeldRowCommittedAbsent,
+      state_q == R_READ && act_done && !act_rsp_i.uncorrectable && mark.held |-> !old_present)
   `SME_ASSERT(RowsAfterDrain, mnt_req_valid_o |-> drained_i || revert_q)
   `SME_ASSERT(MntOneOutstanding, !(mnt_valid_q && mnt_wait_q))
   `SME_ASSERT(MntRequestHeld, mnt_req_valid_o && !mnt_req_ready_i |=> mnt_req_valid_o && $stable

@@ -479,10 +479,12 @@ package sme_pkg;
     logic [PolicyGenWidth-1:0] gen;
   } action_copy_t;
 
-  // Repair mark of an action row. Repaired is set by a repair and cleared by the retire of the
-  // next COMMIT or ABORT.
+  // Repair marks of an action row. Repaired is set by a repair and cleared by the retire of the
+  // next COMMIT or ABORT. Held says that the policy is present although the row lost its copies,
+  // and it stays until a COMMIT retires a repaired row.
   typedef struct packed {
     logic repaired;
+    logic held;
   } row_mark_t;
 
   typedef struct packed {

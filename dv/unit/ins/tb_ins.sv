@@ -435,8 +435,9 @@ module tb_ins;
     filler_count = 0;
   endfunction
 
+  // a held row counts as present while both its copies are absent
   function automatic bit model_present(int id);
-    return model_copy[id][0].present || model_copy[id][1].present;
+    return model_copy[id][0].present || model_copy[id][1].present || model_mark[id].held;
   endfunction
 
   function automatic bit model_in_tables(int id, int epoch);
@@ -659,7 +660,7 @@ module tb_ins;
     sa_checked = 1'b0;
     if (u_act.row_bad[id]) begin
       want = CODE_ECC_ERROR;
-    end else if (model_present(id)) begin
+    end else if (model_present(id) || model_mark[id].repaired) begin
       want = CODE_ID_IN_USE;
     end else if (sel.dir == DIR_OUT && action == ACTION_PROTECT && u_sa.verdict(sa) != CODE_OK)
         begin
@@ -702,15 +703,18 @@ module tb_ins;
     end
   endtask
 
-  // A repair of an uncorrectable row skips the presence check, gives ARG2 the generation that
-  // the model holds and writes the row whole
-  function automatic void model_repair(int id, logic stage, action_copy_t staged);
+  // A repair of an uncorrectable row skips the presence check, gives ARG2 the generation that the
+  // model holds and writes the row whole. It holds the id where the policy's entries are still in
+  // the tables.
+  function automatic void model_repair(int id, logic stage, action_copy_t staged, bit unreadable);
+    bit held;
+    held = unreadable ? model_in_tables(id, 0) || model_in_tables(id, 1) : model_mark[id].held;
     model_hold[id][!stage]       = model_in_tables(id, !stage);
     model_hold[id][stage]        = 1'b0;
     model_copy[id][stage]        = staged;
     model_copy[id][!stage]       = '0;
     model_copy[id][!stage].gen   = staged.gen;
-    model_mark[id]               = '{repaired: 1'b1};
+    model_mark[id]               = '{repaired: 1'b1, held: held};
     model_staged                 = 1'b1;
   endfunction
 
@@ -720,9 +724,11 @@ module tb_ins;
     cpl_t         result;
     args_t        args;
     bit           repair;
+    bit           unreadable;
     action_copy_t staged;
-    stage  = !model_epoch;
-    repair = u_act.row_bad[id];
+    stage      = !model_epoch;
+    unreadable = u_act.row_bad[id];
+    repair     = unreadable;
     want   = repair || model_copy[id][stage].present ? forced : CODE_NO_POLICY;
     args   = id_args(id);
     args[2][7:0] = model_copy[id][stage].gen;
@@ -731,7 +737,7 @@ module tb_ins;
     if (result.code == CODE_OK && repair) begin
       staged         = '0;
       staged.gen     = model_copy[id][stage].gen;
-      model_repair(id, stage, staged);
+      model_repair(id, stage, staged, unreadable);
     end else if (result.code == CODE_OK) begin
       model_copy[id][stage].present = 1'b0;
       model_hold[id][stage] = 1'b0;
@@ -753,8 +759,10 @@ module tb_ins;
     bit          sa_checked;
     int unsigned asked_before;
     bit          repair;
-    stage  = !model_epoch;
-    repair = u_act.row_bad[id];
+    bit          unreadable;
+    stage      = !model_epoch;
+    unreadable = u_act.row_bad[id];
+    repair     = unreadable;
     if (repair) begin
       want = set_action && set_sa ? forced : CODE_ECC_ERROR;
     end else begin
@@ -789,7 +797,7 @@ module tb_ins;
     check_asked($sformatf("MODIFY %0d", id), asked_before, sa_checked, new_sa);
     if (result.code == CODE_OK && repair) begin
       model_repair(id, stage, '{present: 1'b1, action: action, sa: sa,
-                               gen: model_copy[id][stage].gen});
+                               gen: model_copy[id][stage].gen}, unreadable);
       if (set_prio) begin
         model_prio[id][stage] = PrioWidth'(prio);
       end
@@ -839,6 +847,7 @@ module tb_ins;
         model_copy[id][!new_epoch] = model_copy[id][new_epoch];
         model_prio[id][!new_epoch] = model_prio[id][new_epoch];
         model_hold[id][!new_epoch] = model_hold[id][new_epoch];
+        model_mark[id].held        = model_mark[id].held && !model_mark[id].repaired;
         model_mark[id].repaired    = 1'b0;
       end
       model_staged = 1'b0;
@@ -2468,6 +2477,31 @@ module tb_ins;
     end_test();
   endtask
 
+  // A repaired delete of a free id leaves the present count alone
+  task automatic test_repair_free_id();
+    code_e  got;
+    tuple_t current;
+    start_test("repair_free_id");
+    repair_victim(310, host_selector(31, 32'h0A1F_0001, 32'h0A1F_0002, 80));
+    do_delete(310, CODE_OK);
+    do_commit();
+    do_add(311, host_selector(31, 32'h0A1F_0011, 32'h0A1F_0012, 80), 50, ACTION_BYPASS, '0, 1'b0,
+           got);
+    do_commit();
+    u_act.row_bad[310] = 1'b1;
+    do_delete(310, CODE_OK);
+    do_commit();
+    current = tuples[3];
+    do_tuple_set(3, current);
+    do_delete(311, CODE_OK);
+    do_commit();
+    do_tuple_set(3, current);
+    do_add(310, host_selector(31, 32'h0A1F_0001, 32'h0A1F_0002, 80), 42, ACTION_DISCARD, '0, 1'b0,
+           got);
+    do_commit();
+    end_test();
+  endtask
+
   function automatic key_t prefix_key(selector_t sel);
     prefix_entry_t entries[$];
     expand(sel, entries);
@@ -2503,6 +2537,7 @@ module tb_ins;
     test_write_refusals();
     test_retire_blocks_commands();
     test_repair_big_batch();
+    test_repair_free_id();
     test_reset_mid_command();
     test_too_many_entries();
     test_sa_handle_check();

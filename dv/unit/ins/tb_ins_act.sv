@@ -87,6 +87,7 @@ module tb_ins_act
             row[id].copy[req.epoch] = row[id].copy[!req.epoch];
           end else begin
             row[id].copy[!req.epoch] = row[id].copy[req.epoch];
+            row[id].mark.held        = row[id].mark.held && !row[id].mark.repaired;
           end
           row[id].mark.repaired = 1'b0;
         end
