@@ -657,10 +657,12 @@ journal's ids and on the walk over every id alike, so an overflowed batch frees 
 delete like any other. The retire of a COMMIT frees a repaired row that ends absent with the
 next generation: it writes that generation into the new copy and then sends ``RETIRE``, which
 copies it over the old one and clears both marks. The retire of an ABORT clears ``repaired``
-only, so a row whose repair was aborted stays held with both copies absent, and the walk over
-every id keeps that hold on a row that the batch did not touch. The policy engine refuses
-POLICY_ADD of any marked row with ``ID_IN_USE``. A held row whose repair was aborted still
-answers POLICY_DELETE with ``NO_POLICY`` (known issue).
+only, so a row whose repair was aborted stays held with both copies absent. We call it a lost
+row. Its committed copy is gone, so lookups of the policy fail closed on the absent copy, and
+nothing is reported because the word is correct. The policy engine takes POLICY_DELETE and
+POLICY_MODIFY of a lost row as repairs and refuses POLICY_ADD of any marked row with
+``ID_IN_USE``. The walk over every id can meet lost rows that the batch did not touch, and
+their ``RETIRE`` keeps the hold, because only ``repaired`` releases it.
 
 Presence was in the unreadable row, so the repair of an uncorrectable row runs the check pass of
 the entry walk, also for a POLICY_MODIFY without a priority change, and sets ``held`` when the

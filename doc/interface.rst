@@ -984,11 +984,32 @@ plus one. With one other policy present, TUPLE_SET then completes with
 POLICY_MODIFY of a free id makes the id present without entries, and it counts from then
 on.
 
+An ABORT cannot bring back a committed copy that a repair wrote absent. After an ABORT of a
+batch that holds a POLICY_MODIFY or POLICY_DELETE repair, both copies of the row are absent
+with the generation of ARG2, and the row is correct, so it is not poisoned. A policy whose
+entries the repair found keeps them in the tables and still counts as present. A lookup that
+matches it returns discard with reason ``ECC`` and makes no new log report. The id stays
+repairable:
+
+* POLICY_DELETE is taken as a repair and completes with OK, not ``NO_POLICY``. Its COMMIT
+  removes the policy's entries and frees the id with the generation of ARG2 plus one.
+* POLICY_MODIFY with bits 28 and 29 set is taken as a repair, and its COMMIT makes lookups
+  return the new action. Without both bits it completes with ``ECC_ERROR``.
+* POLICY_ADD completes with ``ID_IN_USE``, as for a present policy.
+
+An id whose entries the repair did not find is free after the ABORT, with the generation of
+ARG2.
+
 For example, policy 7 was added with generation 3 and its action row turns uncorrectable.
 Lookups that match it return ``ECC`` and the log holds table 2, address 7. Software pushes
 POLICY_MODIFY with ARG0 = 0x3002_0007 (protect, change action and SA handle), ARG2 = 3 and
 ARG3 the SA handle, then COMMIT. Lookups accepted after the COMMIT completion return
 ``MATCH``, protect and policy (7, 3).
+
+Had software pushed ABORT in place of that COMMIT, lookups of policy 7 would go on
+returning ``ECC`` while the repeat count of the log entry stayed put, and POLICY_DELETE of 7
+with ARG2 = 3 followed by COMMIT would free the id, so that the next POLICY_ADD of 7
+returns generation 4.
 
 COMMIT and ABORT
 ----------------
@@ -997,9 +1018,10 @@ A staging command (POLICY_ADD, POLICY_DELETE, POLICY_MODIFY) that fails for any 
 marks the batch as failed. COMMIT of a failed batch completes with ``BATCH_FAILED`` and
 leaves the epoch and the staged changes alone, because committing the rest could drop a
 deleted policy's replacement. ABORT drops every staged change, making the staging list
-equal to the committed one, and clears the mark. A successful COMMIT flips the epoch,
-completes with OK and the new epoch in data 0 bit 0, and then retires the old list. A
-COMMIT with nothing staged completes with OK without flipping. No command of any kind
+equal to the committed one, and clears the mark. A committed copy that a repair wrote
+absent stays absent (see Repairing an uncorrectable action row). A successful COMMIT flips
+the epoch, completes with OK and the new epoch in data 0 bit 0, and then retires the old
+list. A COMMIT with nothing staged completes with OK without flipping. No command of any kind
 starts until the previous COMMIT's retire or the previous ABORT has finished, and
 ``STATUS.BUSY`` stays set until then.
 
@@ -1010,7 +1032,8 @@ ARG0 bits 2:0 select the tuple. ARG1 holds its prefix lengths: bits 7:0 source, 
 destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. ARG2 and
 ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
 ``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
-in either epoch, because stored entries were placed by the old hash. After reset the
+in either epoch, because stored entries were placed by the old hash. A policy whose row an
+aborted repair left with both copies absent is still present. After reset the
 tuples have the prefix lengths below and the seeds given under Bucket hash. The lengths are
 the same in gw46, where they count from the top of the 128-bit field.
 

@@ -1519,7 +1519,8 @@ testbench.
        ``move_bound_rollback``, ``search_depth_bound``, ``hidden_path``, ``revisit_rule``,
        ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals``,
        ``retire_blocks_commands``, ``repair_big_batch``, ``repair_free_id``,
-       ``reset_mid_command``, ``sa_handle_check``, ``too_many_entries``, ``wide_port_groups``
+       ``repair_abort``, ``reset_mid_command``, ``sa_handle_check``, ``too_many_entries``,
+       ``wide_port_groups``
    * - ``tb_tss``
      - ``make test-tss``, seeds 1 and 2 in the simulator, seed 1 in Verilator
      - ``tss_init``, ``tss_epoch``, ``tss_throughput``, ``tss_credit``, ``tss_ecc``,
@@ -1861,6 +1862,16 @@ repair each through more traffic. The model predicts the finished repair unless
        second one ``NOT_POISONED``, and the add then returns the generation of the clear
        and its action is seen. A poisoned counter row cleared by SLOT_CLEAR counts again
        from 0.
+   * - ``err_repair_lost_row``
+     - Without the model. Policy 20 is added a second time, so its generation is 1, and
+       its action row turns uncorrectable. A POLICY_MODIFY repair is aborted, and then
+       POLICY_READ shows both copies absent with generation 1, the lookups answer ``ECC``
+       without raising the repeat count, POLICY_ADD of 20 answers ``ID_IN_USE``,
+       TUPLE_SET ``TABLES_NOT_EMPTY`` and POLICY_MODIFY without bit 29 ``ECC_ERROR``. A
+       POLICY_DELETE repair is aborted in the same way, and a POLICY_MODIFY repair then
+       commits and the lookups match with discard. After a second error, an aborted
+       POLICY_DELETE repair and a committed one, the lookups find no match, TUPLE_SET
+       answers ``OK`` and POLICY_ADD of 20 returns generation 2.
    * - ``err_event_merge``
      - Without the model. 33 trials, each with a new SA whose soft and hard packet
        limits are 1 and a new poisoned empty bank slot. The lookup that reads the slot

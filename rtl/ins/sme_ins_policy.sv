@@ -5,8 +5,9 @@
 // read the action row first, check an outbound protect policy's SA handle with the SA command
 // engine, expand the selector through sme_r2p and hand the entries to the placement engine (add)
 // or the entry walk (delete, modify, rollback), and write the descriptor and the action copy last.
-// A delete or modify whose action row reads back uncorrectable writes the row whole at the end
-// instead, and SLOT_CLEAR of an action or counter row runs here as well.
+// A delete or modify whose action row reads back uncorrectable, or lost its copies to an aborted
+// repair, writes the row whole at the end instead, and SLOT_CLEAR of an action or counter row runs
+// here as well.
 `include "sme_assert.svh"
 
 module sme_ins_policy
@@ -241,6 +242,7 @@ module sme_ins_policy
   logic         modify_may_check;
   logic         modify_needs_check;
   logic         rsp_marked;
+  logic         rsp_lost;
   logic         find_entries;
   logic         held;
   logic         other_held;
@@ -251,8 +253,12 @@ module sme_ins_policy
   assign rsp_other_present = act_rsp_i.row.copy[!stage_epoch_i].present;
   assign rsp_marked        = act_rsp_i.row.mark.repaired || act_rsp_i.row.mark.held;
 
+  // A held row that no repair of this batch wrote lost both copies when its repair was aborted,
+  // and it is repaired again like an uncorrectable one
+  assign rsp_lost = act_rsp_i.row.mark.held && !act_rsp_i.row.mark.repaired;
+
   // Presence was in the unreadable row, so its repair looks for the policy's entries, and finding
-  // any holds the id
+  // any holds the id. A lost row says so itself.
   assign find_entries = repair_q && unreadable_q;
   assign held         = unreadable_q ? found_q : row_q.mark.held;
   assign other_held   = row_q.copy[!stage_epoch_i].present || row_q.mark.held;
@@ -355,9 +361,14 @@ module sme_ins_policy
                 finish_code = CODE_NOT_POISONED;
               end
               OP_POLICY_DELETE, OP_POLICY_MODIFY: begin
-                if (!rsp_stage_present) begin
+                repair_d = rsp_lost;
+                if (!rsp_stage_present && !rsp_lost) begin
                   finish      = 1'b1;
                   finish_code = CODE_NO_POLICY;
+                end else if (rsp_lost && opcode_i == OP_POLICY_MODIFY &&
+                             !(change_action && change_sa)) begin
+                  finish      = 1'b1;
+                  finish_code = CODE_ECC_ERROR;
                 end else if (opcode_i == OP_POLICY_DELETE || change_prio || modify_may_check) begin
                   state_d = P_DESC_READ;
                 end else begin
@@ -768,6 +779,10 @@ module sme_ins_policy
   `SME_ASSERT(RepairOnlyForRowWrites,
               repair_q && state_q != P_IDLE |->
               opcode_i inside {OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_SLOT_CLEAR})
+  `SME_ASSERT(LostRowAbsent,
+              state_q == P_ROW_READ && act_done && !act_rsp_i.uncorrectable &&
+              act_rsp_i.row.mark.held && !act_rsp_i.row.mark.repaired |->
+              !act_rsp_i.row.copy[0].present && !act_rsp_i.row.copy[1].present)
   `SME_ASSERT(HcheckOnlyForStaging,
               hcheck_valid_o |-> opcode_i inside {OP_POLICY_ADD, OP_POLICY_MODIFY})
 

@@ -31,7 +31,8 @@ ERR_TESTS := \
   err_event_merge \
   err_report_burst \
   err_queue_ecc \
-  err_seq_end
+  err_seq_end \
+  err_repair_lost_row
 
 # test.seed
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2

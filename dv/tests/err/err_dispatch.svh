@@ -59,6 +59,7 @@ if (1) begin : err_area
   `TB_TOP_TEST("err_report_burst", err_tests::test_report_burst())
   `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
   `ERR_TEST("err_seq_end", err_tests::test_seq_end())
+  `TB_TOP_TEST("err_repair_lost_row", err_tests::test_repair_lost_row())
 
 `undef ERR_TEST
 end

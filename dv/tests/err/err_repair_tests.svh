@@ -616,3 +616,139 @@ static task automatic test_repair_clear();
   expect_log("at the end");
   report_events();
 endtask
+
+// -----------------------------------------------------------------------------
+// Aborted repairs, without the model
+// -----------------------------------------------------------------------------
+
+// one lookup of the victim, its result taken straight from the port
+static task automatic lost_row_lookup(input int unsigned id, output sel_res_t res);
+  logic [TagWidth-1:0] tag = err_next_lookup_tag[ChannelOut];
+  longint unsigned deadline = cycle + ErrLookupTimeout;
+  send_request(ChannelOut, request_in(victim_policy(id, ACTION_BYPASS, '0)));
+  while (!sa_test_results.exists(tag)) begin
+    @(posedge clk);
+    if (cycle > deadline) fail_now($sformatf("lookup tag 0x%04x: no result", tag));
+  end
+  res = sa_test_results[tag];
+  sa_test_results.delete(tag);
+endtask
+
+static task automatic expect_lost_row_match(input int unsigned id, input action_e action,
+                                            input logic [7:0] gen, input string what);
+  sel_res_t res;
+  for (int unsigned k = 0; k < 4; k++) begin
+    lost_row_lookup(id, res);
+    check(res.matched && res.reason == REASON_MATCH && res.action == action && res.policy.id == id &&
+          res.policy.gen == gen, $sformatf("%s: %s, expected a match of policy %0d/%0d with action %0d",
+                                           what, result_text(res), id, gen, action));
+  end
+endtask
+
+// Lookups fail closed, and the repeat count of the row's log entry stays put
+static task automatic expect_lost_row_ecc(input int unsigned id, input string what);
+  sel_res_t res;
+  int count_before;
+  int count_after;
+  log_count(TABLE_ACTION, id, count_before);
+  for (int unsigned k = 0; k < 4; k++) begin
+    lost_row_lookup(id, res);
+    check(!res.matched && res.reason == REASON_ECC && res.action == ACTION_DISCARD,
+          $sformatf("%s: %s, expected ECC", what, result_text(res)));
+  end
+  repeat (64) @(posedge clk);
+  log_count(TABLE_ACTION, id, count_after);
+  check(count_before >= 0 && count_after == count_before, $sformatf(
+        "%s: repeat count of action row %0d went from %0d to %0d", what, id, count_before, count_after));
+endtask
+
+static task automatic expect_lost_row_copies(input int unsigned id, input logic [7:0] gen,
+                                             input string what);
+  cpl_t cpl;
+  err_command(OP_POLICY_READ, err_id_args(id), 1'b1, CODE_OK, what, cpl);
+  check(!cpl.data[0][31] && !cpl.data[2][31] && cpl.data[0][7:0] == gen && cpl.data[2][7:0] == gen,
+        $sformatf("%s: copies 0x%08x and 0x%08x, expected both absent with generation %0d", what,
+                  cpl.data[0], cpl.data[2], gen));
+endtask
+
+// A repair whose batch is aborted leaves the row correct with both copies absent. The
+// policy keeps its entries and counts as present, and the next repair of it commits.
+static task automatic test_repair_lost_row();
+  err_args_t tuple_args = '0;
+  logic [7:0] gen;
+  cpl_t cpl;
+  sel_res_t res;
+
+  err_model_off = 1'b1;
+  err_start();
+  tuple_args[0] = 32'd7;
+  tuple_args[2] = 32'h1234_5678;
+  tuple_args[4] = 32'h9abc_def0;
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_BYPASS, '0)), CODE_OK,
+                 "victim policy");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the victim");
+  expect_command(OP_POLICY_DELETE, err_id_args(RepairVictim), CODE_OK, "delete of the victim");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the delete");
+  wait_idle();
+  err_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_BYPASS, '0)), 1'b1, CODE_OK,
+              "second add of the victim", cpl);
+  gen = cpl.data[0][7:0];
+  check(gen == 8'd1, $sformatf("second add of the victim returned generation %0d", gen));
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the second add");
+  wait_idle();
+  expect_lost_row_match(RepairVictim, ACTION_BYPASS, gen, "lookup before the error");
+
+  // POLICY_MODIFY repair, then ABORT
+  inject_action(RepairVictim, 1'b1);
+  lost_row_lookup(RepairVictim, res);
+  check(res.reason == REASON_ECC, $sformatf("lookup of the poisoned row: %s", result_text(res)));
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_DISCARD, '0, gen, 3'b011),
+                 CODE_OK, "POLICY_MODIFY repair");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT of the POLICY_MODIFY repair");
+  expect_lost_row_copies(RepairVictim, gen, "POLICY_READ after the aborted POLICY_MODIFY repair");
+  expect_lost_row_ecc(RepairVictim, "lookup after the aborted POLICY_MODIFY repair");
+  expect_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_DISCARD, '0)),
+                 CODE_ID_IN_USE, "POLICY_ADD of the lost row's id");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT after the refused add");
+  expect_command(OP_TUPLE_SET, tuple_args, CODE_TABLES_NOT_EMPTY, "TUPLE_SET with the lost row's policy");
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_DISCARD, '0, gen, 3'b001),
+                 CODE_ECC_ERROR, "POLICY_MODIFY of the lost row without the SA handle");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT after the refused modify");
+
+  // POLICY_DELETE repair, ABORT, then POLICY_MODIFY repair and COMMIT
+  expect_command(OP_POLICY_DELETE, repair_delete_args(RepairVictim, gen), CODE_OK,
+                 "POLICY_DELETE of the lost row");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT of the POLICY_DELETE repair");
+  expect_lost_row_ecc(RepairVictim, "lookup after the aborted POLICY_DELETE repair");
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_DISCARD, '0, gen, 3'b011),
+                 CODE_OK, "POLICY_MODIFY of the lost row");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the POLICY_MODIFY repair");
+  expect_lost_row_match(RepairVictim, ACTION_DISCARD, gen, "lookup after the POLICY_MODIFY repair");
+  wait_idle();
+
+  // once more lost, then POLICY_DELETE and COMMIT free the id with the next generation
+  inject_action(RepairVictim, 1'b1);
+  expect_command(OP_POLICY_DELETE, repair_delete_args(RepairVictim, gen), CODE_OK,
+                 "POLICY_DELETE repair");
+  expect_command(OP_ABORT, '0, CODE_OK, "ABORT of the POLICY_DELETE repair");
+  expect_lost_row_ecc(RepairVictim, "lookup of the lost row");
+  expect_command(OP_POLICY_DELETE, repair_delete_args(RepairVictim, gen), CODE_OK,
+                 "POLICY_DELETE of the lost row");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the POLICY_DELETE repair");
+  wait_idle();
+  for (int unsigned k = 0; k < 4; k++) begin
+    lost_row_lookup(RepairVictim, res);
+    check(!res.matched && res.reason == REASON_NO_MATCH, $sformatf(
+          "lookup after the COMMIT of the delete: %s, expected no match", result_text(res)));
+  end
+  expect_command(OP_TUPLE_SET, tuple_args, CODE_OK, "TUPLE_SET with no policy present");
+  err_command(OP_POLICY_ADD, policy_args(victim_policy(RepairVictim, ACTION_DISCARD, '0)), 1'b1,
+              CODE_OK, "POLICY_ADD of the freed id", cpl);
+  check(cpl.data[0][7:0] == gen + 8'd1, $sformatf(
+        "POLICY_ADD of the freed id returned generation %0d, expected %0d", cpl.data[0][7:0], gen + 8'd1));
+  expect_command(OP_POLICY_MODIFY, repair_modify_args(RepairVictim, ACTION_BYPASS, '0, gen, 3'b001),
+                 CODE_OK, "POLICY_MODIFY of the new policy");
+  expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the add");
+  expect_lost_row_match(RepairVictim, ACTION_BYPASS, gen + 8'd1, "lookup after the add");
+  wait_idle();
+endtask

@@ -444,6 +444,11 @@ module tb_ins;
     return model_copy[id][epoch].present || model_hold[id][epoch];
   endfunction
 
+  // a row whose repair was aborted, which takes the next repair as an uncorrectable one would
+  function automatic bit model_lost(int id);
+    return model_mark[id].held && !model_mark[id].repaired;
+  endfunction
+
   function automatic bit [NumPolicies-1:0] model_present_mask();
     bit [NumPolicies-1:0] mask;
     /*verilator unroll_disable*/
@@ -703,9 +708,9 @@ module tb_ins;
     end
   endtask
 
-  // A repair of an uncorrectable row skips the presence check, gives ARG2 the generation that the
-  // model holds and writes the row whole. It holds the id where the policy's entries are still in
-  // the tables.
+  // A repair of an uncorrectable or lost row skips the presence check, gives ARG2 the generation
+  // that the model holds and writes the row whole. It holds the id where the policy's entries
+  // are still in the tables.
   function automatic void model_repair(int id, logic stage, action_copy_t staged, bit unreadable);
     bit held;
     held = unreadable ? model_in_tables(id, 0) || model_in_tables(id, 1) : model_mark[id].held;
@@ -728,7 +733,7 @@ module tb_ins;
     action_copy_t staged;
     stage      = !model_epoch;
     unreadable = u_act.row_bad[id];
-    repair     = unreadable;
+    repair     = unreadable || model_lost(id);
     want   = repair || model_copy[id][stage].present ? forced : CODE_NO_POLICY;
     args   = id_args(id);
     args[2][7:0] = model_copy[id][stage].gen;
@@ -762,7 +767,7 @@ module tb_ins;
     bit          unreadable;
     stage      = !model_epoch;
     unreadable = u_act.row_bad[id];
-    repair     = unreadable;
+    repair     = unreadable || model_lost(id);
     if (repair) begin
       want = set_action && set_sa ? forced : CODE_ECC_ERROR;
     end else begin
@@ -2502,6 +2507,49 @@ module tb_ins;
     end_test();
   endtask
 
+  // An aborted repair leaves a held row with both copies absent, which the next repair takes
+  task automatic test_repair_abort();
+    code_e     got;
+    tuple_t    current;
+    selector_t sel;
+    start_test("repair_abort");
+    sel = host_selector(32, 32'h0A20_0000, 32'h0A20_0100, 8080);
+    sel.src_hi = 32'h0A20_0003;
+    repair_victim(320, sel);
+    current = tuples[2];
+
+    // modify, abort, then every command on the lost row
+    u_act.row_bad[320] = 1'b1;
+    do_modify(320, 1'b1, ACTION_DISCARD, 1'b1, '0, 1'b0, 0, CODE_OK);
+    do_abort();
+    if (!model_lost(320) || model_present_mask()[320] != 1'b1) begin
+      tb_error("the aborted repair did not leave policy 320 held");
+    end
+    do_add(320, sel, 40, ACTION_BYPASS, '0, 1'b0, got);
+    do_abort();
+    do_tuple_set(2, current);
+    do_modify(320, 1'b1, ACTION_DISCARD, 1'b0, '0, 1'b0, 0, CODE_ECC_ERROR);
+    do_abort();
+    do_delete(320, CODE_OK);
+    do_abort();
+
+    // a repaired modify commits over the lost row, with a new priority
+    do_modify(320, 1'b1, ACTION_PROTECT, 1'b1, handle_b, 1'b1, 45, CODE_OK);
+    do_commit();
+    do_policy_read(320);
+
+    // delete, abort, delete and commit frees the id with the next generation
+    u_act.row_bad[320] = 1'b1;
+    do_delete(320, CODE_OK);
+    do_abort();
+    do_delete(320, CODE_OK);
+    do_commit();
+    do_tuple_set(2, current);
+    do_add(320, sel, 46, ACTION_BYPASS, '0, 1'b0, got);
+    do_commit();
+    end_test();
+  endtask
+
   function automatic key_t prefix_key(selector_t sel);
     prefix_entry_t entries[$];
     expand(sel, entries);
@@ -2538,6 +2586,7 @@ module tb_ins;
     test_retire_blocks_commands();
     test_repair_big_batch();
     test_repair_free_id();
+    test_repair_abort();
     test_reset_mid_command();
     test_too_many_entries();
     test_sa_handle_check();
