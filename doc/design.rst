@@ -655,7 +655,7 @@ says that a repair of the staged batch wrote the row, and ``held`` that the poli
 although its copies are absent. Because the marks sit in the row, the retire sees them on the
 journal's ids and on the walk over every id alike, so an overflowed batch frees a repaired
 delete like any other. The retire of a COMMIT frees a repaired row that ends absent with the
-next generation: it writes that generation into the new copy and then sends ``RETIRE``, which
+next generation. It writes that generation into the new copy and then sends ``RETIRE``, which
 copies it over the old one and clears both marks. The retire of an ABORT clears ``repaired``
 only, so a row whose repair was aborted stays held with both copies absent. We call it a lost
 row. Its committed copy is gone, so lookups of the policy fail closed on the absent copy, and
@@ -683,11 +683,15 @@ its next generation.
 
 The marks widen the row from 66 to 68 bits. It keeps its 8 check bits and still fits two
 columns of 39-bit RAM tiles. A present policy whose every entry SLOT_CLEAR removed looks free
-to a repair, so its repaired delete leaves it counted (see the README's known issues).
+to a repair, so its repaired delete leaves it counted and its repaired modify counts it twice
+(README, Known issues).
 
 ``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
 ``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
-``err_repair_delete`` and ``err_repair_clear`` run the commands end to end.
+``err_repair_delete`` and ``err_repair_clear`` run the commands end to end. The marks are
+checked by ``repair_big_batch``, ``repair_free_id`` and ``repair_abort`` in ``make test-ins``,
+which compare them with the testbench's model after every command, and at the ports by
+``err_repair_lost_row``.
 
 A step takes 5 cycles when no lookups arrive, so a pass over all 4,096 rows takes 20,481
 cycles. With lookups in three of every four cycles and maintenance ops back to back, a pass

@@ -808,7 +808,7 @@ Any other opcode completes with ``BAD_OPCODE``.
      - Policy id not below the number of policies, or SA index not below the number of SAs.
    * - 0x04
      - ``ID_IN_USE``
-     - The id is present in either epoch.
+     - The id is present in either epoch, or its action row was repaired in the staged batch.
    * - 0x05
      - ``NO_POLICY``
      - The id is not present in the staging epoch.
@@ -914,9 +914,9 @@ policy with a 254-prefix range has a single prefix in each of its other three ra
 
 Checks, in order: id below the number of policies (``BAD_ID``); action at most 2, family
 IPv4 in gw4, every low bound not above its high bound (``BAD_FIELD``); the id present in
-neither epoch (``ID_IN_USE``); at most 256 entries in the cross product of the four ranges'
-prefix covers (``TOO_MANY_ENTRIES``, data 0 holds the count, saturated at 257); a place for
-every entry (``TABLE_FULL``). The new policy is present in the staging epoch only. Its
+neither epoch and its action row not repaired in the staged batch (``ID_IN_USE``); at most
+256 entries in the cross product of the four ranges' prefix covers (``TOO_MANY_ENTRIES``,
+data 0 holds the count, saturated at 257); a place for every entry (``TABLE_FULL``). The new policy is present in the staging epoch only. Its
 generation is the id's current generation, returned in data 0 bits 7:0 with OK, together
 with the number of entries in data 1 and how many of them went to the stash in data 2.
 

@@ -174,7 +174,7 @@ Mutants
      - killed
    * - m009
      - ins
-     - ``rtl/ins/sme_ins_retire.sv:253``
+     - ``rtl/ins/sme_ins_retire.sv:251``
      - control
      - ``if (state_q == R_IDLE) begin``
      - ``if (state_q != R_IDLE) begin``
@@ -214,7 +214,7 @@ Mutants
      - killed
    * - m014
      - act
-     - ``rtl/act/sme_act_maint.sv:238``
+     - ``rtl/act/sme_act_maint.sv:247``
      - control
      - ``slot_read_q    <= state_q == STATE_ACTION_READ && slot_free_i;``
      - ``slot_read_q    <= state_q != STATE_ACTION_READ && slot_free_i;``
@@ -286,7 +286,7 @@ Mutants
      - killed
    * - m024
      - ins
-     - ``rtl/ins/sme_ins_cmd.sv:238``
+     - ``rtl/ins/sme_ins_cmd.sv:239``
      - data
      - ``finish      = 1'b1;``
      - ``finish      = 1'b0;``
@@ -486,7 +486,7 @@ Mutants
      - killed
    * - m052
      - ins
-     - ``rtl/ins/sme_ins_cmd.sv:386``
+     - ``rtl/ins/sme_ins_cmd.sv:387``
      - control
      - ``assign policy_start_o  = accept && state_d == ST_POLICY;``
      - ``assign policy_start_o  = accept || state_d == ST_POLICY;``
@@ -494,7 +494,7 @@ Mutants
      - killed
    * - m053
      - ins
-     - ``rtl/ins/sme_ins_journal.sv:36``
+     - ``rtl/ins/sme_ins_journal.sv:32``
      - control
      - ``listed[i] = (JournalCountWidth'(i) < count_q) && (id_q[i] == add_id_i);``
      - ``listed[i] = (JournalCountWidth'(i) <= count_q) && (id_q[i] == add_id_i);``
@@ -502,7 +502,7 @@ Mutants
      - killed
    * - m054
      - ins
-     - ``rtl/ins/sme_ins_policy.sv:640``
+     - ``rtl/ins/sme_ins_policy.sv:674``
      - control
      - ``if (state_q == P_DESC_READ && act_done) begin``
      - ``if (state_q != P_DESC_READ && act_done) begin``
@@ -526,7 +526,7 @@ Mutants
      - survived
    * - m057
      - ins
-     - ``rtl/ins/sme_ins_retire.sv:121``
+     - ``rtl/ins/sme_ins_retire.sv:118``
      - control
      - ``assign staged_o = (journal_count != '0) || journal_overflow;``
      - ``assign staged_o = (journal_count == '0) || journal_overflow;``
