@@ -1910,6 +1910,15 @@ in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1`
 about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
 and the Verilator runs have not been repeated since the repair was built.
 
+Since the repair marks moved into the action row, ``err_repair_codes``, ``err_repair_counter``,
+``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``, ``err_delete_modify``,
+``err_double_action`` and ``err_slot_clear`` pass on gw4 in Verilator, seed 1, and so do the
+control tests ``random`` (seeds 1 and 2), ``check_policy_add``, ``check_policy_modify``,
+``check_tuple_set``, ``check_slot_clear`` and ``batch_failed`` and the classifier tests
+``cls_churn`` and ``cls_random``. ``err_repair_lost_row`` passes on gw4 in the simulator, seed 1
+(``make test-top-sim-err_repair_lost_row.1``), and fails there on the design before the marks,
+as it should. Its Verilator runs on gw4 have not been made.
+
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
 COUNTER_READ of an uncorrectable counter row answered ``ECC_ERROR`` and repaired the row.
