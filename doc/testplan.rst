@@ -1915,9 +1915,10 @@ Since the repair marks moved into the action row, ``err_repair_codes``, ``err_re
 ``err_double_action`` and ``err_slot_clear`` pass on gw4 in Verilator, seed 1, and so do the
 control tests ``random`` (seeds 1 and 2), ``check_policy_add``, ``check_policy_modify``,
 ``check_tuple_set``, ``check_slot_clear`` and ``batch_failed`` and the classifier tests
-``cls_churn`` and ``cls_random``. On gw46 ``err_repair_modify``, ``err_repair_delete``,
-``err_repair_codes`` and ``err_repair_lost_row`` pass in Verilator, seed 1. ``err_repair_lost_row``
-also passes on gw4 and gw46 in the simulator, seed 1 (``make test-top-sim-err_repair_lost_row.1``,
+``cls_churn`` and ``cls_random``. ``err_repair_lost_row`` passes on gw4 in Verilator, seed 1.
+On gw46 ``err_repair_modify``, ``err_repair_delete``, ``err_repair_codes`` and
+``err_repair_lost_row`` pass in Verilator, seed 1. ``err_repair_lost_row`` also passes on gw4
+and gw46 in the simulator, seed 1 (``make test-top-sim-err_repair_lost_row.1``,
 ``make test-top46-sim-err_repair_lost_row.1``), and fails there on the design before the marks,
 as it should. ``make test-ins`` passes all 26 cases in both simulators on seeds 1 and 2.
 
