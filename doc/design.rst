@@ -649,17 +649,49 @@ to refuse a correct one with ``NOT_POISONED``, then sends ``WRITE_ROW`` with an 
 the counter clear.
 
 A repair leaves the committed copy absent, so the retire could not tell a repaired delete from
-a policy added and deleted in the same batch, which keeps its generation. The journal therefore
-marks every id repaired in the batch, and the retire frees a marked id that ends absent with
-the next generation, as the specification requires. An overflowed journal carries no marks, so
-a repaired delete in a batch that touches more than 64 ids keeps the generation of ARG2 (known
-issue). The present count used by TUPLE_SET also assumes that a repaired policy was present,
-because presence was in the lost row. A repaired delete of an id that was free therefore counts
-down one policy too many, and a repaired modify that is aborted leaves an absent policy counted.
+a policy added and deleted in the same batch, which keeps its generation. We keep two marks in
+the action row itself (``row_mark_t``), which ``WRITE_ROW`` takes from the request. ``repaired``
+says that a repair of the staged batch wrote the row, and ``held`` that the policy is present
+although its copies are absent. Because the marks sit in the row, the retire sees them on the
+journal's ids and on the walk over every id alike, so an overflowed batch frees a repaired
+delete like any other. The retire of a COMMIT frees a repaired row that ends absent with the
+next generation. It writes that generation into the new copy and then sends ``RETIRE``, which
+copies it over the old one and clears both marks. The retire of an ABORT clears ``repaired``
+only, so a row whose repair was aborted stays held with both copies absent. We call it a lost
+row. Its committed copy is gone, so lookups of the policy fail closed on the absent copy, and
+nothing is reported because the word is correct. The policy engine takes POLICY_DELETE and
+POLICY_MODIFY of a lost row as repairs and refuses POLICY_ADD of any marked row with
+``ID_IN_USE``. The walk over every id can meet lost rows that the batch did not touch, and
+their ``RETIRE`` keeps the hold, because only ``repaired`` releases it.
+
+Presence was in the unreadable row, so the repair of an uncorrectable row runs the check pass of
+the entry walk, also for a POLICY_MODIFY without a priority change, and sets ``held`` when the
+pass finds one of the policy's entries. The pass reads the priority of the first entry it finds,
+so its ``prio_valid_o`` is the found flag. The present count that TUPLE_SET checks counts every
+id whose row has a present copy or is held, and it moves only where that changes:
+
+* POLICY_ADD and a POLICY_MODIFY repair that finds no entries count up, because both make a
+  free id present.
+* POLICY_DELETE that is not a repair counts down at once when the committed copy is absent and
+  the row is not held, which is a policy added in the same batch.
+* The retire counts down a row that was present or held before it and is neither after it.
+
+For example, a repaired delete of a policy with entries leaves the row held and the count as it
+was, and the retire of its COMMIT counts it down. A repaired delete of a free id finds nothing,
+so the row is only marked ``repaired``, the count never moves, and the COMMIT still gives the id
+its next generation.
+
+The marks widen the row from 66 to 68 bits. It keeps its 8 check bits and still fits two
+columns of 39-bit RAM tiles. A present policy whose every entry SLOT_CLEAR removed looks free
+to a repair, so its repaired delete leaves it counted and its repaired modify counts it twice
+(README, Known issues).
 
 ``act_row_repair`` in ``make test-act`` poisons a row under lookups, repairs it with
 ``WRITE_ROW`` and checks the results of both epochs. The top-level tests ``err_repair_modify``,
-``err_repair_delete`` and ``err_repair_clear`` run the commands end to end.
+``err_repair_delete`` and ``err_repair_clear`` run the commands end to end. The marks are
+checked by ``repair_big_batch``, ``repair_free_id`` and ``repair_abort`` in ``make test-ins``,
+which compare them with the testbench's model after every command, and at the ports by
+``err_repair_lost_row``.
 
 A step takes 5 cycles when no lookups arrive, so a pass over all 4,096 rows takes 20,481
 cycles. With lookups in three of every four cycles and maintenance ops back to back, a pass
@@ -711,7 +743,7 @@ project's own models of these macros.
    * - Action table
      - sme_act
      - 1RW
-     - 4,096 x 66 plus code
+     - 4,096 x 68 plus code
    * - Policy counters
      - sme_act
      - 1R1W

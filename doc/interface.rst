@@ -808,7 +808,7 @@ Any other opcode completes with ``BAD_OPCODE``.
      - Policy id not below the number of policies, or SA index not below the number of SAs.
    * - 0x04
      - ``ID_IN_USE``
-     - The id is present in either epoch.
+     - The id is present in either epoch, or its action row was repaired in the staged batch.
    * - 0x05
      - ``NO_POLICY``
      - The id is not present in the staging epoch.
@@ -914,9 +914,9 @@ policy with a 254-prefix range has a single prefix in each of its other three ra
 
 Checks, in order: id below the number of policies (``BAD_ID``); action at most 2, family
 IPv4 in gw4, every low bound not above its high bound (``BAD_FIELD``); the id present in
-neither epoch (``ID_IN_USE``); at most 256 entries in the cross product of the four ranges'
-prefix covers (``TOO_MANY_ENTRIES``, data 0 holds the count, saturated at 257); a place for
-every entry (``TABLE_FULL``). The new policy is present in the staging epoch only. Its
+neither epoch and its action row not repaired in the staged batch (``ID_IN_USE``); at most
+256 entries in the cross product of the four ranges' prefix covers (``TOO_MANY_ENTRIES``,
+data 0 holds the count, saturated at 257); a place for every entry (``TABLE_FULL``). The new policy is present in the staging epoch only. Its
 generation is the id's current generation, returned in data 0 bits 7:0 with OK, together
 with the number of entries in data 1 and how many of them went to the stash in data 2.
 
@@ -967,16 +967,49 @@ the row whole, without reading it, and the write clears the poison:
 
 The presence check (``NO_POLICY``) is skipped, because presence is kept in the unreadable
 row. The other checks and the entry work are as above, and a priority change (bit 30) is
-made as usual. At the COMMIT, the retire copies the staging copy over the committed one, so
-lookups accepted after the COMMIT completion see the new action, or no match after a
-delete. After a delete's COMMIT the id is free, with the generation of ARG2 plus one, and
-POLICY_ADD of the same id then works as on any free id.
+made as usual. Both commands look for the policy's entries in the tables, POLICY_MODIFY
+without bit 30 as well, and a policy whose entries are found counts as present. Until the
+COMMIT, POLICY_ADD of a repaired id completes with ``ID_IN_USE``. At the COMMIT, the retire
+copies the staging copy over the committed one, so lookups accepted after the COMMIT
+completion see the new action, or no match after a delete. After a delete's COMMIT the id is
+free, with the generation of ARG2 plus one, in a batch of any size, and POLICY_ADD of the
+same id then works as on any free id.
+
+A repair changes the count of present policies that TUPLE_SET checks only where it makes a
+free id present. A policy whose entries are found counts until the COMMIT of its delete, and
+an id that was free does not count. POLICY_DELETE also repairs the uncorrectable row of a
+free id. It completes with OK, and its COMMIT leaves the id free with the generation of ARG2
+plus one. With one other policy present, TUPLE_SET then completes with
+``TABLES_NOT_EMPTY``, and after that policy's delete and COMMIT it completes with OK.
+POLICY_MODIFY of a free id makes the id present without entries, and it counts from then
+on.
+
+An ABORT cannot bring back a committed copy that a repair wrote absent. After an ABORT of a
+batch that holds a POLICY_MODIFY or POLICY_DELETE repair, both copies of the row are absent
+with the generation of ARG2, and the row is correct, so it is not poisoned. A policy whose
+entries the repair found keeps them in the tables and still counts as present. A lookup that
+matches it returns discard with reason ``ECC`` and makes no new log report. The id stays
+repairable:
+
+* POLICY_DELETE is taken as a repair and completes with OK, not ``NO_POLICY``. Its COMMIT
+  removes the policy's entries and frees the id with the generation of ARG2 plus one.
+* POLICY_MODIFY with bits 28 and 29 set is taken as a repair, and its COMMIT makes lookups
+  return the new action. Without both bits it completes with ``ECC_ERROR``.
+* POLICY_ADD completes with ``ID_IN_USE``, as for a present policy.
+
+An id whose entries the repair did not find is free after the ABORT, with the generation of
+ARG2.
 
 For example, policy 7 was added with generation 3 and its action row turns uncorrectable.
 Lookups that match it return ``ECC`` and the log holds table 2, address 7. Software pushes
 POLICY_MODIFY with ARG0 = 0x3002_0007 (protect, change action and SA handle), ARG2 = 3 and
 ARG3 the SA handle, then COMMIT. Lookups accepted after the COMMIT completion return
 ``MATCH``, protect and policy (7, 3).
+
+Had software pushed ABORT in place of that COMMIT, lookups of policy 7 would go on
+returning ``ECC`` while the repeat count of the log entry stayed put, and POLICY_DELETE of 7
+with ARG2 = 3 followed by COMMIT would free the id, so that the next POLICY_ADD of 7
+returns generation 4.
 
 COMMIT and ABORT
 ----------------
@@ -985,9 +1018,10 @@ A staging command (POLICY_ADD, POLICY_DELETE, POLICY_MODIFY) that fails for any 
 marks the batch as failed. COMMIT of a failed batch completes with ``BATCH_FAILED`` and
 leaves the epoch and the staged changes alone, because committing the rest could drop a
 deleted policy's replacement. ABORT drops every staged change, making the staging list
-equal to the committed one, and clears the mark. A successful COMMIT flips the epoch,
-completes with OK and the new epoch in data 0 bit 0, and then retires the old list. A
-COMMIT with nothing staged completes with OK without flipping. No command of any kind
+equal to the committed one, and clears the mark. A committed copy that a repair wrote
+absent stays absent (see Repairing an uncorrectable action row). A successful COMMIT flips
+the epoch, completes with OK and the new epoch in data 0 bit 0, and then retires the old
+list. A COMMIT with nothing staged completes with OK without flipping. No command of any kind
 starts until the previous COMMIT's retire or the previous ABORT has finished, and
 ``STATUS.BUSY`` stays set until then.
 
@@ -998,7 +1032,8 @@ ARG0 bits 2:0 select the tuple. ARG1 holds its prefix lengths: bits 7:0 source, 
 destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. ARG2 and
 ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
 ``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
-in either epoch, because stored entries were placed by the old hash. After reset the
+in either epoch, because stored entries were placed by the old hash. A policy whose row an
+aborted repair left with both copies absent is still present. After reset the
 tuples have the prefix lengths below and the seeds given under Bucket hash. The lengths are
 the same in gw46, where they count from the top of the 128-bit field.
 

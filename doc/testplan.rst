@@ -1518,8 +1518,9 @@ testbench.
        ``tuple_set``, ``slot_clear``, ``counter_read``, ``ecc_errors``, ``cuckoo_moves``,
        ``move_bound_rollback``, ``search_depth_bound``, ``hidden_path``, ``revisit_rule``,
        ``uncorrectable_victim``, ``poison_during_move``, ``write_refusals``,
-       ``retire_blocks_commands``, ``reset_mid_command``, ``sa_handle_check``,
-       ``too_many_entries``, ``wide_port_groups``
+       ``retire_blocks_commands``, ``repair_big_batch``, ``repair_free_id``,
+       ``repair_abort``, ``reset_mid_command``, ``sa_handle_check``, ``too_many_entries``,
+       ``wide_port_groups``
    * - ``tb_tss``
      - ``make test-tss``, seeds 1 and 2 in the simulator, seed 1 in Verilator
      - ``tss_init``, ``tss_epoch``, ``tss_throughput``, ``tss_credit``, ``tss_ecc``,
@@ -1895,6 +1896,16 @@ removes or revives it.
        and TUPLE_SET ``TABLES_NOT_EMPTY``. A repaired POLICY_MODIFY to protect then
        commits, after which the lookups match with protect, the SA and ARG2, and both
        copies read the same. ``+part=1`` or ``+part=2`` runs one part alone.
+   * - ``err_repair_lost_row``
+     - Without the model. Policy 20 is added a second time, so its generation is 1, and
+       its action row turns uncorrectable. A POLICY_MODIFY repair is aborted, and then
+       POLICY_READ shows both copies absent with generation 1, the lookups answer ``ECC``
+       without raising the repeat count, POLICY_ADD of 20 answers ``ID_IN_USE``,
+       TUPLE_SET ``TABLES_NOT_EMPTY`` and POLICY_MODIFY without bit 29 ``ECC_ERROR``. A
+       POLICY_DELETE repair is aborted in the same way, and a POLICY_MODIFY repair then
+       commits and the lookups match with discard. After a second error, an aborted
+       POLICY_DELETE repair and a committed one, the lookups find no match, TUPLE_SET
+       answers ``OK`` and POLICY_ADD of 20 returns generation 2.
    * - ``err_event_merge``
      - Without the model. 33 trials, each with a new SA whose soft and hard packet
        limits are 1 and a new poisoned empty bank slot. The lookup that reads the slot
@@ -1932,6 +1943,18 @@ in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1`
 (``make test-top-vl-err_repair_codes.1``, ``make test-top46-vl-err_repair_codes.1``), in
 about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
 and the Verilator runs have not been repeated since the repair was built.
+
+Since the repair marks moved into the action row, ``err_repair_codes``, ``err_repair_counter``,
+``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``, ``err_delete_modify``,
+``err_double_action`` and ``err_slot_clear`` pass on gw4 in Verilator, seed 1, and so do the
+control tests ``random`` (seeds 1 and 2), ``check_policy_add``, ``check_policy_modify``,
+``check_tuple_set``, ``check_slot_clear`` and ``batch_failed`` and the classifier tests
+``cls_churn`` and ``cls_random``. ``err_repair_lost_row`` passes on gw4 in Verilator, seed 1.
+On gw46 ``err_repair_modify``, ``err_repair_delete``, ``err_repair_codes`` and
+``err_repair_lost_row`` pass in Verilator, seed 1. ``err_repair_lost_row`` also passes on gw4
+and gw46 in the simulator, seed 1 (``make test-top-sim-err_repair_lost_row.1``,
+``make test-top46-sim-err_repair_lost_row.1``), and fails there on the design before the marks,
+as it should. ``make test-ins`` passes all 26 cases in both simulators on seeds 1 and 2.
 
 ``err_repair_big_batch``, ``err_repair_free_id`` and ``err_repair_abort`` fail on gw4 and
 gw46 in Verilator on seeds 1, 2 and 3 (``make test-top-vl-TEST.SEED``,

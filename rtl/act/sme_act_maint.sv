@@ -92,7 +92,10 @@ module sme_act_maint
 
   state_e                           state_q;
   state_e                           state_d;
+  // the marks of WRITE_ROW go into the whole row as the op is accepted
+  /* verilator lint_off UNUSEDSIGNAL */
   act_req_t                         req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   act_rsp_t                         rsp_q;
   action_row_t                      write_row_q;
   logic                             slot_read_q;
@@ -161,20 +164,26 @@ module sme_act_maint
 
   always_comb begin
     whole_row                            = '0;
+    whole_row.mark                       = act_req_i.mark;
     whole_row.copy[act_req_i.epoch]      = act_req_i.copy;
     whole_row.copy[!act_req_i.epoch]     = '0;
     whole_row.copy[!act_req_i.epoch].gen = act_req_i.copy.gen;
   end
 
-  // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch
+  // Row rewrite of WRITE_COPY and RETIRE; for RETIRE, req.epoch is the new epoch. Every retire
+  // clears the repaired mark, and only a COMMIT's retire of a repaired row clears the hold.
   always_comb begin
     modified_row = action_rdata_i;
     if (req_q.op == ACT_OP_WRITE_COPY) begin
       modified_row.copy[req_q.epoch] = req_q.copy;
-    end else if (req_q.revert) begin
-      modified_row.copy[req_q.epoch] = action_rdata_i.copy[!req_q.epoch];
     end else begin
-      modified_row.copy[!req_q.epoch] = action_rdata_i.copy[req_q.epoch];
+      modified_row.mark.repaired = 1'b0;
+      if (req_q.revert) begin
+        modified_row.copy[req_q.epoch] = action_rdata_i.copy[!req_q.epoch];
+      end else begin
+        modified_row.copy[!req_q.epoch] = action_rdata_i.copy[req_q.epoch];
+        modified_row.mark.held = action_rdata_i.mark.held && !action_rdata_i.mark.repaired;
+      end
     end
   end
 
@@ -513,6 +522,9 @@ module sme_act_maint
   `SME_ASSERT(
       CopyActionDefined,
       act_req_valid_i && act_req_i.op inside {ACT_OP_WRITE_COPY, ACT_OP_WRITE_ROW} && act_req_i.copy.present |-> act_req_i.copy.action inside {ACTION_BYPASS, ACTION_DISCARD, ACTION_PROTECT})
+  `SME_ASSERT(
+      HeldOnlyWhenRepaired,
+      act_req_valid_i && act_req_i.op == ACT_OP_WRITE_ROW |-> act_req_i.mark.repaired || !act_req_i.mark.held)
   `SME_ASSERT(RspPulse, act_rsp_valid_o |=> !act_rsp_valid_o)
   `SME_ASSERT(SlotOnlyWhenFree, action_read_o || action_write_o || counter_op_o |-> $past
                                 (slot_free_i))

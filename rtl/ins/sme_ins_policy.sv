@@ -5,8 +5,9 @@
 // read the action row first, check an outbound protect policy's SA handle with the SA command
 // engine, expand the selector through sme_r2p and hand the entries to the placement engine (add)
 // or the entry walk (delete, modify, rollback), and write the descriptor and the action copy last.
-// A delete or modify whose action row reads back uncorrectable writes the row whole at the end
-// instead, and SLOT_CLEAR of an action or counter row runs here as well.
+// A delete or modify whose action row reads back uncorrectable, or lost its copies to an aborted
+// repair, writes the row whole at the end instead, and SLOT_CLEAR of an action or counter row runs
+// here as well.
 `include "sme_assert.svh"
 
 module sme_ins_policy
@@ -29,8 +30,8 @@ module sme_ins_policy
     output logic                                      done_o,
     output code_e                                     code_o,
     output logic    [CplDataWords-1:0][         31:0] data_o,
-    output logic                                      other_present_o,
-    output logic                                      repaired_o,
+    output logic                                      count_up_o,
+    output logic                                      count_down_o,
     output logic    [PolicyIdWidth-1:0]               policy_id_o,
     output logic    [    PrioWidth-1:0]               prio_o,
 
@@ -111,8 +112,10 @@ module sme_ins_policy
   pass_e                                                 pass_d;
 
   action_row_t                                           row_q;
+  logic                                                  unreadable_q;
   logic                                                  repair_q;
   logic                                                  repair_d;
+  logic                                                  found_q;
   selector_t                                             selector_q;
   logic          [     PolicyGenWidth-1:0]               gen_q;
   logic          [ExpansionCountWidth-1:0]               count_q;
@@ -238,11 +241,27 @@ module sme_ins_policy
   logic         add_needs_check;
   logic         modify_may_check;
   logic         modify_needs_check;
+  logic         rsp_marked;
+  logic         rsp_lost;
+  logic         find_entries;
+  logic         held;
+  logic         other_held;
 
   assign stage_copy        = row_q.copy[stage_epoch_i];
   assign rsp_stage_present = act_rsp_i.row.copy[stage_epoch_i].present;
   assign rsp_stage_action  = act_rsp_i.row.copy[stage_epoch_i].action;
   assign rsp_other_present = act_rsp_i.row.copy[!stage_epoch_i].present;
+  assign rsp_marked        = act_rsp_i.row.mark.repaired || act_rsp_i.row.mark.held;
+
+  // A held row that no repair of this batch wrote lost both copies when its repair was aborted,
+  // and it is repaired again like an uncorrectable one
+  assign rsp_lost = act_rsp_i.row.mark.held && !act_rsp_i.row.mark.repaired;
+
+  // Presence was in the unreadable row, so its repair looks for the policy's entries, and finding
+  // any holds the id. A lost row says so itself.
+  assign find_entries = repair_q && unreadable_q;
+  assign held         = unreadable_q ? found_q : row_q.mark.held;
+  assign other_held   = row_q.copy[!stage_epoch_i].present || row_q.mark.held;
 
   // The SA handle is checked only where the policy will be outbound with action protect. A
   // modify does not carry the direction, so it reads the descriptor for it.
@@ -313,7 +332,7 @@ module sme_ins_policy
               OP_POLICY_MODIFY: begin
                 if (change_action && change_sa) begin
                   repair_d = 1'b1;
-                  state_d  = (change_prio || modify_may_check) ? P_DESC_READ : P_COPY_WRITE;
+                  state_d  = P_DESC_READ;
                 end else begin
                   finish      = 1'b1;
                   finish_code = CODE_ECC_ERROR;
@@ -327,7 +346,7 @@ module sme_ins_policy
           end else begin
             unique case (opcode_i)
               OP_POLICY_ADD: begin
-                if (rsp_stage_present || rsp_other_present) begin
+                if (rsp_stage_present || rsp_other_present || rsp_marked) begin
                   finish      = 1'b1;
                   finish_code = CODE_ID_IN_USE;
                 end else if (add_needs_check) begin
@@ -342,9 +361,14 @@ module sme_ins_policy
                 finish_code = CODE_NOT_POISONED;
               end
               OP_POLICY_DELETE, OP_POLICY_MODIFY: begin
-                if (!rsp_stage_present) begin
+                repair_d = rsp_lost;
+                if (!rsp_stage_present && !rsp_lost) begin
                   finish      = 1'b1;
                   finish_code = CODE_NO_POLICY;
+                end else if (rsp_lost && opcode_i == OP_POLICY_MODIFY &&
+                             !(change_action && change_sa)) begin
+                  finish      = 1'b1;
+                  finish_code = CODE_ECC_ERROR;
                 end else if (opcode_i == OP_POLICY_DELETE || change_prio || modify_may_check) begin
                   state_d = P_DESC_READ;
                 end else begin
@@ -380,7 +404,7 @@ module sme_ins_policy
             finish_code = CODE_ECC_ERROR;
           end else if (modify_needs_check) begin
             state_d = P_HCHECK;
-          end else if (opcode_i == OP_POLICY_DELETE || change_prio) begin
+          end else if (opcode_i == OP_POLICY_DELETE || change_prio || find_entries) begin
             pass_d  = PASS_CHECK;
             state_d = P_EXPAND;
           end else begin
@@ -399,7 +423,7 @@ module sme_ins_policy
           end else if (opcode_i == OP_POLICY_ADD) begin
             pass_d  = PASS_PLACE;
             state_d = P_EXPAND;
-          end else if (change_prio) begin
+          end else if (change_prio || find_entries) begin
             pass_d  = PASS_CHECK;
             state_d = P_EXPAND;
           end else begin
@@ -454,9 +478,11 @@ module sme_ins_policy
               if (walk_ecc_error_i) begin
                 finish      = 1'b1;
                 finish_code = CODE_ECC_ERROR;
-              end else begin
+              end else if (opcode_i == OP_POLICY_DELETE || change_prio) begin
                 pass_d  = PASS_WRITE;
                 state_d = P_EXPAND;
+              end else begin
+                state_d = P_COPY_WRITE;
               end
             end
             PASS_WRITE: begin
@@ -518,10 +544,12 @@ module sme_ins_policy
           end
         endcase
         if (repair_q) begin
-          act_next.op           = ACT_OP_WRITE_ROW;
-          act_next.copy         = '0;
-          act_next.copy.present = opcode_i == OP_POLICY_MODIFY;
-          act_next.copy.gen     = arg_gen;
+          act_next.op            = ACT_OP_WRITE_ROW;
+          act_next.copy          = '0;
+          act_next.copy.present  = opcode_i == OP_POLICY_MODIFY;
+          act_next.copy.gen      = arg_gen;
+          act_next.mark.repaired = !slot_clear;
+          act_next.mark.held     = !slot_clear && held;
           if (opcode_i == OP_POLICY_MODIFY) begin
             act_next.copy.action = arg_action;
             act_next.copy.sa     = arg_sa;
@@ -594,6 +622,7 @@ module sme_ins_policy
       state_q        <= P_IDLE;
       pass_q         <= PASS_PLACE;
       repair_q       <= 1'b0;
+      unreadable_q   <= 1'b0;
       r2p_start_q    <= 1'b0;
       act_valid_q    <= 1'b0;
       act_wait_q     <= 1'b0;
@@ -604,6 +633,11 @@ module sme_ins_policy
       pass_q      <= pass_d;
       repair_q    <= repair_d;
       r2p_start_q <= state_q == P_EXPAND && state_d == P_COUNT;
+      if (state_q == P_IDLE && start_i) begin
+        unreadable_q <= 1'b0;
+      end else if (state_q == P_ROW_READ && act_done) begin
+        unreadable_q <= act_rsp_i.uncorrectable;
+      end
 
       if (act_issue) begin
         act_valid_q <= 1'b1;
@@ -650,9 +684,14 @@ module sme_ins_policy
       stashed_q <= place_stashed_i;
     end
 
+    // the check pass reads a priority from the first of the policy's entries that it finds
+    if (state_q == P_IDLE && start_i) begin
+      found_q <= 1'b0;
+    end
     if (state_q == P_WALK && walk_done_i) begin
       if (pass_q == PASS_CHECK) begin
         saved_prio_q <= walk_prio_valid_i ? walk_prio_i : arg_prio;
+        found_q      <= walk_prio_valid_i;
       end
       restore_limit_q <= walk_failed_index_i + 1'b1;
     end
@@ -673,9 +712,11 @@ module sme_ins_policy
   assign done_o             = finish;
   assign code_o             = finish_code;
   assign data_o             = finish_data;
-  // a repair writes the committed copy absent, so a repaired delete is counted down at once
-  assign other_present_o    = !repair_q && row_q.copy[!stage_epoch_i].present;
-  assign repaired_o         = repair_q && opcode_i != OP_SLOT_CLEAR;
+  // The present count changes only where presence is known to change. A repair of an unreadable
+  // row that finds no entries took a free id, and a held row counts until its COMMIT retires it.
+  assign count_up_o         = opcode_i == OP_POLICY_ADD ||
+                              (opcode_i == OP_POLICY_MODIFY && find_entries && !found_q);
+  assign count_down_o       = opcode_i == OP_POLICY_DELETE && !repair_q && !other_held;
   assign policy_id_o        = policy_id;
   assign prio_o             = arg_prio;
 
@@ -738,6 +779,10 @@ module sme_ins_policy
   `SME_ASSERT(RepairOnlyForRowWrites,
               repair_q && state_q != P_IDLE |->
               opcode_i inside {OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_SLOT_CLEAR})
+  `SME_ASSERT(LostRowAbsent,
+              state_q == P_ROW_READ && act_done && !act_rsp_i.uncorrectable &&
+              act_rsp_i.row.mark.held && !act_rsp_i.row.mark.repaired |->
+              !act_rsp_i.row.copy[0].present && !act_rsp_i.row.copy[1].present)
   `SME_ASSERT(HcheckOnlyForStaging,
               hcheck_valid_o |-> opcode_i inside {OP_POLICY_ADD, OP_POLICY_MODIFY})
 

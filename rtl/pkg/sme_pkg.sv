@@ -479,7 +479,16 @@ package sme_pkg;
     logic [PolicyGenWidth-1:0] gen;
   } action_copy_t;
 
+  // Repair marks of an action row. Repaired is set by a repair and cleared by the retire of the
+  // next COMMIT or ABORT. Held says that the policy is present although the row lost its copies,
+  // and it stays until a COMMIT retires a repaired row.
   typedef struct packed {
+    logic repaired;
+    logic held;
+  } row_mark_t;
+
+  typedef struct packed {
+    row_mark_t          mark;
     action_copy_t [1:0] copy;
   } action_row_t;
 
@@ -554,6 +563,7 @@ package sme_pkg;
     logic                     revert;
     logic                     clear;
     action_copy_t             copy;
+    row_mark_t                mark;
     descriptor_t              desc;
   } act_req_t;
 
