@@ -1,9 +1,10 @@
 // Event merge: several event sources share the one event input of sme_csr
 //
 // The lowest valid source wins and its event passes straight through, so the queue's taken answer
-// reaches it in the same cycle. Source 0 is the SA side, which cannot hold an event, so it always
-// goes ahead and its event is either queued or counted as dropped in its own cycle. The other
-// sources hold their events until granted, which is in a cycle with no lower source valid.
+// reaches it in the same cycle. Source 0 is the SA side, which cannot hold an event, and the other
+// sources hold theirs until granted. A holding source that loses a round goes ahead of source 0
+// in the next one, so it waits at most one cycle. Source 0's event then gives way, and src_lost_o
+// tells the SA side to raise it again, since it was neither queued nor dropped.
 `include "sme_assert.svh"
 
 module sme_ecc_evt_merge
@@ -19,6 +20,7 @@ module sme_ecc_evt_merge
     input  evt_t [NumSources-1:0] src_evt_i,
     output logic [NumSources-1:0] src_grant_o,
     output logic [NumSources-1:0] src_taken_o,
+    output logic [NumSources-1:0] src_lost_o,
 
     // to the completion and event queue
     output logic evt_valid_o,
@@ -26,11 +28,26 @@ module sme_ecc_evt_merge
     input  logic evt_taken_i
 );
 
-  logic [NumSources-1:0] grant;
+  if (NumSources < 2) begin : g_param_check
+    $error("sme_ecc_evt_merge: needs NumSources >= 2");
+  end
 
+  logic [NumSources-1:0] grant;
+  logic [NumSources-1:0] lost;
+  logic                  held_turn_q;
+
+  // held sources first on their turn, then the lowest valid source
   always_comb begin
     grant = '0;
     evt_o = '0;
+    if (held_turn_q) begin
+      for (int unsigned source = 1; source < NumSources; source++) begin
+        if (src_valid_i[source] && grant == '0) begin
+          grant[source] = 1'b1;
+          evt_o         = src_evt_i[source];
+        end
+      end
+    end
     for (int unsigned source = 0; source < NumSources; source++) begin
       if (src_valid_i[source] && grant == '0) begin
         grant[source] = 1'b1;
@@ -39,13 +56,25 @@ module sme_ecc_evt_merge
     end
   end
 
+  assign lost = src_valid_i & ~grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_turn_q <= 1'b0;
+    end else begin
+      held_turn_q <= |lost[NumSources-1:1];
+    end
+  end
+
   assign evt_valid_o = |grant;
   assign src_grant_o = grant;
   assign src_taken_o = evt_taken_i ? grant : '0;
+  assign src_lost_o  = lost;
 
   `SME_ASSERT_KNOWN(ValidKnown, src_valid_i)
   `SME_ASSERT(TakenOnlyWhenValid, evt_taken_i |-> evt_valid_o)
-  `SME_ASSERT(FirstSourceNeverWaits, src_valid_i[0] |-> grant[0])
   `SME_ASSERT(OneGrant, $onehot0(grant))
+  `SME_ASSERT(FirstSourceLosesOnlyOnTurn, lost[0] |-> held_turn_q && |src_valid_i[NumSources-1:1])
+  `SME_ASSERT(SecondSourceWaitsOneRound, lost[1] |=> !src_valid_i[1] || grant[1])
 
 endmodule

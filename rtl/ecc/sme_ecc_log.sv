@@ -4,7 +4,9 @@
 // other and against the reports being placed in that cycle. The next cycle places them from the
 // registered match vectors: a new address takes the next free entry, in source order, and owes one
 // ECC_UNCORRECTABLE event, and a logged address only counts up. Entries fill in order and are
-// freed all at once by clear_i, so the read port lists them in order of first occurrence.
+// freed all at once by clear_i, so the read port lists them in order of first occurrence. An event
+// still owed at a clear keeps its entry's table and address until it is posted, and new entries
+// stop below the lowest such entry until then.
 `include "sme_assert.svh"
 
 module sme_ecc_log
@@ -77,6 +79,8 @@ module sme_ecc_log
   // placement
   logic  [      LevelWidth-1:0]                       base_level;
   logic  [         Entries-1:0]                       base_used;
+  logic  [         Entries-1:0]                       held;
+  logic  [      LevelWidth-1:0]                       ceiling;
   logic  [      NumSources-1:0]                       logged;
   logic  [      NumSources-1:0][         Entries-1:0] hit;
   logic  [      NumSources-1:0]                       first;
@@ -94,6 +98,8 @@ module sme_ecc_log
   logic  [SourceCountWidth-1:0]                       refusals;
 
   // event
+  logic  [         Entries-1:0]                       used;
+  logic  [         Entries-1:0]                       emptied;
   logic  [      IndexWidth-1:0]                       evt_index;
   logic  [         Entries-1:0]                       evt_done;
 
@@ -130,6 +136,11 @@ module sme_ecc_log
   for (genvar entry = 0; entry < Entries; entry++) begin : g_used
     assign base_used[entry] = LevelWidth'(entry) < base_level;
   end
+
+  // Entries above the level that still owe an event were emptied by a clear. We place no report
+  // at or above the lowest of them, because its event reads the table and address from there.
+  assign held    = pending_q & ~base_used;
+  assign ceiling = first_held(held);
 
   // The reports being placed in this cycle are not in site_q yet, so a report that equals one of
   // them takes that report's entry through prior_match and placed_q in the next cycle.
@@ -208,7 +219,7 @@ module sme_ecc_log
       // first occurrence: a new entry, or a refusal when the log is full
       first[source] = cmp_valid_q[source] && !seen && cmp_same_q[source] == '0;
       slot[source] = next_slot;
-      allocated[source] = first[source] && 32'(next_slot) < Entries;
+      allocated[source] = first[source] && next_slot < ceiling;
       refused[source] = first[source] && !allocated[source];
       if (first[source]) begin
         next_slot = next_slot + 1'b1;
@@ -262,7 +273,13 @@ module sme_ecc_log
   // Entries
   // ---------------------------------------------------------------------------
 
-  assign evt_index = IndexWidth'(first_pending(pending_q));
+  // events of emptied entries first, since new reports wait for those entries
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_level_used
+    assign used[entry] = LevelWidth'(entry) < level_q;
+  end
+
+  assign emptied   = pending_q & ~used;
+  assign evt_index = first_pending(emptied != '0 ? emptied : pending_q);
   assign evt_done  = evt_valid_o && evt_ready_i ? Entries'(1) << evt_index : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,11 +294,8 @@ module sme_ecc_log
         if (fill[entry]) begin
           count_q[entry]   <= CountWidth'(repeats[entry]);
           pending_q[entry] <= 1'b1;
-        end else if (clear_i) begin
-          count_q[entry]   <= '0;
-          pending_q[entry] <= 1'b0;
         end else begin
-          count_q[entry]   <= saturate_count(count_q[entry], repeats[entry]);
+          count_q[entry]   <= clear_i ? '0 : saturate_count(count_q[entry], repeats[entry]);
           pending_q[entry] <= pending_q[entry] && !evt_done[entry];
         end
       end
@@ -309,6 +323,15 @@ module sme_ecc_log
     logic [FullWidth:0] sum;
     sum = (FullWidth + 1)'(count) + (FullWidth + 1)'(add);
     return sum[FullWidth] ? '1 : sum[FullWidth-1:0];
+  endfunction
+
+  function automatic logic [LevelWidth-1:0] first_held(logic [Entries-1:0] flags);
+    logic [LevelWidth-1:0] index;
+    index = LevelWidth'(Entries);
+    for (int position = Entries - 1; position >= 0; position--) begin
+      if (flags[position]) index = LevelWidth'(position);
+    end
+    return index;
   endfunction
 
   function automatic logic [IndexWidth-1:0] first_pending(logic [Entries-1:0] flags);
@@ -356,8 +379,12 @@ module sme_ecc_log
     `SME_ASSERT(PlacedOrRefused, cmp_valid_q[source] |-> logged[source] != refused[source])
   end
 
+  `SME_ASSERT(NoFillOverPending, (fill & pending_q) == '0)
+  `SME_ASSERT(LevelBelowHeld, 32'(level_d) <= 32'(ceiling))
+
   for (genvar entry = 0; entry < Entries; entry++) begin : g_check_entry
-    `SME_ASSERT(PendingOnlyUsed, pending_q[entry] |-> LevelWidth'(entry) < level_q)
+    `SME_ASSERT(PendingUntilPosted, pending_q[entry] && !evt_done[entry] |=> pending_q[entry])
+    `SME_ASSERT(PendingSiteKept, pending_q[entry] && !evt_done[entry] |=> $stable(site_q[entry]))
   end
 
 endmodule

@@ -50,6 +50,7 @@ module sme_seq
     output logic evt_valid_o,
     output evt_t evt_o,
     input  logic evt_taken_i,
+    input  logic evt_lost_i,
 
     // uncorrectable words found, for the error log
     output logic        err_valid_o,
@@ -159,6 +160,7 @@ module sme_seq
   event_set_t                   reported;
   logic                         again;
   logic       [ SaRowWidth-1:0] again_row;
+  logic                         event_row_push;
   logic                         master_report;
   logic       [ SaRowWidth-1:0] master_report_row;
   logic                         limits_report;
@@ -207,11 +209,15 @@ module sme_seq
       .owed_index_o        (owed_index),
       .owed_gen_o          (owed_gen),
       .reported_i          (reported),
-      .again_i             (again),
+      .again_i             (event_row_push),
       .again_row_i         (again_row),
       .report_valid_o      (master_report),
       .report_row_o        (master_report_row)
   );
+
+  // An event that gave way to an error log event was neither queued nor dropped, so its row goes
+  // back to the event op queue and the next event op raises it again.
+  assign event_row_push = again || evt_lost_i;
 
   sme_life u_life (
       .clk_i              (clk_i),
@@ -270,6 +276,7 @@ module sme_seq
   `SME_ASSERT_KNOWN(InitDoneKnown, init_done_o)
   `SME_ASSERT_KNOWN(ValidsKnown, {sa_res_valid_o, commit_req_ready_o, commit_rsp_valid_o,
                                   alloc_rsp_valid_o, sa_op_ready_o, sa_op_rsp_valid_o, evt_valid_o})
+  `SME_ASSERT(LostOnlyWhenPosted, evt_lost_i |-> evt_valid_o && !evt_taken_i)
   `SME_ASSERT(NoHitBeforeInit, hit_valid_i |-> init_done_o)
   `SME_ASSERT(ChannelsWaitForInit, !init_done_i |-> !commit_req_ready_o && !sa_op_ready_o)
   `SME_ASSERT(BlockInitAfterOwn, init_done_i |-> init_done_o)

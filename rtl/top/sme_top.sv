@@ -98,8 +98,10 @@ module sme_top
   logic       seq_evt_valid;
   evt_t       seq_evt;
   logic       seq_evt_taken;
+  logic       seq_evt_lost;
   logic [1:0] merge_grant;
   logic [1:0] merge_taken;
+  logic [1:0] merge_lost;
 
   // error reports and log
   logic                       lookup_error_valid;
@@ -487,6 +489,7 @@ module sme_top
       .evt_valid_o       (seq_evt_valid),
       .evt_o             (seq_evt),
       .evt_taken_i       (seq_evt_taken),
+      .evt_lost_i        (seq_evt_lost),
       .err_valid_o       (seq_error_valid),
       .err_table_o       (seq_error_table),
       .err_address_o     (seq_error_address),
@@ -565,18 +568,20 @@ module sme_top
       .src_evt_i  ({log_evt, seq_evt}),
       .src_grant_o(merge_grant),
       .src_taken_o(merge_taken),
+      .src_lost_o (merge_lost),
       .evt_valid_o(evt_valid),
       .evt_o      (evt),
       .evt_taken_i(evt_taken)
   );
 
   // The log lets its event go on the grant, queued or dropped, while sme_seq raises a dropped
-  // event again and so needs taken.
+  // event again and so needs taken, and an event that gave way to the log's needs lost.
   assign seq_evt_taken = merge_taken[0];
+  assign seq_evt_lost  = merge_lost[0];
   assign log_evt_ready = merge_grant[1];
 
   logic unused_merge;
-  assign unused_merge = ^{merge_grant[0], merge_taken[1]};
+  assign unused_merge = ^{merge_grant[0], merge_taken[1], merge_lost[1]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -62,6 +62,7 @@ module tb_ecc;
   evt_t [1:0] src_evt;
   logic [1:0] src_grant;
   logic [1:0] src_taken;
+  logic [1:0] src_lost;
   logic       merged_valid;
   evt_t       merged;
   logic       queue_taken;
@@ -75,6 +76,7 @@ module tb_ecc;
       .src_evt_i  (src_evt),
       .src_grant_o(src_grant),
       .src_taken_o(src_taken),
+      .src_lost_o (src_lost),
       .evt_valid_o(merged_valid),
       .evt_o      (merged),
       .evt_taken_i(queue_taken)
@@ -177,8 +179,10 @@ module tb_ecc;
   site_t                         model_site    [$];
   int unsigned                   model_count   [$];
   logic                          model_owed    [$];
+  site_t                         model_held    [int];
   longint unsigned               model_full;
   int unsigned                   events_seen;
+  int unsigned                   held_events_seen;
   int unsigned                   refusals_seen;
 
   // a report shows in the log three clock edges after it is presented
@@ -197,21 +201,51 @@ module tb_ecc;
     return -1;
   endfunction
 
+  // the event on offer: an entry emptied by a clear first, lowest slot first
+  function automatic int model_first_held();
+    int slot;
+    if (model_held.first(slot)) return slot;
+    return -1;
+  endfunction
+
+  function automatic site_t model_offer();
+    int held;
+    held = model_first_held();
+    return held >= 0 ? model_held[held] : model_site[model_first_owed()];
+  endfunction
+
+  function automatic logic model_any_owed();
+    return model_first_held() >= 0 || model_first_owed() >= 0;
+  endfunction
+
   task automatic model_reset();
     model_site.delete();
     model_count.delete();
     model_owed.delete();
+    model_held.delete();
     model_full    = 0;
     stage_valid   = '0;
     compare_valid = '0;
   endtask
 
-  // one clock edge: event taken, clear, then the oldest staged reports in source order
+  // One clock edge: event taken, clear, then the oldest staged reports in source order. New
+  // entries stop below the lowest slot that holds an event of an emptied entry, counted
+  // before this edge's event leaves.
   task automatic model_edge(logic taken, logic cleared);
     int owed;
-    owed = model_first_owed();
-    if (taken && owed >= 0) model_owed[owed] = 1'b0;
+    int held;
+    int ceiling;
+    ceiling = Entries;
+    held = model_first_held();
+    if (held >= 0) ceiling = held;
     if (cleared) begin
+      foreach (model_owed[index]) if (model_owed[index] && index < ceiling) ceiling = index;
+    end
+    owed = model_first_owed();
+    if (taken && held >= 0) model_held.delete(held);
+    else if (taken && owed >= 0) model_owed[owed] = 1'b0;
+    if (cleared) begin
+      foreach (model_owed[index]) if (model_owed[index]) model_held[index] = model_site[index];
       model_site.delete();
       model_count.delete();
       model_owed.delete();
@@ -223,7 +257,7 @@ module tb_ecc;
         found = model_find(compare_site[source]);
         if (found >= 0) begin
           if (model_count[found] < CountMax) model_count[found]++;
-        end else if (model_site.size() < Entries) begin
+        end else if (model_site.size() < ceiling) begin
           model_site.push_back(compare_site[source]);
           model_count.push_back(0);
           model_owed.push_back(1'b1);
@@ -243,26 +277,20 @@ module tb_ecc;
 
   // every output against the model, just before an edge
   task automatic check_outputs();
-    int owed;
-    owed = model_first_owed();
+    site_t offer;
     if (level !== 5'(model_site.size())) begin
       fail($sformatf("level %0d, expected %0d", level, model_site.size()));
     end
     if (full_count !== 32'(model_full)) begin
       fail($sformatf("full count %0d, expected %0d", full_count, model_full));
     end
-    if (evt_valid !== (owed >= 0)) begin
-      fail($sformatf("event valid %0b, expected %0b", evt_valid, owed >= 0));
-    end else if (owed >= 0) begin
-      if (evt.kind !== EVENT_ECC_UNCORRECTABLE || evt.data[0] !== 32'(model_site[owed].table_id) ||
-          evt.data[1] !== model_site[owed].address || evt.data[2] !== '0 || evt.data[3] !== '0) begin
-        fail($sformatf(
-             "event %h, expected entry %0d %s %h",
-             evt,
-             owed,
-             model_site[owed].table_id.name(),
-             model_site[owed].address
-             ));
+    if (evt_valid !== model_any_owed()) begin
+      fail($sformatf("event valid %0b, expected %0b", evt_valid, model_any_owed()));
+    end else if (model_any_owed()) begin
+      offer = model_offer();
+      if (evt.kind !== EVENT_ECC_UNCORRECTABLE || evt.data[0] !== 32'(offer.table_id) ||
+          evt.data[1] !== offer.address || evt.data[2] !== '0 || evt.data[3] !== '0) begin
+        fail($sformatf("event %h, expected %s %h", evt, offer.table_id.name(), offer.address));
       end
     end
     if (read_index < model_site.size()) begin
@@ -300,6 +328,7 @@ module tb_ecc;
     end else if (log_checks_on) begin
       check_outputs();
       if (evt_valid && evt_ready) events_seen++;
+      if (evt_valid && evt_ready && model_first_held() >= 0) held_events_seen++;
       model_edge(evt_valid && evt_ready, clear);
     end
   end
@@ -388,6 +417,7 @@ module tb_ecc;
     start_test("ecc_log_clear");
     log_checks_on = 1'b0;
     reset_dut();
+    held_events_seen = 0;
     pool        = 30;
     report_rate = 60;
     ready_rate  = 10;
@@ -396,16 +426,21 @@ module tb_ecc;
     log_checks_on = 1'b1;
     for (int unsigned round = 0; round < 40; round++) begin
       repeat (20 + pick(30)) @(posedge clk);
+      // A clear with all sources reporting, and again in the next cycle. We drive just after
+      // the bench's own stimulus, which would otherwise overwrite ours.
       @(negedge clk);
-      // a clear with all sources reporting, and again in the next cycle
+      #1;
       clear = 1'b1;
       report_valid = '1;
       @(negedge clk);
+      #1;
       clear = chance(50);
     end
     repeat (10) @(posedge clk);
     @(negedge clk);
     log_checks_on = 1'b0;
+    $display("ecc_log_clear: %0d events of entries emptied by a clear", held_events_seen);
+    if (held_events_seen == 0) fail("no event outlived its entry's clear");
     verdict();
   endtask
 
@@ -414,13 +449,16 @@ module tb_ecc;
   // ---------------------------------------------------------------------------
 
   // Source 0 stands for the SA side, which offers an event for one cycle only, and source 1 for
-  // the error log, which holds its event until granted. The queue takes or drops at random.
+  // the error log, which holds its event until granted. The queue takes or drops at random. The
+  // log's event waits one round at most, and the SA event of the next round gives way to it.
   task automatic test_merge();
     int unsigned grants[2];
     int unsigned both;
     int unsigned log_offered;
     int unsigned log_waited;
     int unsigned wait_cycles;
+    int unsigned sa_lost;
+    logic        log_turn;
     start_test("ecc_merge");
     reset_dut();
     grants      = '{0, 0};
@@ -428,6 +466,8 @@ module tb_ecc;
     log_offered = 0;
     log_waited  = 0;
     wait_cycles = 0;
+    sa_lost     = 0;
+    log_turn    = 1'b0;
     for (int unsigned step = 0; step < 4000; step++) begin
       @(negedge clk);
       src_valid[0]       = chance(step < 2000 ? 50 : 90);
@@ -447,10 +487,14 @@ module tb_ecc;
       queue_taken = merged_valid && chance(70);
       #1;
       if (merged_valid !== |src_valid) fail("merged valid differs from the sources");
-      if (src_grant[0] !== src_valid[0]) fail("an SA event was not granted in its cycle");
-      if (src_grant[1] !== (src_valid[1] && !src_valid[0])) begin
-        fail($sformatf("grant %b for valid %b", src_grant, src_valid));
+      if (src_grant[0] !== (src_valid[0] && !(log_turn && src_valid[1]))) begin
+        fail($sformatf("SA grant %b for valid %b, log's turn %b", src_grant[0], src_valid, log_turn));
       end
+      if (src_grant[1] !== (src_valid[1] && (!src_valid[0] || log_turn))) begin
+        fail($sformatf("grant %b for valid %b, log's turn %b", src_grant, src_valid, log_turn));
+      end
+      if (src_lost !== (src_valid & ~src_grant)) fail("lost is not valid and not granted");
+      if (src_lost[0]) sa_lost++;
       if (src_taken !== (queue_taken ? src_grant : 2'b00)) fail("taken not the granted source's");
       for (int unsigned source = 0; source < 2; source++) begin
         if (src_grant[source]) begin
@@ -462,7 +506,9 @@ module tb_ecc;
       if (src_valid[1] && !src_grant[1]) begin
         wait_cycles++;
         if (wait_cycles == 1) log_waited++;
+        if (wait_cycles > 1) fail($sformatf("the log's event waited %0d cycles", wait_cycles));
       end
+      log_turn = src_valid[1] && !src_grant[1];
       @(posedge clk);
       if (src_grant[1]) src_valid[1] = 1'b0;
     end
@@ -479,10 +525,11 @@ module tb_ecc;
     @(negedge clk);
     if (src_valid != '0) fail("an event is still waiting");
     src_valid = '0;
-    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid, %0d of %0d log events waited",
-             grants[0], grants[1], both, log_waited, log_offered);
+    $display("ecc_merge: %0d and %0d grants, %0d cycles with both valid, %0d of %0d log events waited, %0d SA events gave way",
+             grants[0], grants[1], both, log_waited, log_offered, sa_lost);
     if (grants[1] != log_offered) fail("a log event was never granted");
     if (both < 500) fail("too few contended cycles");
+    if (sa_lost == 0) fail("no SA event gave way to the log");
     verdict();
   endtask
 

@@ -87,6 +87,7 @@ module tb_seq;
       .evt_valid_o       (evt_valid),
       .evt_o             (evt),
       .evt_taken_i       (evt_taken),
+      .evt_lost_i        (1'b0),
       .err_valid_o       (err_valid),
       .err_table_o       (err_table),
       .err_address_o     (err_address)
