@@ -30,6 +30,9 @@ ERR_TESTS := \
   err_repair_clear \
   err_event_merge \
   err_report_burst \
+  err_merge_meet \
+  err_merge_full \
+  err_merge_clear \
   err_queue_ecc \
   err_seq_end
 

@@ -4,6 +4,7 @@ if (1) begin : err_area
   `include "err/err_state.svh"
   `include "err/err_queue_state.svh"
   `include "err/err_seq_state.svh"
+  `include "err/err_merge_state.svh"
 
   class err_tests;
     `include "err/err_lib.svh"
@@ -15,6 +16,7 @@ if (1) begin : err_area
     `include "err/err_table_tests.svh"
     `include "err/err_repair_tests.svh"
     `include "err/err_report_tests.svh"
+    `include "err/err_merge_tests.svh"
     `include "err/err_queue_tests.svh"
     `include "err/err_seq_tests.svh"
 
@@ -57,6 +59,9 @@ if (1) begin : err_area
   `ERR_TEST("err_repair_clear", err_tests::test_repair_clear())
   `TB_TOP_TEST("err_event_merge", err_tests::test_event_merge())
   `TB_TOP_TEST("err_report_burst", err_tests::test_report_burst())
+  `TB_TOP_TEST("err_merge_meet", err_tests::test_merge_meet())
+  `TB_TOP_TEST("err_merge_full", err_tests::test_merge_full())
+  `TB_TOP_TEST("err_merge_clear", err_tests::test_merge_clear())
   `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
   `ERR_TEST("err_seq_end", err_tests::test_seq_end())
 

@@ -1,0 +1,126 @@
+// Events at the event merge and the error log, watched by the err_merge tests
+
+// A limit event that gives way to an error log event is raised again within this many cycles
+localparam int unsigned MergeRaiseBound = 37;
+// and an error log event that meets a limit event waits at most this many
+localparam int unsigned MergeLogWaitBound = 1;
+
+typedef struct packed {
+  event_e          kind;
+  logic [31:0]     handle;
+  longint unsigned cycle;
+} merge_lost_t;
+
+bit merge_watch = 1'b0;
+bit merge_trace = $test$plusargs("merge_trace");
+
+longint unsigned merge_met;
+longint unsigned merge_sa_grants;
+longint unsigned merge_sa_lost;
+longint unsigned merge_sa_drops;
+longint unsigned merge_log_grants;
+longint unsigned merge_log_drops;
+longint unsigned merge_taken;
+longint unsigned merge_log_wait;
+longint unsigned merge_log_wait_longest;
+longint unsigned merge_raise_longest;
+longint unsigned merge_raise_late;
+longint unsigned merge_clears;
+longint unsigned merge_clear_hazards;
+longint unsigned merge_fill_cycle;
+longint unsigned merge_clear_cycle;
+longint unsigned merge_sa_first_cycle;
+merge_lost_t merge_lost[$];
+int unsigned merge_made[logic [35:0]];
+evt_t merge_log_events[$];
+
+function automatic void merge_reset();
+  merge_met = 0;
+  merge_sa_grants = 0;
+  merge_sa_lost = 0;
+  merge_sa_drops = 0;
+  merge_log_grants = 0;
+  merge_log_drops = 0;
+  merge_taken = 0;
+  merge_log_wait = 0;
+  merge_log_wait_longest = 0;
+  merge_raise_longest = 0;
+  merge_raise_late = 0;
+  merge_clears = 0;
+  merge_clear_hazards = 0;
+  merge_fill_cycle = 0;
+  merge_clear_cycle = 0;
+  merge_sa_first_cycle = 0;
+  merge_lost.delete();
+  merge_log_events.delete();
+  merge_made.delete();
+endfunction
+
+// A lost limit event counts as raised again when the SA side next posts the same event of
+// the same SA, whether or not it wins that round.
+always @(negedge clk) begin
+  if (rst_n && merge_watch) begin
+    logic [1:0] valid;
+    logic [1:0] grant;
+    logic [1:0] lost;
+    logic taken;
+    evt_t sa_event;
+    longint unsigned delay;
+    logic [35:0] site;
+    valid = dut.u_evt_merge.src_valid_i;
+    grant = dut.u_evt_merge.src_grant_o;
+    lost = dut.u_evt_merge.src_lost_o;
+    taken = dut.u_evt_merge.evt_taken_i;
+    sa_event = dut.u_evt_merge.src_evt_i[0];
+
+    if (merge_trace && valid != '0) begin
+      $display("cycle %0d: merge valid %b grant %b lost %b taken %b, limit event %s of 0x%08x", cycle, valid,
+               grant, lost, taken, sa_event.kind.name(), sa_event.data[0]);
+    end
+    if (valid == 2'b11) merge_met++;
+    if (valid[0]) begin
+      if (merge_sa_first_cycle == 0) merge_sa_first_cycle = cycle;
+      for (int k = 0; k < merge_lost.size(); k++) begin
+        if (merge_lost[k].kind == sa_event.kind && merge_lost[k].handle == sa_event.data[0]) begin
+          delay = cycle - merge_lost[k].cycle;
+          if (delay > merge_raise_longest) merge_raise_longest = delay;
+          if (delay > MergeRaiseBound) merge_raise_late++;
+          merge_lost.delete(k);
+          break;
+        end
+      end
+    end
+    if (lost[0]) begin
+      merge_sa_lost++;
+      merge_lost.push_back('{kind: sa_event.kind, handle: sa_event.data[0], cycle: cycle});
+    end
+    if (grant[0]) begin
+      merge_sa_grants++;
+      if (!taken) merge_sa_drops++;
+    end
+    if (grant[1]) begin
+      merge_log_grants++;
+      if (!taken) merge_log_drops++;
+      merge_log_events.push_back(dut.u_evt_merge.src_evt_i[1]);
+      if (merge_log_wait > merge_log_wait_longest) merge_log_wait_longest = merge_log_wait;
+      merge_log_wait = 0;
+    end else if (valid[1]) begin
+      merge_log_wait++;
+    end
+    if (taken) merge_taken++;
+
+    // entries made, by table and address
+    if (dut.u_ecc_log.fill != '0) merge_fill_cycle = cycle;
+    for (int entry = 0; entry < 16; entry++) begin
+      if (dut.u_ecc_log.fill[entry]) begin
+        site = {4'(dut.u_ecc_log.fill_site[entry].table_id), dut.u_ecc_log.fill_site[entry].address};
+        merge_made[site] = merge_made.exists(site) ? merge_made[site] + 1 : 1;
+      end
+    end
+    if (dut.log_clear) begin
+      merge_clears++;
+      merge_clear_cycle = cycle;
+      if (dut.log_evt_valid && !dut.log_evt_ready) merge_clear_hazards++;
+    end
+  end
+end

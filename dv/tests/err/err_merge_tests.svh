@@ -1,0 +1,451 @@
+// Limit events and error log events meeting at the event merge, with room, with the queue full
+// and beside ECC_LOG_CLEAR
+
+localparam int unsigned MeetTrials = 40;
+localparam int unsigned MeetSas = 4;
+localparam int unsigned FullFillSas = 32;
+localparam int unsigned FullOwingSas = 4;
+localparam int unsigned FullStreamCommits = 300;
+localparam int unsigned FullAddresses = 3;
+localparam int unsigned FullEventShare = 63;
+localparam int unsigned ClearTrials = 24;
+localparam int unsigned ClearSas = 6;
+localparam int unsigned MergeSettle = 200;
+
+static function automatic err_args_t limit_args(input int unsigned index, input sa_key_t key,
+                                                input bit hard);
+  err_args_t args = inbound_args(index, key);
+  args[8] = 1;
+  args[10] = hard ? 1 : 0;
+  return args;
+endfunction
+
+static function automatic commit_req_t merge_commit(input sa_handle_t handle, input logic [63:0] seq);
+  commit_req_t commit = '0;
+  commit.tag = err_next_commit_tag++;
+  commit.sa = handle;
+  commit.seq = seq;
+  commit.icv_ok = 1'b1;
+  commit.length = 16'd100;
+  commit_watched[commit.tag] = 1'b1;
+  return commit;
+endfunction
+
+static task automatic wait_commits(input logic [TagWidth-1:0] tags[$], input string what);
+  longint unsigned deadline = cycle + ErrLookupTimeout + 4 * tags.size();
+  foreach (tags[k]) begin
+    while (!commit_verified.exists(tags[k])) begin
+      @(posedge clk);
+      if (cycle > deadline) fail_now($sformatf("%s: commit tag 0x%04x not answered", what, tags[k]));
+    end
+    commit_verified.delete(tags[k]);
+  end
+endtask
+
+static task automatic wait_lookup_ecc(input logic [TagWidth-1:0] tag, input string what);
+  longint unsigned deadline = cycle + ErrLookupTimeout;
+  while (!sa_test_results.exists(tag)) begin
+    @(posedge clk);
+    if (cycle > deadline) fail_now($sformatf("%s: lookup not answered", what));
+  end
+  check(sa_test_results[tag].reason == REASON_ECC, $sformatf("%s: lookup of the poisoned bucket %s, expected ECC",
+                                                             what, result_text(sa_test_results[tag])));
+  sa_test_results.delete(tag);
+endtask
+
+// A bank slot of bank `bank` turned uncorrectable, and a lookup that reads it
+static task automatic poison_slot(input int unsigned bank, output sel_req_t req, output logic [31:0] address,
+                                  output int unsigned row, output int unsigned slot);
+  bit found;
+  slot = random_below(BucketSlots);
+  req = request_in_row(bank, 0, DIR_OUT, found);
+  row = ref_model::ref_bucket_row(bank, ref_model::ref_request_key(DIR_OUT, req));
+  address = (32'(bank) << 16) | (32'(row) << 8) | 32'(slot);
+  inject_bank(bank, row, slot, 1'b1);
+endtask
+
+static function automatic bit limit_events_in_order(input err_entry_t entries[$], input sa_handle_t handle,
+                                                     input bit hard);
+  int soft_index = -1;
+  int hard_index = -1;
+  int soft_count = 0;
+  int hard_count = 0;
+  foreach (entries[k]) begin
+    if (entries[k][2] != 32'(handle) || entries[k][0][31:30] != 2'b11) continue;
+    if (entries[k][0][7:0] == EVENT_SA_SOFT_LIMIT) begin
+      soft_index = k;
+      soft_count++;
+    end
+    if (entries[k][0][7:0] == EVENT_SA_HARD_LIMIT) begin
+      hard_index = k;
+      hard_count++;
+    end
+  end
+  if (!hard) return soft_count == 1 && hard_count == 0;
+  return soft_count == 1 && hard_count == 1 && soft_index < hard_index;
+endfunction
+
+static function automatic void merge_figures(input string name);
+  $display("%s: %0d cycles with both events ready, %0d limit events gave way, the error log event waited at most %0d cycles, a limit event that gave way was raised again after at most %0d cycles",
+           name, merge_met, merge_sa_lost, merge_log_wait_longest, merge_raise_longest);
+  figure({name, "_met"}, $sformatf("%0d", merge_met));
+  figure({name, "_limit_lost"}, $sformatf("%0d", merge_sa_lost));
+  figure({name, "_log_wait_longest"}, $sformatf("%0d", merge_log_wait_longest));
+  figure({name, "_raise_longest"}, $sformatf("%0d", merge_raise_longest));
+endfunction
+
+// The rules at the merge that every test checks
+static function automatic void check_merge_rules(input string name);
+  check(merge_met != 0, $sformatf("%s: a limit event and an error log event were never ready together", name));
+  check(merge_log_wait_longest <= MergeLogWaitBound, $sformatf(
+        "%s: an error log event waited %0d cycles, the bound is %0d", name, merge_log_wait_longest,
+        MergeLogWaitBound));
+  check(merge_raise_late == 0 && merge_lost.size() == 0, $sformatf(
+        "%s: %0d limit events raised again later than %0d cycles after giving way, %0d never raised again",
+        name, merge_raise_late, MergeRaiseBound, merge_lost.size()));
+endfunction
+
+// -----------------------------------------------------------------------------
+// Both ready in one cycle, with room in the queue
+// -----------------------------------------------------------------------------
+
+// Each trial commits on four SAs back to back, each crossing its soft and hard packet
+// limits, and moves a lookup that finds a new poisoned bank slot across the commits in
+// steps of one cycle. The three cycles around the meeting see the error log event wait
+// one cycle and the next limit event give way, and all nine events must be queued.
+static task automatic test_merge_meet();
+  sa_handle_t handles[MeetSas];
+  commit_req_t commit;
+  logic [TagWidth-1:0] commit_tags[$];
+  logic [TagWidth-1:0] lookup_tag;
+  sel_req_t req;
+  logic [31:0] address;
+  int unsigned row;
+  int unsigned slot;
+  int unsigned bank;
+  int offset;
+  err_entry_t entries[$];
+
+  sa_test_start();
+  ob_driver.valid_percent = 100;
+  ob_sink.ready_percent = 100;
+  merge_reset();
+  merge_watch = 1'b1;
+  for (int unsigned trial = 0; trial < MeetTrials; trial++) begin
+    offset = int'(trial) - int'(MeetTrials / 2);
+    for (int unsigned k = 0; k < MeetSas; k++) begin
+      add_sa_handle(limit_args(500 + MeetSas * trial + k, key_of(17, 32'hc633_e000 + MeetSas * trial + k,
+                                                                 32'h0000_9000 + MeetSas * trial + k), 1'b1),
+                    handles[k], "SA of the trial");
+    end
+    bank = trial % NumBanks;
+    poison_slot(bank, req, address, row, slot);
+    commit_tags.delete();
+    lookup_tag = err_next_lookup_tag[ChannelOut];
+    fork
+      begin
+        repeat (offset < 0 ? -offset : 0) @(posedge clk);
+        for (int unsigned k = 0; k < MeetSas; k++) begin
+          commit = merge_commit(handles[k], 1);
+          commit_tags.push_back(commit.tag);
+          crypto.inject(commit);
+        end
+      end
+      begin
+        repeat (offset > 0 ? offset : 0) @(posedge clk);
+        send_request(ChannelOut, req);
+      end
+    join
+    wait_lookup_ecc(lookup_tag, $sformatf("trial %0d", trial));
+    wait_commits(commit_tags, $sformatf("trial %0d", trial));
+    repeat (MergeWait) @(posedge clk);
+
+    entries.delete();
+    take_queue(entries);
+    check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, address, 1'b1) == 1, $sformatf(
+          "trial %0d offset %0d: not one ECC_UNCORRECTABLE event for bank word 0x%08x", trial, offset, address));
+    for (int unsigned k = 0; k < MeetSas; k++) begin
+      check(limit_events_in_order(entries, handles[k], 1'b1), $sformatf(
+            "trial %0d offset %0d: SA_SOFT_LIMIT and SA_HARD_LIMIT of SA %0d/%0d not queued once each in order",
+            trial, offset, handles[k].index, handles[k].gen));
+    end
+    check(entries.size() == 1 + 2 * MeetSas, $sformatf("trial %0d: %0d queue entries, expected %0d", trial,
+                                                       entries.size(), 1 + 2 * MeetSas));
+    if (entries.size() != 1 + 2 * MeetSas) foreach (entries[k]) $display("  entry %s", entry_text(entries[k]));
+    expect_register(ErrAddrEventDrops, 0, $sformatf("trial %0d: EVENT_DROPS", trial));
+
+    expect_command(OP_SLOT_CLEAR, clear_args(1'b0, bank, row, slot), CODE_OK, "SLOT_CLEAR of the trial's slot");
+    clear_log();
+  end
+  merge_watch = 1'b0;
+
+  merge_figures("merge_meet");
+  check_merge_rules("merge_meet");
+  check(merge_sa_lost != 0, "merge_meet: no limit event gave way to an error log event");
+  check(merge_sa_drops == 0 && merge_log_drops == 0, $sformatf(
+        "merge_meet: %0d limit and %0d error log events dropped with room in the queue", merge_sa_drops,
+        merge_log_drops));
+endtask
+
+// -----------------------------------------------------------------------------
+// The queue full
+// -----------------------------------------------------------------------------
+
+// 32 SAs post 64 events into the queue that nobody pops, so it holds 63 and the last
+// SA_HARD_LIMIT is dropped. A stream of commits on that SA and on four more that cross
+// their limits into the full queue then posts a limit event in most cycles, and three
+// lookups find new poisoned bank slots meanwhile. Every event offered must be queued or
+// counted, and each of the three error log events is offered once and counted.
+static task automatic test_merge_full();
+  sa_handle_t fill[FullFillSas];
+  sa_handle_t owing[$];
+  sa_handle_t handle;
+  commit_req_t commit;
+  logic [TagWidth-1:0] commit_tags[$];
+  logic [TagWidth-1:0] lookup_tags[FullAddresses];
+  logic [31:0] addresses[FullAddresses];
+  int unsigned rows[FullAddresses];
+  int unsigned slots[FullAddresses];
+  sel_req_t req;
+  logic [31:0] data;
+  logic [31:0] drops;
+  logic [31:0] level_before;
+  logic [31:0] level_after;
+  int unsigned seen;
+  err_entry_t entries[$];
+
+  sa_test_start();
+  ob_driver.valid_percent = 100;
+  ob_sink.ready_percent = 100;
+  for (int unsigned k = 0; k < FullFillSas + FullOwingSas; k++) begin
+    add_sa_handle(limit_args(600 + k, key_of(18, 32'hc633_f000 + k, 32'h0000_a000 + k), 1'b1), handle,
+                  "SA with packet limits of 1");
+    if (k < FullFillSas) fill[k] = handle;
+    else owing.push_back(handle);
+  end
+
+  commit_tags.delete();
+  foreach (fill[k]) begin
+    commit = merge_commit(fill[k], 1);
+    commit_tags.push_back(commit.tag);
+    crypto.inject(commit);
+    repeat (48) @(posedge clk);
+  end
+  wait_commits(commit_tags, "commits that fill the queue");
+  repeat (MergeSettle) @(posedge clk);
+  err_read(ErrAddrEvqLevel, data);
+  check(data[6:0] == FullEventShare, $sformatf("EVQ_LEVEL %0d after 64 events, expected %0d", data[6:0],
+                                                FullEventShare));
+  err_read(ErrAddrEventDrops, drops);
+  check(drops == 1, $sformatf("EVENT_DROPS %0d after 64 events, expected 1", drops));
+  err_post(ErrAddrEventDrops, 0);
+  owing.push_front(fill[FullFillSas-1]);
+  err_read(ErrAddrLogLevel, level_before);
+
+  merge_reset();
+  merge_watch = 1'b1;
+  commit_tags.delete();
+  fork
+    for (int unsigned k = 0; k < FullStreamCommits; k++) begin
+      commit = merge_commit(owing[k % owing.size()], 2 + k);
+      commit_tags.push_back(commit.tag);
+      crypto.inject(commit);
+      if (k % 4 == 3) @(posedge clk);
+    end
+    begin
+      repeat (40) @(posedge clk);
+      for (int unsigned k = 0; k < FullAddresses; k++) begin
+        poison_slot(k, req, addresses[k], rows[k], slots[k]);
+        lookup_tags[k] = err_next_lookup_tag[ChannelOut];
+        send_request(ChannelOut, req);
+        repeat (37 + 3 * k) @(posedge clk);
+      end
+    end
+  join
+  foreach (lookup_tags[k]) wait_lookup_ecc(lookup_tags[k], $sformatf("lookup %0d into the full queue", k));
+  wait_commits(commit_tags, "commit stream");
+  repeat (MergeSettle) @(posedge clk);
+  merge_watch = 1'b0;
+
+  merge_figures("merge_full");
+  check_merge_rules("merge_full");
+  check(merge_sa_lost != 0, "merge_full: no limit event gave way to an error log event");
+
+  // queued or counted, exactly
+  err_read(ErrAddrEventDrops, drops);
+  $display("merge_full: %0d limit events and %0d error log events offered, %0d queued, EVENT_DROPS %0d",
+           merge_sa_grants, merge_log_grants, merge_taken, drops);
+  figure("merge_full_drops", $sformatf("%0d", drops));
+  check(merge_taken == 0, $sformatf("merge_full: %0d events queued into the full queue", merge_taken));
+  check(64'(drops) == merge_sa_drops + merge_log_drops, $sformatf(
+        "merge_full: EVENT_DROPS %0d, but %0d limit and %0d error log events were offered and not queued",
+        drops, merge_sa_drops, merge_log_drops));
+  check(merge_sa_grants + merge_log_grants == merge_taken + 64'(drops), $sformatf(
+        "merge_full: %0d events offered, %0d queued and %0d counted", merge_sa_grants + merge_log_grants,
+        merge_taken, drops));
+  check(merge_sa_drops != 0, "merge_full: no limit event was offered into the full queue");
+
+  // each new address made one error log event, offered once and counted
+  err_read(ErrAddrLogLevel, level_after);
+  check(level_after[4:0] == level_before[4:0] + FullAddresses, $sformatf(
+        "merge_full: ECC_LOG_LEVEL %0d after %0d new addresses, %0d before", level_after[4:0], FullAddresses,
+        level_before[4:0]));
+  check(merge_log_grants == FullAddresses && merge_log_drops == FullAddresses, $sformatf(
+        "merge_full: %0d error log events offered and %0d counted for %0d new addresses", merge_log_grants,
+        merge_log_drops, FullAddresses));
+  for (int unsigned k = 0; k < FullAddresses; k++) begin
+    seen = 0;
+    foreach (merge_log_events[e]) begin
+      if (merge_log_events[e].kind == EVENT_ECC_UNCORRECTABLE && merge_log_events[e].data[0] == TABLE_BANK &&
+          merge_log_events[e].data[1] == addresses[k]) begin
+        seen++;
+      end
+    end
+    check(seen == 1, $sformatf("merge_full: bank word 0x%08x offered %0d times, expected once", addresses[k],
+                               seen));
+  end
+
+  // the queue still holds the 63 events of the fill
+  entries.delete();
+  take_queue(entries);
+  check(entries.size() == FullEventShare, $sformatf("merge_full: %0d entries read, expected %0d",
+                                                     entries.size(), FullEventShare));
+  check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, 0, 1'b0) == 0,
+        "merge_full: an ECC_UNCORRECTABLE event was queued into the full queue");
+  for (int unsigned k = 0; k < FullAddresses; k++) begin
+    expect_command(OP_SLOT_CLEAR, clear_args(1'b0, k, rows[k], slots[k]), CODE_OK, "SLOT_CLEAR of a poisoned slot");
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// ECC_LOG_CLEAR beside a new address
+// -----------------------------------------------------------------------------
+
+// Each trial commits on six SAs that cross a soft packet limit, so limit events come in
+// consecutive cycles, and a lookup finds a new poisoned bank slot while they do. The first
+// trial measures when the log makes the entry and when a clear written at the start
+// lands, and the later trials write ECC_LOG_CLEAR to land from one cycle before the entry's
+// event is first offered to two cycles after. The event must be queued once with its table
+// and address whether the clear came before or after, and some trials must catch the event
+// still waiting at the clear.
+static task automatic test_merge_clear();
+  sa_handle_t handles[ClearSas];
+  commit_req_t commit;
+  logic [TagWidth-1:0] commit_tags[$];
+  logic [TagWidth-1:0] lookup_tag;
+  sel_req_t req;
+  logic [31:0] address;
+  int unsigned row;
+  int unsigned slot;
+  int unsigned bank;
+  longint unsigned start;
+  int fill_at;
+  int limit_at;
+  int clear_at;
+  int commit_delay;
+  int lookup_delay;
+  int clear_delay;
+  int target;
+  int unsigned made;
+  err_entry_t entries[$];
+
+  sa_test_start();
+  ob_driver.valid_percent = 100;
+  ob_sink.ready_percent = 100;
+  merge_reset();
+  merge_watch = 1'b1;
+  fill_at = 0;
+  limit_at = 0;
+  clear_at = 0;
+  for (int unsigned trial = 0; trial < ClearTrials; trial++) begin
+    for (int unsigned k = 0; k < ClearSas; k++) begin
+      add_sa_handle(limit_args(700 + ClearSas * trial + k, key_of(19, 32'hc634_0000 + ClearSas * trial + k,
+                                                                  32'h0000_b000 + ClearSas * trial + k), 1'b0),
+                    handles[k], "SA with a soft packet limit of 1");
+    end
+    bank = trial % NumBanks;
+    poison_slot(bank, req, address, row, slot);
+
+    // Offsets from the start of the trial: the limit events begin one cycle before the
+    // log's event is first offered, and the clear lands at that cycle plus -1 to 2.
+    if (trial == 0) begin
+      commit_delay = 0;
+      lookup_delay = 0;
+      clear_delay = 200;
+    end else begin
+      target = fill_at + 1 + int'(trial % 4) - 1;
+      commit_delay = fill_at - limit_at > 0 ? fill_at - limit_at : 0;
+      lookup_delay = fill_at - limit_at > 0 ? 0 : limit_at - fill_at;
+      clear_delay = lookup_delay + target - clear_at;
+      if (clear_delay < 0) clear_delay = 0;
+    end
+
+    commit_tags.delete();
+    lookup_tag = err_next_lookup_tag[ChannelOut];
+    merge_fill_cycle = 0;
+    merge_sa_first_cycle = 0;
+    merge_made.delete();
+    start = cycle;
+    fork
+      begin
+        repeat (commit_delay) @(posedge clk);
+        for (int unsigned k = 0; k < ClearSas; k++) begin
+          commit = merge_commit(handles[k], 1);
+          commit_tags.push_back(commit.tag);
+          crypto.inject(commit);
+        end
+      end
+      begin
+        repeat (lookup_delay) @(posedge clk);
+        send_request(ChannelOut, req);
+      end
+      begin
+        repeat (clear_delay) @(posedge clk);
+        clear_log();
+      end
+    join
+    wait_lookup_ecc(lookup_tag, $sformatf("trial %0d", trial));
+    wait_commits(commit_tags, $sformatf("trial %0d", trial));
+
+    // the first trial's own timing, each relative to the branch that caused it
+    if (trial == 0) begin
+      fill_at = int'(merge_fill_cycle - start);
+      limit_at = int'(merge_sa_first_cycle - start);
+      clear_at = int'(merge_clear_cycle - start) - clear_delay;
+      $display("merge_clear: the entry is made %0d cycles after the lookup is sent, the first limit event %0d after the commits, and a clear lands %0d cycles after it is written",
+               fill_at, limit_at, clear_at);
+    end
+    $display("trial %0d: entry made at +%0d, clear landed at +%0d, %0d clears with an event waiting so far", trial,
+             merge_fill_cycle > start ? merge_fill_cycle - start : 0, merge_clear_cycle - start,
+             merge_clear_hazards);
+    repeat (MergeWait) @(posedge clk);
+
+    entries.delete();
+    take_queue(entries);
+    // A report of the address that reaches the emptied log makes a second entry, with an
+    // event of its own, so we expect one event for every entry made.
+    made = merge_made.exists({4'(TABLE_BANK), address}) ? merge_made[{4'(TABLE_BANK), address}] : 0;
+    if (made > 1) $display("trial %0d: %0d entries made for bank word 0x%08x", trial, made, address);
+    check(made >= 1, $sformatf("trial %0d: no entry made for bank word 0x%08x", trial, address));
+    check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, address, 1'b1) == made, $sformatf(
+          "trial %0d: %0d ECC_UNCORRECTABLE events for bank word 0x%08x, expected %0d", trial,
+          count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, address, 1'b1), address, made));
+    check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, 0, 1'b0) == made && merge_made.size() == 1,
+          $sformatf("trial %0d: %0d ECC_UNCORRECTABLE events and %0d addresses logged", trial,
+                    count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, 0, 1'b0), merge_made.size()));
+    for (int unsigned k = 0; k < ClearSas; k++) begin
+      check(limit_events_in_order(entries, handles[k], 1'b0), $sformatf(
+            "trial %0d: SA_SOFT_LIMIT of SA %0d/%0d not queued once", trial, handles[k].index, handles[k].gen));
+    end
+    expect_register(ErrAddrEventDrops, 0, $sformatf("trial %0d: EVENT_DROPS", trial));
+
+    expect_command(OP_SLOT_CLEAR, clear_args(1'b0, bank, row, slot), CODE_OK, "SLOT_CLEAR of the trial's slot");
+    clear_log();
+  end
+  merge_watch = 1'b0;
+
+  merge_figures("merge_clear");
+  check_merge_rules("merge_clear");
+  figure("merge_clear_hazards", $sformatf("%0d", merge_clear_hazards));
+  check(merge_clear_hazards != 0, "merge_clear: no ECC_LOG_CLEAR landed while an error log event waited");
+endtask
