@@ -495,6 +495,13 @@ state, owes nothing and posts nothing. When the first event is not taken we do n
 row, because a full queue would then be asked again every few cycles and ``EVENT_DROPS``
 would count every attempt. Those events wait for the row's next op or scrub visit.
 
+An event can also give way to an error log event at the event merge (see Control path). It
+was then neither queued nor dropped, so nothing counts it, and we treat it like a taken event
+that leaves more owed: ``evt_lost_i`` of sme_seq pushes the row into the same FIFO, and the
+next event op raises it again within 37 cycles. The row was never marked, so the event op
+finds the event still owed. This costs the event at most one more trip through the FIFO,
+because the merge lets an error log event win only once per event.
+
 Initialization and errors
 -------------------------
 
@@ -679,10 +686,25 @@ completion always finds room. The interrupt is the OR of the enabled status bits
 
 Limit events from sme_seq and ``ECC_UNCORRECTABLE`` events from the error log meet in
 sme_ecc_evt_merge in front of the event input. sme_seq writes a limit event's reported flag
-in the cycle it posts the event, so it cannot wait for a grant. The merge therefore gives the
-lowest source (sme_seq) every cycle it asks for, and the error log, which holds its event
-anyway, gets the cycles in between. A limit event is then always queued or dropped and
-counted in its own cycle.
+in the cycle it posts the event, so it cannot hold one for a grant. The merge gives sme_seq
+the cycle by default, and the error log, which holds its event anyway, takes any cycle
+without a limit event. When the log's event has lost a round, one flop (``held_turn_q``)
+lets it win the next one, so it waits at most one cycle and the log posts at least one event
+every two cycles. The limit event of that cycle gives way and is reported back as lost
+(``src_lost_o``), which sme_seq turns into an event op as described under Lifetimes and
+events.
+
+We looked at giving the log's event its turn only against first events, so that the events of
+event ops never give way and the 37-cycle bound stays as it was. The log's wait would then
+depend on how many event ops run back to back, which has no small bound, so we kept the
+simple turn and restated the limit event bound instead (specification, Lifetime events).
+
+For example, with limit events posted in cycles t, t + 1 and t + 2 and a new log entry
+offering its event in cycle t, the limit event of t is queued in t, the log's event in
+t + 1 and the limit event of t + 2 in t + 2. The limit event of t + 1 goes back to the
+event op FIFO and is queued a few cycles later, or within 37 cycles under a commit stream
+that never pauses. ``err_merge_meet``, ``err_merge_full`` and ``err_merge_clear`` in the
+error tests show these rounds at the ports.
 
 Memories
 ========
@@ -844,6 +866,17 @@ yet, so the place stage also keeps, for one cycle, the entry that each source we
 match vector picks it up from there. A report now reaches the log three clock edges after the
 unit presents it, one more than before. Reports held in the compare stage during
 ``ECC_LOG_CLEAR`` go into the emptied log, like those that arrive in the same cycle.
+
+The clear lowers the level but leaves ``pending_q`` alone, so an entry that still owes its
+event keeps its table and address, and the event port offers such entries (pending at or
+above the level) before the entries in use. The place stage takes the lowest such entry as
+its ceiling and places no report at or above it. We could have copied the owed events into a
+queue of their own, but that is 16 more table and address pairs for a case that needs a clear
+within a few cycles of a new address. Entries fill from 0 upward and the owed ones are the
+newest, so they sit at the top and the ceiling rarely costs an entry. The ceiling is a
+priority encoder on flops beside the carry of the slot count, and it replaces the compare with
+the constant 16 in the place stage. It counts an entry until the cycle after its event leaves
+rather than using the late grant, which keeps the merge off this path.
 
 Layout
 ------

@@ -641,17 +641,26 @@ an address that is already logged adds one to that entry's repeat count, which s
 65,535. A report of a new address takes the next free entry and posts one
 ``ECC_UNCORRECTABLE`` event, with the table in data 0 and the address in data 1. Because a
 poisoned word is found again by every lookup that reads it and on every scrub pass, its
-count keeps rising until SLOT_CLEAR frees the slot, while it posts a single event. An event
-that finds no room in the queue is dropped and counted in ``EVENT_DROPS`` like any datapath
-event, and its log entry stays. When all 16 entries are in use, a new address is neither
-logged nor posted, and ``ECC_LOG_FULL`` counts it.
+count keeps rising until SLOT_CLEAR frees the slot, while it posts a single event. The log
+offers one event at a time, and it is queued, or dropped for a full queue and counted in
+``EVENT_DROPS`` like any datapath event, within one cycle of being offered (see Lifetime
+events). A dropped event's log entry stays. When all 16 entries are in use, a new address is
+neither logged nor posted, and ``ECC_LOG_FULL`` counts it.
 
 Software reads the entries and then writes ``ECC_LOG_CLEAR``, which empties the log and
 zeroes ``ECC_LOG_FULL`` and ``ECC_REPORT_DROPS``. An address found again after the clear
 gets a new entry and a new event. Reports that arrive in the same cycle as the clear go into
-the emptied log, and drops in that cycle are counted after the zeroing. An entry
-made in the last few cycles before the clear may still be waiting to post its event, and
-that event is then not posted.
+the emptied log, and drops in that cycle are counted after the zeroing.
+
+An entry made in the last few cycles before the clear may still owe its event. That event is
+still posted after the clear, with the table and address of the entry, or dropped and
+counted. The events of emptied entries go ahead of those of new entries, one at a time as
+above. Until such an event is posted, its entry is not used again. New addresses take the
+entries below it, and a new address that would need it is treated as one that finds the log
+full. For example, if entries 14 and 15 still owe their events at the clear, the first 14 new
+addresses are logged at once, and a fifteenth that arrives before the event of entry 14 has
+been posted is counted in ``ECC_LOG_FULL``. With 16 events owed at the clear, all of them
+are posted within 32 cycles.
 
 .. list-table:: Error log registers
    :header-rows: 1
@@ -670,7 +679,7 @@ that event is then not posted.
      - ``ECC_LOG_FULL``
      - RO
      - 0
-     - New addresses that found the log full, saturating at 2^32-1.
+     - New addresses that found the log full, or found the next entry still owing the event of an address logged before ``ECC_LOG_CLEAR``, saturating at 2^32-1.
    * - 0x108
      - ``ECC_LOG_CLEAR``
      - WO
@@ -1306,7 +1315,8 @@ Lifetime events
 An operation that crosses several limits at once raises the event of each, and so does one
 that finds several events owed. The events are queued one after the other in the order
 ``SA_SOFT_LIMIT``, ``SA_HARD_LIMIT``, ``SA_SEQ_EXHAUSTED``. The first is queued in the cycle
-the operation is answered (for a commit, the cycle of its response).
+the operation is answered (for a commit, the cycle of its response), unless it gives way to
+an ``ECC_UNCORRECTABLE`` event as described below.
 
 Each further event is queued within 37 cycles of the one before, whatever the load on the
 selector, SA and commit channels and the SA commands, provided that no other operation's
@@ -1324,10 +1334,20 @@ scrubber to a row that shows a crossed limit not yet reported raises the event a
 event dropped for a full queue is raised within one scrub pass even when no further packet
 reaches the SA.
 
-A limit event and an ``ECC_UNCORRECTABLE`` event that are ready in the same cycle do not
-compete. The limit event is queued, or dropped and counted, in its own cycle, and the error
-log's event waits and is queued in the next cycle in which no limit event is ready. An error
-log event that finds no room when it is offered is dropped and counted, as under Error log.
+A limit event and an ``ECC_UNCORRECTABLE`` event that are ready in the same cycle take
+turns. The limit event goes first and is queued, or dropped and counted, in its own cycle.
+The error log's event then goes in the next cycle, queued or dropped and counted, whatever is
+ready in that cycle, so it waits at most one cycle. A limit event that is ready in that next
+cycle gives way. It is neither queued nor counted, stays owed, and is raised again by the SA
+side within 37 cycles, like a further event. Each ``ECC_UNCORRECTABLE`` event can make at most
+one limit event give way, and that event's bound (the cycle of the answer for a first event,
+37 cycles for a further one) grows by the 37 cycles of raising it again. For example, with
+``SA_HARD_LIMIT`` raised in cycle t + 20 after ``SA_SOFT_LIMIT`` in cycle t and giving way
+there to an error log event that waited in cycle t + 19, it is queued by cycle t + 57,
+within the 74 cycles that one error log event allows. A limit event that gives way while
+eight operations' further events wait already is raised by the SA's next operation or scrub
+visit, like the events of a ninth operation. An error log event that finds no room when it is
+offered is dropped and counted, as under Error log.
 
 
 SA state

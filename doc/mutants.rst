@@ -390,7 +390,7 @@ Mutants
      - killed
    * - m039
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:130``
+     - ``rtl/ecc/sme_ecc_log.sv:136``
      - control
      - ``for (genvar entry = 0; entry < Entries; entry++) begin : g_used``
      - ``for (genvar entry = 0; entry <= Entries; entry++) begin : g_used``
@@ -398,7 +398,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m039.eqy
    * - m040
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:117``
+     - ``rtl/ecc/sme_ecc_log.sv:123``
      - data
      - ``address: report_address_i[source]``
      - ``address: report_address_i[source+1]``
@@ -430,7 +430,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:70``
+     - ``rtl/seq/sme_seq.sv:71``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``

@@ -1490,7 +1490,8 @@ testbench.
        ``reset_traffic``
    * - ``tb_ecc``
      - ``make test-ecc``, seeds 1 and 2 in the simulator, seed 1 in Verilator
-     - ``ecc_log_clear``, ``ecc_merge``, ``ecc_merge_collision``, ``ecc_report_merge``
+     - ``ecc_log_repeats``, ``ecc_log_full``, ``ecc_log_saturate``, ``ecc_log_clear``,
+       ``ecc_merge``, ``ecc_merge_collision``, ``ecc_report_merge``
    * - ``tb_hash``
      - ``make test-hash``, seed 1 in both simulators
      - ``hash_reset_values``, ``hash_random_keys``, ``hash_mask_edges``,
@@ -1879,6 +1880,32 @@ repair each through more traffic. The model predicts the finished repair unless
        than one report a cycle: ``ECC_REPORT_DROPS`` must be above 0, the repeat count and
        the drops must account for every check, and ECC_LOG_CLEAR zeroes the drops. The
        next check logs the row again with a new event.
+   * - ``err_merge_meet``
+     - Without the model. 40 trials, each with four new SAs whose soft and hard packet
+       limits are 1, committed back to back, and a new poisoned bank slot whose lookup is
+       sent from 20 cycles before to 19 cycles after the commits, in steps of 1. Each trial
+       must queue the slot's ``ECC_UNCORRECTABLE`` event once and each SA's
+       ``SA_SOFT_LIMIT`` then ``SA_HARD_LIMIT``, nine entries, with ``EVENT_DROPS`` at 0. A
+       watcher at the event merge checks that the error log event waits at most one cycle
+       and that every limit event that gives way is posted again within 37 cycles. The run
+       fails if the two kinds never meet or no limit event gives way.
+   * - ``err_merge_full``
+     - Without the model. 32 SAs post 64 events into a queue that nobody pops, then 300
+       commits on five SAs that owe events post into the full queue while three lookups
+       find new poisoned bank slots. ``EVENT_DROPS`` must equal the events offered and not
+       queued at the merge, exactly, with nothing queued. Each of the three addresses
+       makes one log entry, whose event is offered once with its table and address and
+       counted. The wait and raise rules are those of ``err_merge_meet``, and the queue
+       still holds the 63 events of the fill.
+   * - ``err_merge_clear``
+     - Without the model. 24 trials, each with six SAs whose soft packet limit is 1,
+       committed back to back, and a new poisoned bank slot. The first trial measures when
+       the log makes the entry, and the later ones write ECC_LOG_CLEAR to land from one
+       cycle before the entry's event is first offered to two after, with the limit events
+       starting one cycle before it. The slot's ``ECC_UNCORRECTABLE`` event must be queued
+       once for every entry made for it (a report that reaches the emptied log makes a
+       second one), each SA's ``SA_SOFT_LIMIT`` once, and ``EVENT_DROPS`` must read 0. The
+       run fails if no clear lands while the log's event waits.
    * - ``err_queue_ecc``
      - Without the model. 66 NOPs fill the completion queue, so the next commands wait in
        the command queue's RAM. A POLICY_ADD there with a single error completes ``OK``,
