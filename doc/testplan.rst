@@ -1926,6 +1926,44 @@ in the simulator (``make test-top-sim-TEST.1`` and ``make test-top46-sim-TEST.1`
 about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-err-sim``
 and the Verilator runs have not been repeated since the repair was built.
 
+``err_merge_meet``, ``err_merge_full`` and ``err_merge_clear`` pass on gw4 in Verilator, seeds
+1 to 3 (``make test-top-vl-TEST.SEED``), and seed 1 of each in the simulator. The seeds give
+the same timing, because the trials set every offset themselves.
+
+.. list-table:: Event merge figures, gw4, Verilator, seeds 1 to 3
+   :header-rows: 1
+
+   * - Test
+     - Cycles with both events ready
+     - Limit events that gave way
+     - Longest wait of an error log event
+     - Longest time to raise a limit event again
+   * - ``err_merge_meet``
+     - 17
+     - 7
+     - 1 cycle
+     - 6 cycles
+   * - ``err_merge_full``
+     - 5
+     - 2
+     - 1 cycle
+     - 6 cycles
+   * - ``err_merge_clear``
+     - 44 and 45
+     - 21 and 22
+     - 1 cycle
+     - 6 cycles
+
+In ``err_merge_full`` 303 events were offered into the full queue (300 limit events and the
+three error log events) and ``EVENT_DROPS`` read 303. In ``err_merge_clear`` five clears
+landed while the error log event waited, and in one trial a second report of the slot reached
+the emptied log and made a second entry with its own event. None of these tests runs a commit
+stream that never pauses, so the 37-cycle bound of a limit event that gives way is not
+reached here. Each test failed, as it should, on a deliberate test bug in a copy run in the
+simulator: ``err_merge_clear`` when the clear also drops owed events, ``err_merge_meet`` when
+the merge never gives the error log its turn, and ``err_merge_meet`` again when sme_seq does
+not queue the row of a limit event that gave way.
+
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
 COUNTER_READ of an uncorrectable counter row answered ``ECC_ERROR`` and repaired the row.
