@@ -1341,7 +1341,7 @@ ready in that cycle, so it waits at most one cycle. A limit event that is ready 
 cycle gives way. It is neither queued nor counted, stays owed, and is raised again by the SA
 side within 37 cycles, like a further event. Each ``ECC_UNCORRECTABLE`` event can make at most
 one limit event give way, and that event's bound (the cycle of the answer for a first event,
-37 cycles for a further one) grows by the 37 cycles of raising it again. For example, with
+37 cycles for a further one) grows by 37 cycles each time it gives way. For example, with
 ``SA_HARD_LIMIT`` raised in cycle t + 20 after ``SA_SOFT_LIMIT`` in cycle t and giving way
 there to an error log event that waited in cycle t + 19, it is queued by cycle t + 57,
 within the 74 cycles that one error log event allows. A limit event that gives way while
