@@ -1927,8 +1927,13 @@ about 99,000 and 65,000 cycles. Apart from that test, the whole of ``make test-e
 and the Verilator runs have not been repeated since the repair was built.
 
 ``err_merge_meet``, ``err_merge_full`` and ``err_merge_clear`` pass on gw4 in Verilator, seeds
-1 to 3 (``make test-top-vl-TEST.SEED``), and seed 1 of each in the simulator. The seeds give
-the same timing, because the trials set every offset themselves.
+1 to 3 (``make test-top-vl-TEST.SEED``), and seed 1 of each in the simulator. On gw46 they pass
+in the simulator, seeds 1 to 3 (``make test-top46-sim-TEST.SEED``). On gw4 the seeds give
+nearly the same timing, because the trials set every offset themselves. On gw46 the
+simulator's figures were 10 and 3 for ``err_merge_meet``, 5 and 2 with 303 drops for
+``err_merge_full``, and 40 or 26 cycles with both ready, 18 or 10 limit events given way and 6
+or 4 clears beside a waiting event for ``err_merge_clear``, with the same one-cycle wait and
+6-cycle raise.
 
 .. list-table:: Event merge figures, gw4, Verilator, seeds 1 to 3
    :header-rows: 1
