@@ -878,6 +878,26 @@ priority encoder on flops beside the carry of the slot count, and it replaces th
 the constant 16 in the place stage. It counts an entry until the cycle after its event leaves
 rather than using the late grant, which keeps the merge off this path.
 
+.. list-table:: Synthesis of the two units alone, gw4 at full size, top's parameters
+   :header-rows: 1
+
+   * - Unit
+     - Before (slack, cells)
+     - After (slack, cells)
+     - Make target
+   * - sme_ecc_log
+     - +212.7 ps, 12,639
+     - +251.3 ps, 12,735
+     - ``make synth-parts-gw4-sme_ecc_log``
+   * - sme_ecc_evt_merge
+     - +306.1 ps, 142
+     - +204.4 ps, 148
+     - ``make synth-parts-gw4-sme_ecc_evt_merge``
+
+The merge alone has only paths from port to port, under the input and output delays of the
+layout constraints, so its figure says little about the merge inside sme_top. The whole top
+was not synthesized again after this change.
+
 Layout
 ------
 
