@@ -1490,7 +1490,8 @@ testbench.
        ``reset_traffic``
    * - ``tb_ecc``
      - ``make test-ecc``, seeds 1 and 2 in the simulator, seed 1 in Verilator
-     - ``ecc_log_clear``, ``ecc_merge``, ``ecc_merge_collision``, ``ecc_report_merge``
+     - ``ecc_log_repeats``, ``ecc_log_full``, ``ecc_log_saturate``, ``ecc_log_clear``,
+       ``ecc_merge``, ``ecc_merge_collision``, ``ecc_report_merge``
    * - ``tb_hash``
      - ``make test-hash``, seed 1 in both simulators
      - ``hash_reset_values``, ``hash_random_keys``, ``hash_mask_edges``,
@@ -1924,6 +1925,32 @@ removes or revives it.
        than one report a cycle: ``ECC_REPORT_DROPS`` must be above 0, the repeat count and
        the drops must account for every check, and ECC_LOG_CLEAR zeroes the drops. The
        next check logs the row again with a new event.
+   * - ``err_merge_meet``
+     - Without the model. 40 trials, each with four new SAs whose soft and hard packet
+       limits are 1, committed back to back, and a new poisoned bank slot whose lookup is
+       sent from 20 cycles before to 19 cycles after the commits, in steps of 1. Each trial
+       must queue the slot's ``ECC_UNCORRECTABLE`` event once and each SA's
+       ``SA_SOFT_LIMIT`` then ``SA_HARD_LIMIT``, nine entries, with ``EVENT_DROPS`` at 0. A
+       watcher at the event merge checks that the error log event waits at most one cycle
+       and that every limit event that gives way is posted again within 37 cycles. The run
+       fails if the two kinds never meet or no limit event gives way.
+   * - ``err_merge_full``
+     - Without the model. 32 SAs post 64 events into a queue that nobody pops, then 300
+       commits on five SAs that owe events post into the full queue while three lookups
+       find new poisoned bank slots. ``EVENT_DROPS`` must equal the events offered and not
+       queued at the merge, exactly, with nothing queued. Each of the three addresses
+       makes one log entry, whose event is offered once with its table and address and
+       counted. The wait and raise rules are those of ``err_merge_meet``, and the queue
+       still holds the 63 events of the fill.
+   * - ``err_merge_clear``
+     - Without the model. 24 trials, each with six SAs whose soft packet limit is 1,
+       committed back to back, and a new poisoned bank slot. The first trial measures when
+       the log makes the entry, and the later ones write ECC_LOG_CLEAR to land from one
+       cycle before the entry's event is first offered to two after, with the limit events
+       starting one cycle before it. The slot's ``ECC_UNCORRECTABLE`` event must be queued
+       once for every entry made for it (a report that reaches the emptied log makes a
+       second one), each SA's ``SA_SOFT_LIMIT`` once, and ``EVENT_DROPS`` must read 0. The
+       run fails if no clear lands while the log's event waits.
    * - ``err_queue_ecc``
      - Without the model. 66 NOPs fill the completion queue, so the next commands wait in
        the command queue's RAM. A POLICY_ADD there with a single error completes ``OK``,
@@ -1970,6 +1997,49 @@ these passed, so the steps after them have not yet run against a design that get
 With the model's handling of ABORT after a repair, ``err_repair_codes``,
 ``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``, ``err_repair_counter``
 and ``err_double_action`` pass again on gw4 in Verilator, seed 1.
+
+``err_merge_meet``, ``err_merge_full`` and ``err_merge_clear`` pass on gw4 in Verilator, seeds
+1 to 3 (``make test-top-vl-TEST.SEED``), and seed 1 of each in the simulator. On gw46 they pass
+in the simulator, seeds 1 to 3 (``make test-top46-sim-TEST.SEED``). On gw4 the seeds give
+nearly the same timing, because the trials set every offset themselves. On gw46 the
+simulator's figures were 10 and 3 for ``err_merge_meet``, 5 and 2 with 303 drops for
+``err_merge_full``, and 40 or 26 cycles with both ready, 18 or 10 limit events given way and 6
+or 4 clears beside a waiting event for ``err_merge_clear``, with the same one-cycle wait and
+6-cycle raise.
+
+.. list-table:: Event merge figures, gw4, Verilator, seeds 1 to 3
+   :header-rows: 1
+
+   * - Test
+     - Cycles with both events ready
+     - Limit events that gave way
+     - Longest wait of an error log event
+     - Longest time to raise a limit event again
+   * - ``err_merge_meet``
+     - 17
+     - 7
+     - 1 cycle
+     - 6 cycles
+   * - ``err_merge_full``
+     - 5
+     - 2
+     - 1 cycle
+     - 6 cycles
+   * - ``err_merge_clear``
+     - 44 and 45
+     - 21 and 22
+     - 1 cycle
+     - 6 cycles
+
+In ``err_merge_full`` 303 events were offered into the full queue (300 limit events and the
+three error log events) and ``EVENT_DROPS`` read 303. In ``err_merge_clear`` five clears
+landed while the error log event waited, and in one trial a second report of the slot reached
+the emptied log and made a second entry with its own event. None of these tests runs a commit
+stream that never pauses, so the 37-cycle bound of a limit event that gives way is not
+reached here. Each test failed, as it should, on a deliberate test bug in a copy run in the
+simulator: ``err_merge_clear`` when the clear also drops owed events, ``err_merge_meet`` when
+the merge never gives the error log its turn, and ``err_merge_meet`` again when sme_seq does
+not queue the row of a limit event that gave way.
 
 In ``err_report_burst`` on gw4, seed 1, ``ECC_REPORT_DROPS`` read 38 after the overload,
 and the first report of a word gave its log entry a repeat count of 0. The clearing
