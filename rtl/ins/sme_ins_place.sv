@@ -869,6 +869,18 @@ module sme_ins_place
   `SME_ASSERT(MoveSourceNotOverwritten, !source_overwritten)
   `SME_ASSERT(MoveTargetInOrder, !target_out_of_order)
   `SME_ASSERT(MoveWritesRecordedVictim, !victim_changed)
+
+  // The tree's read outputs are taken only for nodes below the count. A path move enters its
+  // read with the client idle, so that read is issued at once and replaces whatever read_slot_q
+  // took from an earlier issue.
+  logic tree_read_taken;
+  logic move_read_entered;
+
+  assign tree_read_taken   = issue_node || state_q inside {PL_MOVE_READ, PL_MOVE_WRITE};
+  assign move_read_entered = state_q != PL_MOVE_READ && state_d == PL_MOVE_READ;
+
+  `SME_ASSERT(TreeReadBelowCount, tree_read_taken |-> NodeCountWidth'(tree_index) < tree_count)
+  `SME_ASSERT(MoveReadStartsIdle, move_read_entered |=> !mnt_busy)
 `endif
 
 endmodule
