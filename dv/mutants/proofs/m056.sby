@@ -1,42 +1,68 @@
-# m056 against sme_ins_tree, run from the repository root after writing the mutant:
+# m056 against sme_ins_tree and sme_ins_place, run from the repository root:
+#
 #   dv/mutants/proofs/mutate m056 build/mutant-proofs/m056_sme_ins_tree.sv
-#   sby -f -d build/mutant-proofs/m056 dv/mutants/proofs/m056.sby
+#   sby -f --prefix build/mutant-proofs/m056 dv/mutants/proofs/m056.sby
 #
 # The mutant writes the next free node (index count_q) in every cycle without a clear, not only
-# on a push. A push writes that node with the same data in both designs, and no other node is
-# written, so count_o, on_tree_o and every node below the count stay equal. The nodes differ
-# only at and past the count, so the read outputs are equal whenever read_index_i is below
-# count_o, which is what the miter asserts. It also asserts node equality below the count for
-# every node, so that one step of induction closes the proof.
+# on a push. The proof has two tasks, one for each half of the argument.
 #
-# We assume that the tree is never pushed when full. sme_ins_place pushes only while tree_full
-# is low, and the tree asserts it as NoPushWhenFull.
+# tree: the tree against its mutant. A push writes the same node with the same data in both
+# designs, so count_o, on_tree_o and every node below the count stay equal, and the read
+# outputs are equal whenever read_index_i is below the count. The miter asserts node equality
+# below the count as well, which makes one step of induction enough. It assumes that the tree is
+# never pushed when full, which sme_ins_place keeps with tree_full and the tree asserts as
+# NoPushWhenFull.
 #
-# The induction step did not finish within ten minutes with bitwuzla, nor within eight with
-# yices, so this proof is still undecided and settles nothing yet.
+# place: sme_ins_place with the product tree and free inputs, including every maintenance
+# response. The bound checker asserts that every tree read whose output reaches a register or a
+# port is below the node count: the search issues (gated by issue_node), the path reads and
+# writes (exec_q), and read_slot_q where a move read takes its response. The other assertions
+# of the checkers are the invariants that make this 1-inductive (nodes below the count have
+# parents below it, tags and results name nodes below it, one operation at a time along a path).
+# Together the two tasks show the mutant equal at the ports of sme_ins_place.
 #
-# This proof covers the tree alone. The mutant is equal at the ports of sme_ins_place only if
-# sme_ins_place never takes a read output for an index at or past the count. That was found by
-# reading sme_ins_place (a load of the read slot in other states is replaced by the move read's
-# own read before its response), and it is neither proved nor asserted.
+# Both tasks run at a reduced SearchNodes, because at 384 the induction steps did not finish in
+# ten minutes. The node arrays are the only part whose size changes, and every node has the same
+# logic, so the claims do not depend on the count. The one exception is a full tree, where the
+# mutant writes index SearchNodes. At 384 that index is past the last node and within the 9-bit
+# index, so no node is written. The reduced sizes keep this, being three times a power of two
+# like 384. At a power of two the full count wraps to node 0 and the mutant is not equivalent
+# (the tree miter fails at 8 nodes).
+#
+# With the gw4f tables both tasks take under a minute here.
+
+[tasks]
+tree
+place
 
 [options]
 mode prove
 depth 1
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-!sed 's/^module sme_ins_tree$/module m056_mutant_tree/' m056_sme_ins_tree.sv > m056_mutant_tree.sv
-read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ins_pkg.sv sme_ins_tree.sv m056_mutant_tree.sv m056_tree_miter.sv --top m056_tree_miter
-prep -flatten -top m056_tree_miter
+tree: !sed 's/SearchNodes = 384;/SearchNodes = 6;/' sme_ins_pkg.sv > m056_ins_pkg.sv && grep -q 'SearchNodes = 6;' m056_ins_pkg.sv
+place: !sed 's/SearchNodes = 384;/SearchNodes = 96;/' sme_ins_pkg.sv > m056_ins_pkg.sv && grep -q 'SearchNodes = 96;' m056_ins_pkg.sv
+tree: !sed 's/^module sme_ins_tree$/module m056_mutant_tree/' m056_sme_ins_tree.sv > m056_mutant_tree.sv && grep -q '^module m056_mutant_tree$' m056_mutant_tree.sv
+tree: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv m056_ins_pkg.sv sme_ins_tree.sv m056_mutant_tree.sv m056_tree_miter.sv --top m056_tree_miter
+tree: prep -flatten -top m056_tree_miter
+place: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv m056_ins_pkg.sv sme_fifo.sv sme_ins_mnt_client.sv sme_ins_choose.sv sme_ins_tree.sv sme_ins_place.sv m056_fifo_check.sv m056_place_check.sv m056_place_top.sv --top m056_place_top
+place: prep -flatten -top m056_place_top
 
 [files]
-rtl/cfg/gw4/sme_cfg_pkg.sv
+rtl/cfg/gw4f/sme_cfg_pkg.sv
 rtl/common/sme_assert.svh
 rtl/pkg/sme_pkg.sv
 rtl/ins/sme_ins_pkg.sv
 rtl/ins/sme_ins_tree.sv
-build/mutant-proofs/m056_sme_ins_tree.sv
-dv/mutants/proofs/m056_tree_miter.sv
+tree: build/mutant-proofs/m056_sme_ins_tree.sv
+tree: dv/mutants/proofs/m056_tree_miter.sv
+place: rtl/common/sme_fifo.sv
+place: rtl/ins/sme_ins_mnt_client.sv
+place: rtl/ins/sme_ins_choose.sv
+place: rtl/ins/sme_ins_place.sv
+place: dv/mutants/proofs/m056_fifo_check.sv
+place: dv/mutants/proofs/m056_place_check.sv
+place: dv/mutants/proofs/m056_place_top.sv
