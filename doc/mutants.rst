@@ -72,26 +72,40 @@ line went when the report queues of sme_seq, sme_sad and sme_act moved into
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
 
-Rows m055 and m056 of sme_ins survive, and m056 is not settled. In m055 the free slot search of
-sme_ins_choose starts two ranks past the last tuple. The simulator reads those ranks as X and
-takes neither branch, so no test can see the mutant there. If instead each extra rank names
-one tuple, the same in the test and in the choice of its step, a tuple with a free slot sets the
-choice first. When the order holds every tuple once, that tuple also sits at a real rank, and
-the later steps leave both designs with the lowest-ranked tuple that has a free slot. The proof
-in ``dv/mutants/proofs/m055.sby`` feeds the two extra ranks from free inputs and assumes that
-the order holds every tuple. sme_ins_order checks this of its output in the simulation
-assertion ``OrderIsPermutation``, which no proof of ``make formal`` covers. With one tuple
-allowed to be missing from the order, the proof fails. The prover's own reading of an
+Rows m055 and m056 of sme_ins survive every test and are proved equivalent. In m055 the free
+slot search of sme_ins_choose starts two ranks past the last tuple. The simulator reads those
+ranks as X and takes neither branch, so no test can see the mutant there. If instead each extra
+rank names one tuple, the same in the test and in the choice of its step, a tuple with a free
+slot sets the choice first. When the order holds every tuple once, that tuple also sits at a
+real rank, and the later steps leave both designs with the lowest-ranked tuple that has a free
+slot. The proof in ``dv/mutants/proofs/m055.sby`` feeds the two extra ranks from free inputs and
+assumes that the order holds every tuple. sme_ins_order checks this of its output in the
+simulation assertion ``OrderIsPermutation``, which no proof of ``make formal`` covers. With one
+tuple allowed to be missing from the order, the proof fails. The prover's own reading of an
 out-of-range select is weaker, with free bits in each use, and with it the mutant sets
 ``choice_found_o`` while ``free_i`` is all zero, even for an order that holds every tuple.
 
 In m056 the search tree writes its next free node in every cycle, not only on a push. Only that
-node and the read outputs for it differ, so the mutant is equal at the ports of sme_ins_place
-if sme_ins_place never takes a read output at or past the count, which reading the code
-suggests but nothing proves. The miter of the tree in ``dv/mutants/proofs/m056.sby`` states the
-tree's half (equal count, probe flags and read outputs below the count), but its induction step
-did not finish in ten minutes. The row stays open and is listed in
-``dv/mutants/known_survivors.txt``, so ``make mutants`` reports it without failing.
+node and the read outputs for it differ. We looked for a test first, and found none. A read in
+the cycle of a push, a path read back during a search, a clear together with a push and a full
+tree all leave the nodes below the count alone. At 384 nodes the full count names index 384,
+which lies past the last node but within the 9-bit index, so no node is written there either.
+The mutant is therefore equal at the ports of sme_ins_place if sme_ins_place never takes a read
+output at or past the count.
+
+The proof in ``dv/mutants/proofs/m056.sby`` has a task for each half. The tree task is a miter
+of the tree and its mutant, which asserts an equal count, equal probe flags, equal read outputs
+below the count and equal nodes below the count. The place task binds a checker into
+sme_ins_place with free inputs, including every maintenance response. It proves that every tree
+read that reaches a register or a port is below the count: the search issues, the reads and
+writes along a path, and the read slot from which a move read takes its response. Both close by
+one step of induction, at 6 nodes for the tree and 96 for sme_ins_place, because at 384 neither
+finished in ten minutes. Every node has the same logic, so the claims do not depend on the node
+count, except for a full tree. The reduced counts are three times a power of two like 384, so
+there too the full count names no node. At a power of two the full count wraps to node 0 (a
+bounded run of the tree miter at 8 nodes, without its probe flag check, finds this in ten
+cycles). sme_ins_place also checks the place claim in simulation, as ``TreeReadBelowCount`` and
+``MoveReadStartsIdle``.
 
 Mutants
 -------
@@ -523,7 +537,7 @@ Mutants
      - ``if (push_i && !clear_i) begin``
      - ``if (push_i || !clear_i) begin``
      - ``test-ins``
-     - survived
+     - equivalent: dv/mutants/proofs/m056.sby
    * - m057
      - ins
      - ``rtl/ins/sme_ins_retire.sv:121``

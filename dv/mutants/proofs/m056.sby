@@ -27,9 +27,10 @@
 # mutant writes index SearchNodes. At 384 that index is past the last node and within the 9-bit
 # index, so no node is written. The reduced sizes keep this, being three times a power of two
 # like 384. At a power of two the full count wraps to node 0 and the mutant is not equivalent
-# (the tree miter fails at 8 nodes).
+# (a bounded run of the tree miter at 8 nodes, without the on_tree_o check, finds this in ten
+# cycles).
 #
-# With the gw4f tables both tasks take under a minute here.
+# The tasks run on the gw4f tables and took under two minutes here, side by side.
 
 [tasks]
 tree
