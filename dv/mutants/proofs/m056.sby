@@ -21,9 +21,9 @@
 # parents below it, tags and results name nodes below it, one operation at a time along a path).
 # Together the two tasks show the mutant equal at the ports of sme_ins_place.
 #
-# Both tasks run at a reduced SearchNodes, because at 384 the induction steps did not finish in
-# ten minutes. The node arrays are the only part whose size changes, and every node has the same
-# logic, so the claims do not depend on the count. The one exception is a full tree, where the
+# Both tasks run at a reduced SearchNodes (6 for the tree, 96 for sme_ins_place), because at 384
+# the induction steps did not finish in ten minutes. Only the node arrays and the index widths
+# change with it, and every node has the same logic, so the claims do not depend on the count. The one exception is a full tree, where the
 # mutant writes index SearchNodes. At 384 that index is past the last node and within the 9-bit
 # index, so no node is written. The reduced sizes keep this, being three times a power of two
 # like 384. At a power of two the full count wraps to node 0 and the mutant is not equivalent
