@@ -30,7 +30,7 @@
 # (a bounded run of the tree miter at 8 nodes, without the on_tree_o check, finds this in ten
 # cycles).
 #
-# The tasks run on the gw4f tables and took under two minutes here, side by side.
+# The tasks run on the gw4f tables and took about two minutes here together.
 
 [tasks]
 tree
