@@ -105,7 +105,8 @@ count, except for a full tree. The reduced counts are three times a power of two
 there too the full count names no node. At a power of two the full count wraps to node 0 (a
 bounded run of the tree miter at 8 nodes, without its probe flag check, finds this in ten
 cycles). sme_ins_place also checks the place claim in simulation, as ``TreeReadBelowCount`` and
-``MoveReadStartsIdle``.
+``MoveReadStartsIdle``, which held in ``make test-ins``, ``make test-top-vl-err_move.1``,
+``make test-top-vl-cls_churn.1`` and ``make test-top-vl-cls_fill.1``.
 
 Mutants
 -------
