@@ -30,7 +30,9 @@
 # (a bounded run of the tree miter at 8 nodes, without the on_tree_o check, finds this in ten
 # cycles).
 #
-# The tasks run on the gw4f tables and took about two minutes here together.
+# The tasks run on the gw4f tables and took about two minutes here together. The place task
+# also closes at 192 nodes, in about three minutes, and at 384 its induction step had not
+# finished after 25 minutes.
 
 [tasks]
 tree
