@@ -1983,20 +1983,14 @@ and gw46 in the simulator, seed 1 (``make test-top-sim-err_repair_lost_row.1``,
 ``make test-top46-sim-err_repair_lost_row.1``), and fails there on the design before the marks,
 as it should. ``make test-ins`` passes all 26 cases in both simulators on seeds 1 and 2.
 
-``err_repair_big_batch``, ``err_repair_free_id`` and ``err_repair_abort`` fail on gw4 and
-gw46 in Verilator on seeds 1, 2 and 3 (``make test-top-vl-TEST.SEED``,
-``make test-top46-vl-TEST.SEED``), at the same step on both builds, and are listed in
-``dv/known_failures.txt``. In ``err_repair_big_batch`` the small batch passes, but after the
-COMMIT of the large batch (the repaired delete after 22, 3 and 37 of the 70 adds on gw4, and
-after 57, 57 and 3 on gw46) ``STATUS.BUSY`` is still set 25,600 cycles later, while a command after the
-other COMMITs of the test waits about 4,200 cycles for the retire. In ``err_repair_free_id`` TUPLE_SET answers ``OK`` right after the repaired
-POLICY_DELETE of the free id, with policy 42 present. In ``err_repair_abort`` the POLICY_DELETE
-after the ABORT answers ``NO_POLICY``, and the second part alone (``+part=2``, seed 1) fails
-where POLICY_ADD of the id after the ABORT answers ``OK`` with generation 1. Every step before
-these passed, so the steps after them have not yet run against a design that gets them right.
-With the model's handling of ABORT after a repair, ``err_repair_codes``,
-``err_repair_modify``, ``err_repair_delete``, ``err_repair_clear``, ``err_repair_counter``
-and ``err_double_action`` pass again on gw4 in Verilator, seed 1.
+With the repair marks in the action row, ``err_repair_free_id`` and ``err_repair_abort`` pass
+on gw4 in Verilator, seed 1, and ``err_repair_big_batch`` passes on gw4 in the simulator, seeds
+1 and 2. On the design before the marks all three failed on gw4 and gw46 in Verilator on seeds
+1 to 3: the large batch's retire outlasted the test's wait, then 25,600 cycles, TUPLE_SET answered ``OK`` after the repaired delete of a free id, and POLICY_DELETE after the
+ABORT answered ``NO_POLICY``. A batch of more than 64 ids overflows the journal, and its retire
+walks every id. From the COMMIT completion of the 70 adds to the end of the retire took 100,329 cycles
+(gw4, simulator, seed 1), so ``err_repair_big_batch`` waits up to 64 cycles per policy id for
+that retire, where the other commands of the error tests wait ``ErrCommandTimeout``.
 
 ``err_merge_meet``, ``err_merge_full`` and ``err_merge_clear`` pass on gw4 in Verilator, seeds
 1 to 3 (``make test-top-vl-TEST.SEED``), and seed 1 of each in the simulator. On gw46 they pass

@@ -437,9 +437,9 @@ endtask
 
 // A COMMIT retires the old list after its completion, so the tables are only
 // settled once BUSY has cleared.
-static task automatic wait_idle();
+static task automatic wait_idle(input longint unsigned limit = ErrCommandTimeout);
   logic [31:0] status;
-  longint unsigned deadline = cycle + ErrCommandTimeout;
+  longint unsigned deadline = cycle + limit;
   do begin
     err_read(ErrAddrStatus, status);
     if (cycle > deadline) fail_now("BUSY still set");

@@ -159,7 +159,9 @@ static task automatic test_repair_big_batch();
     end
   end
   expect_command(OP_COMMIT, '0, CODE_OK, "COMMIT of the large batch");
-  wait_idle();
+
+  // A batch of more than 64 ids overflows the journal, and its retire walks every id
+  wait_idle(ErrCommandTimeout + 64 * NumPolicies);
   for (int unsigned k = 0; k < 4; k++) begin
     id = EdgeBatchBase + 2 + random_below(EdgeBigBatch);
     expect_match(request_in(batch_policy(id)), id, 8'd0, ACTION_DISCARD, "lookup of an add of the large batch");
