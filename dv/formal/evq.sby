@@ -3,17 +3,15 @@ queue
 wait
 
 [options]
-queue: mode prove
-queue: depth 6
-wait: mode bmc
-wait: depth 14
+mode prove
+depth 6
 
 [engines]
 smtbmc yices
 
 [script]
 queue: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq
-wait: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq -G WaitBound=8
+wait: read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_secded_enc.sv sme_secded_dec.sv sme_ram_1r1w.sv sme_fifo_ram.sv sme_csr_evq.sv sme_formal_evq.sv --top sme_formal_evq -G WaitBound=1
 prep -flatten -top sme_formal_evq
 
 [files]

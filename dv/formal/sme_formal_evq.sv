@@ -53,11 +53,13 @@ module sme_formal_evq
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
 
-  // Entries taken and not yet popped, and those of them not yet counted in count_o. Staged
-  // events move into the FIFO one a cycle, in every cycle that takes no completion.
+  // Entries taken and not yet popped, and those of them not yet counted in count_o. The
+  // stage passes its oldest entry on in every cycle that it holds one.
   logic [CountWidth-1:0] held_q;
   logic [CountWidth-1:0] staged;
   logic                  stage_move;
+  logic                  cpl_staged;
+  logic [CountWidth-1:0] stage_base;
   logic [CountWidth-1:0] room_used;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,7 +68,9 @@ module sme_formal_evq
   end
 
   assign staged = held_q - count;
-  assign stage_move = staged != '0 && !cpl_taken;
+  assign stage_move = staged != '0;
+  assign cpl_staged = cpl_taken && stage_move;
+  assign stage_base = staged - CountWidth'(stage_move);
   assign room_used = held_q + CountWidth'(cpl_taken);
 
   evq_entry_t event_entry;
@@ -77,9 +81,9 @@ module sme_formal_evq
     event_entry.data     = evt_i.data;
   end
 
-  // One entry picked at random is followed from the cycle it is taken to its pop. A completion
-  // joins the FIFO at once, behind every entry there. An event waits in the stage behind the
-  // events staged before it.
+  // One entry picked at random is followed from the cycle it is taken to its pop. Entries
+  // wait in the stage in the order taken, a completion ahead of an event of the same cycle,
+  // and a completion that finds the stage empty joins the FIFO at once.
   logic                        tracking_q;
   logic                        in_stage_q;
   logic                        stage_slot_q;
@@ -106,14 +110,15 @@ module sme_formal_evq
       ahead_q        <= '0;
     end else if (pick_cpl) begin
       tracking_q     <= 1'b1;
-      in_stage_q     <= 1'b0;
+      in_stage_q     <= stage_move;
+      stage_slot_q   <= 1'(stage_base);
       tracked_q      <= cpl_i;
       tracked_word_q <= u_evq.push_code;
       ahead_q        <= count - CountWidth'(pop);
     end else if (pick_evt) begin
       tracking_q   <= 1'b1;
       in_stage_q   <= 1'b1;
-      stage_slot_q <= 1'(staged - CountWidth'(stage_move));
+      stage_slot_q <= 1'(stage_base + CountWidth'(cpl_staged));
       tracked_q    <= event_entry;
     end else if (tracking_q && in_stage_q) begin
       if (tracked_enters) begin
@@ -140,28 +145,29 @@ module sme_formal_evq
   // Properties
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      // an offered event is taken or dropped, never both, and taken exactly when the entries
-      // held, with this cycle's completion, leave it room below EvqDatapathLimit
+      // an offered event is taken or dropped, never both. It is taken exactly when the
+      // entries held, with this cycle's completion, leave it room below EvqDatapathLimit, and
+      // the stage is not full with a completion taken in the same cycle.
       assert (2'(evt_taken) + 2'(evt_dropped) == 2'(evt_valid_i));
-      assert (!evt_valid_i || evt_taken == (32'(room_used) < EvqDatapathLimit));
-      // a completion is taken only with room, and waits with room only for a competing event
-      assert (!cpl_taken || cpl_valid_i);
-      assert (!cpl_taken || 32'(held_q) < Depth);
-      assert (!(cpl_valid_i && !cpl_taken) || 32'(held_q) == Depth || evt_valid_i);
+      assert (!evt_valid_i || evt_taken == (32'(room_used) < EvqDatapathLimit &&
+                                            !(cpl_taken && staged == CountWidth'(2))));
+      // a completion is taken only with room, and the task with WaitBound checks its wait
+      assert (!cpl_taken || (cpl_valid_i && 32'(held_q) < Depth));
+      if (WaitBound == 0) assert (!cpl_valid_i || cpl_taken || 32'(held_q) == Depth);
       assert (32'(held_q) <= Depth);
       assert (count <= held_q && staged <= CountWidth'(2));
       assert (!stalled_q || head_valid);
       assert (!head_valid || count != '0);
       // the tracked entry enters the FIFO as itself and leaves after exactly the entries ahead
-      assert (!pick_cpl || u_evq.push_entry == cpl_i);
+      assert (!pick_cpl || stage_move || u_evq.push_entry == cpl_i);
       assert (!tracked_enters || u_evq.push_entry == tracked_q);
       assert (!tracking_q || in_stage_q || ahead_q < count);
       assert (!tracked_head || u_evq.pop_code == tracked_word_q);
     end
   end
 
-  // With WaitBound set, a completion offered with room must be taken within WaitBound cycles.
-  // The RTL does not meet this, so the check runs only as the known issue's bounded search.
+  // With WaitBound set, a completion offered while the queue has room is taken within
+  // WaitBound cycles, counting the cycle it is offered in.
   if (WaitBound != 0) begin : g_wait
     logic [7:0] waited_q;
     always_ff @(posedge clk_i or negedge rst_ni) begin

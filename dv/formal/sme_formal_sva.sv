@@ -472,7 +472,7 @@ module sme_formal_cmdq_sva
 
 endmodule
 
-// Completion and event queue: admission, and every entry at the head once, in order per kind
+// Completion and event queue: admission, and every entry at the head once, in the order taken
 module sme_formal_evq_sva
   import sme_pkg::*;
 #(
@@ -494,10 +494,9 @@ module sme_formal_evq_sva
 );
 
   logic       pop;
-  evq_entry_t completions_q[$];
-  evq_entry_t events_q[$];
-  evq_entry_t expected_head;
+  evq_entry_t entries_q[$];
   int unsigned held;
+  int unsigned staged;
 
   // An error test that corrupts a stored entry clears this
   bit data_checked = 1'b1;
@@ -505,20 +504,18 @@ module sme_formal_evq_sva
   assign pop = head_valid_o && pop_i;
 
   always_comb begin
-    held = completions_q.size() + events_q.size();
-    if (head_o.is_event) expected_head = events_q.size() != 0 ? events_q[0] : '0;
-    else expected_head = completions_q.size() != 0 ? completions_q[0] : '0;
+    held   = entries_q.size();
+    staged = held - 32'(count_o);
   end
 
+  // entries in the order taken, a completion ahead of an event of the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      completions_q.delete();
-      events_q.delete();
+      entries_q.delete();
     end else begin
-      if (pop && head_o.is_event && events_q.size() != 0) void'(events_q.pop_front());
-      if (pop && !head_o.is_event && completions_q.size() != 0) void'(completions_q.pop_front());
-      if (cpl_taken_o) completions_q.push_back(cpl_i);
-      if (evt_taken_o) events_q.push_back(event_entry);
+      if (pop && entries_q.size() != 0) void'(entries_q.pop_front());
+      if (cpl_taken_o) entries_q.push_back(cpl_i);
+      if (evt_taken_o) entries_q.push_back(event_entry);
     end
   end
 
@@ -526,16 +523,17 @@ module sme_formal_evq_sva
       32'(evt_taken_o) + 32'(evt_dropped_o) == 32'(evt_valid_i))
     else $error("assertion EvqTakenOrDropped failed");
   EvqDropRule : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_valid_i |-> evt_taken_o == (held + 32'(cpl_taken_o) < EvqDatapathLimit))
+      evt_valid_i |-> evt_taken_o == (held + 32'(cpl_taken_o) < EvqDatapathLimit &&
+                                      !(cpl_taken_o && staged == 2)))
     else $error("assertion EvqDropRule failed");
-  EvqCplWaitsForRoom : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_valid_i && !cpl_taken_o |-> held == EvqDepth || evt_valid_i)
-    else $error("assertion EvqCplWaitsForRoom failed");
+  EvqCplTakenWithRoom : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i |-> cpl_taken_o == (held < EvqDepth))
+    else $error("assertion EvqCplTakenWithRoom failed");
   EvqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
       held <= EvqDepth && 32'(count_o) <= held && held <= 32'(count_o) + 2)
     else $error("assertion EvqHeld failed");
   EvqOwnEntry : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop && data_checked |-> head_o == expected_head)
+      pop && data_checked |-> entries_q.size() != 0 && head_o == entries_q[0])
     else $error("assertion EvqOwnEntry failed");
 
 endmodule

@@ -1,10 +1,11 @@
 // Completion and event queue
 //
-// Completions and datapath events share one SECDED coded RAM FIFO with a single push port. An
-// event is taken into a two-entry input stage and moves on to the FIFO in the next cycle that no
-// completion uses, so its entry is already reserved when evt_taken_o is high. Events may hold at
-// most EvqDatapathLimit entries, counting the stage, which keeps the last one for completions.
-// A completion goes ahead of the events staged with it or arriving in the same cycle.
+// Completions and datapath events share one SECDED coded RAM FIFO with a single push port. Both
+// pass through a two-entry input stage in the order they are taken, a completion ahead of an
+// event of the same cycle, and the stage moves its oldest entry into the FIFO every cycle. A
+// completion is taken in the cycle it is offered whenever the queue has room, and goes straight
+// to the FIFO when the stage is empty. An event is dropped when the stage has no slot left after
+// the completion, or when events would hold more than EvqDatapathLimit entries.
 `include "sme_assert.svh"
 
 module sme_csr_evq
@@ -43,9 +44,12 @@ module sme_csr_evq
   logic [CountWidth-1:0] fifo_count;
   logic [OccupancyWidth-1:0] occupancy;
   logic [OccupancyWidth-1:0] occupancy_after_cpl;
-  logic stage_full;
+  logic stage_empty;
   logic stage_push;
-  logic [StageCountWidth-1:0] stage_slot;
+  logic cpl_direct;
+  logic cpl_staged;
+  logic [StageCountWidth-1:0] stage_base;
+  logic [StageCountWidth-1:0] event_slot;
   logic push_valid;
   logic push_ready;
   evq_entry_t push_entry;
@@ -63,19 +67,21 @@ module sme_csr_evq
   evq_entry_t [StageDepth-1:0] stage_q;
 
   // Admission
-  // A completion only waits when the stage is full and another event arrives. The oldest staged
-  // event then drains in time for the new one, so an event is refused only for lack of room.
-  // Order is given up only when events come in every cycle across two completions.
-  assign stage_full = stage_count_q == StageCountWidth'(StageDepth);
+  // The stage passes one entry on in every cycle and takes at most two, so a completion always
+  // finds a slot. An event that arrives with a completion while the stage is full is dropped
+  // rather than made to wait, because the sources cannot hold a limit event.
   assign occupancy = OccupancyWidth'(fifo_count) + OccupancyWidth'(stage_count_q);
-  assign cpl_taken_o = cpl_valid_i && occupancy < OccupancyWidth'(EvqDepth) &&
-                       !(stage_full && evt_valid_i);
+  assign cpl_taken_o = rst_ni && cpl_valid_i && occupancy < OccupancyWidth'(EvqDepth);
   assign occupancy_after_cpl = occupancy + OccupancyWidth'(cpl_taken_o);
-  assign evt_taken_o = rst_ni && evt_valid_i &&
+  assign stage_empty = stage_count_q == '0;
+  assign stage_push = !stage_empty;
+  assign cpl_direct = cpl_taken_o && stage_empty;
+  assign cpl_staged = cpl_taken_o && !stage_empty;
+  assign stage_base = stage_count_q - StageCountWidth'(stage_push);
+  assign event_slot = stage_base + StageCountWidth'(cpl_staged);
+  assign evt_taken_o = rst_ni && evt_valid_i && event_slot < StageCountWidth'(StageDepth) &&
                        occupancy_after_cpl < OccupancyWidth'(EvqDatapathLimit);
   assign evt_dropped_o = rst_ni && evt_valid_i && !evt_taken_o;
-  assign stage_push = stage_count_q != '0 && !cpl_taken_o;
-  assign stage_slot = stage_count_q - StageCountWidth'(stage_push);
 
   always_comb begin
     event_entry          = '0;
@@ -84,12 +90,12 @@ module sme_csr_evq
     event_entry.data     = evt_i.data;
   end
 
-  // Event stage, oldest in slot 0
+  // Input stage, oldest in slot 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_count_q <= '0;
     end else begin
-      stage_count_q <= stage_slot + StageCountWidth'(evt_taken_o);
+      stage_count_q <= event_slot + StageCountWidth'(evt_taken_o);
     end
   end
 
@@ -97,14 +103,17 @@ module sme_csr_evq
     if (stage_push) begin
       stage_q[0] <= stage_q[1];
     end
+    if (cpl_staged) begin
+      stage_q[stage_base[0]] <= cpl_i;
+    end
     if (evt_taken_o) begin
-      stage_q[stage_slot[0]] <= event_entry;
+      stage_q[event_slot[0]] <= event_entry;
     end
   end
 
   // Push port
-  assign push_valid = cpl_taken_o || stage_push;
-  assign push_entry = cpl_taken_o ? cpl_i : stage_q[0];
+  assign push_valid = stage_push || cpl_direct;
+  assign push_entry = stage_empty ? cpl_i : stage_q[0];
 
   sme_secded_enc #(
       .DataWidth(EvqEntryWidth)
@@ -161,11 +170,14 @@ module sme_csr_evq
   `SME_ASSERT_KNOWN(PopKnown, pop_i)
   `SME_ASSERT(CplHeld, cpl_valid_i && !cpl_taken_o |=> cpl_valid_i && $stable(cpl_i))
   `SME_ASSERT(PushHasRoom, push_valid |-> push_ready)
-  `SME_ASSERT(StageNeverOverrun, evt_taken_o |-> 32'(stage_slot) < StageDepth)
+  `SME_ASSERT(CplTakenWithRoom, cpl_valid_i && 32'(occupancy) < EvqDepth |-> cpl_taken_o)
+  `SME_ASSERT(StageNeverOverrun, 32'(stage_count_q) <= StageDepth)
   `SME_ASSERT(QueueNeverOver, 32'(occupancy) <= EvqDepth)
 
 `ifndef SYNTHESIS
   // Shadow of the entry kinds in queue order, to count the events held at any time
+  logic [StageDepth-1:0] stage_kind_q;
+  logic push_is_event;
   logic [EvqDepth-1:0] kind_q;
   logic [$clog2(EvqDepth)-1:0] kind_write_q;
   logic [$clog2(EvqDepth)-1:0] kind_read_q;
@@ -174,6 +186,23 @@ module sme_csr_evq
   logic head_is_event;
 
   assign head_is_event = kind_q[kind_read_q];
+  assign push_is_event = !stage_empty && stage_kind_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_kind_q <= '0;
+    end else begin
+      if (stage_push) begin
+        stage_kind_q[0] <= stage_kind_q[1];
+      end
+      if (cpl_staged) begin
+        stage_kind_q[stage_base[0]] <= 1'b0;
+      end
+      if (evt_taken_o) begin
+        stage_kind_q[event_slot[0]] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     events_d = events_q;
@@ -193,7 +222,7 @@ module sme_csr_evq
       events_q     <= '0;
     end else begin
       if (push_valid) begin
-        kind_q[kind_write_q] <= !cpl_taken_o;
+        kind_q[kind_write_q] <= push_is_event;
         kind_write_q         <= kind_write_q + 1'b1;
       end
       if (head_valid_o && pop_i) begin

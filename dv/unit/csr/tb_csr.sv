@@ -986,24 +986,48 @@ module tb_csr;
     end
   end
 
-  // An event is either queued or dropped; a drop needs the queue at its event limit
+  // An event is either queued or dropped. A drop needs the queue at its event limit, or a
+  // completion taken in the same cycle while two entries wait in the stage, which passes one
+  // entry on in every cycle and lets a completion through at once when it is empty.
+  int unsigned staged = 0;
+
+  // entries in the order taken, bit 16 set for an event, for taken_order
+  bit order_watch = 1'b0;
+  logic [16:0] taken_order[$];
+  bit taken_order_same[$];
+
   always @(posedge clk) begin
+    automatic bit cpl_taken = u_dut.u_evq.cpl_taken_o;
     if (!rst_n) begin
       check(!evt_taken, "event taken in reset");
-    end else if (evt_valid) begin
-      events_offered++;
-      if (evt_taken) begin
-        check(evt_expected.size() < EventLimit + 32'(pop_in_flight), $sformatf(
-              "event taken with %0d events queued", evt_expected.size()));
-        evt_expected.push_back(event_entry(evt));
-      end else begin
-        check(evt_expected.size() + cpl_expected.size() >= EventLimit, $sformatf(
-              "event dropped with %0d events and %0d completions outstanding",
-              evt_expected.size(),
-              cpl_expected.size()
-              ));
-        events_dropped++;
+      staged = 0;
+    end else begin
+      if (order_watch && cpl_taken) begin
+        taken_order.push_back({1'b0, u_dut.u_evq.cpl_i.tag});
+        taken_order_same.push_back(evt_valid && evt_taken);
       end
+      if (order_watch && evt_valid && evt_taken) begin
+        taken_order.push_back({1'b1, evt.data[0][15:0]});
+        taken_order_same.push_back(1'b0);
+      end
+      if (evt_valid) begin
+        events_offered++;
+        if (evt_taken) begin
+          check(evt_expected.size() < EventLimit + 32'(pop_in_flight), $sformatf(
+                "event taken with %0d events queued", evt_expected.size()));
+          evt_expected.push_back(event_entry(evt));
+        end else begin
+          check(evt_expected.size() + cpl_expected.size() >= EventLimit ||
+                (cpl_taken && staged == 2), $sformatf(
+                "event dropped with %0d events and %0d completions outstanding, %0d staged",
+                evt_expected.size(),
+                cpl_expected.size(),
+                staged
+                ));
+          events_dropped++;
+        end
+      end
+      staged = (staged == 0 ? 0 : staged - 1) + 32'(cpl_taken && staged != 0) + 32'(evt_taken);
     end
   end
 
@@ -1496,37 +1520,62 @@ module tb_csr;
     end_test();
   endtask
 
-  // A completion goes ahead of an event offered in the same cycle or just after
-  task automatic test_completion_first();
+  // Completions and events leave in the order the queue took them, a completion ahead of an
+  // event of the same cycle. Four events in a row start zero to three cycles after sme_ins
+  // completes, so some are taken before the completion and some with it.
+  task automatic test_taken_order();
     cmd_t command;
-    evt_t first;
-    evt_t second;
     evq_entry_t entry;
+    logic [16:0] expected;
     bit valid;
+    int unsigned behind = 0;
+    int unsigned alongside = 0;
 
-    start_test("completion_first");
+    start_test("taken_order");
     evt_manual = 1'b1;
     evt_valid  = 1'b0;
-    for (int unsigned i = 0; i < 12; i++) begin
+    for (int unsigned i = 0; i < 24; i++) begin
+      int unsigned lead = i % 4;
       command = make_command(8'h02, 16'(i));
       command.args[23] = 32'(i);
       push_ok(command);
-      first  = random_event();
-      second = random_event();
+      taken_order.delete();
+      taken_order_same.delete();
+      order_watch = 1'b1;
       @(negedge clk);
       while (!cpl_valid) @(negedge clk);
-      evt_valid = 1'b1;
-      evt = first;
-      @(negedge clk);
-      evt_valid = i % 2 == 0;
-      evt = second;
-      @(negedge clk);
+      repeat (lead) @(negedge clk);
+      for (int unsigned j = 0; j < 4; j++) begin
+        evt_valid = 1'b1;
+        evt = random_event();
+        evt.data[0] = 32'(j);
+        @(negedge clk);
+      end
       evt_valid = 1'b0;
-      read_head(entry, valid);
-      check(valid && !entry.is_event && entry.tag == 16'(i), $sformatf(
-            "head is %s, expected the completion", entry_text(entry)));
-      drain("completion first");
+      wait_level(5, "completion and four events");
+      order_watch = 1'b0;
+
+      foreach (taken_order[k]) begin
+        if (!taken_order[k][16]) begin
+          behind += 32'(k != 0 && taken_order[k-1][16]);
+          alongside += 32'(taken_order_same[k]);
+        end
+      end
+      while (taken_order.size() != 0) begin
+        expected = taken_order.pop_front();
+        read_head(entry, valid);
+        check(valid && entry.is_event == expected[16] &&
+              (expected[16] ? entry.data[0] == 32'(expected[15:0]) : entry.tag == expected[15:0]),
+              $sformatf("round %0d: head is %s, expected the %s %0d", i, entry_text(entry),
+                        expected[16] ? "event" : "completion of tag", expected[15:0]));
+        pop_entry();
+      end
+      taken_order_same.delete();
+      cpl_expected.delete();
+      evt_expected.delete();
     end
+    check(behind != 0 && alongside != 0, $sformatf(
+          "%0d completions behind an event and %0d with an event of their cycle", behind, alongside));
     end_test();
   endtask
 
@@ -2043,7 +2092,7 @@ module tb_csr;
     test_cmdq_overflow();
     test_start_gating();
     test_event_limit();
-    test_completion_first();
+    test_taken_order();
     test_interrupt();
     test_ecc();
     test_error_log();
