@@ -270,7 +270,7 @@ Mutants
      - killed
    * - m022
      - csr
-     - ``rtl/csr/sme_csr_evq.sv:147``
+     - ``rtl/csr/sme_csr_evq.sv:157``
      - data
      - ``error_entry.is_event = 1'b1;``
      - ``error_entry.is_event = 1'b0;``

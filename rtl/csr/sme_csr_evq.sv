@@ -68,8 +68,9 @@ module sme_csr_evq
 
   // Admission
   // The stage passes one entry on in every cycle and takes at most two, so a completion always
-  // finds a slot. An event that arrives with a completion while the stage is full is dropped
-  // rather than made to wait, because the sources cannot hold a limit event.
+  // finds a slot. An event that arrives with a completion while the stage is full is dropped and
+  // counted as for a full queue, because the completion must not wait and sme_seq cannot hold
+  // a limit event.
   assign occupancy = OccupancyWidth'(fifo_count) + OccupancyWidth'(stage_count_q);
   assign cpl_taken_o = rst_ni && cpl_valid_i && occupancy < OccupancyWidth'(EvqDepth);
   assign occupancy_after_cpl = occupancy + OccupancyWidth'(cpl_taken_o);
