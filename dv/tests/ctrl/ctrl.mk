@@ -2,7 +2,7 @@
 
 CTRL_DIRECTED := \
   reg_reset reg_access reg_strobe reg_unmapped id_config \
-  nop_order cmdq_overflow evq_order evq_full evq_empty evq_pop_empty irq \
+  nop_order cmdq_overflow evq_order evq_full evq_empty evq_pop_empty evq_event_stream irq \
   bad_opcode not_built check_policy_add check_policy_modify check_tuple_set \
   check_slot_clear batch_failed reset_traffic axi_first_cycle init_commands push_capture \
   ready_init

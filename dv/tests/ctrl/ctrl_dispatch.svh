@@ -23,6 +23,7 @@ if (1) begin : ctrl_area
   `TB_TOP_TEST("evq_full", ctrl_tests::test_evq_full())
   `TB_TOP_TEST("evq_empty", ctrl_tests::test_evq_empty())
   `TB_TOP_TEST("evq_pop_empty", ctrl_tests::test_evq_pop_empty())
+  `TB_TOP_TEST("evq_event_stream", ctrl_tests::test_evq_event_stream())
   `TB_TOP_TEST("irq", ctrl_tests::test_irq())
   `TB_TOP_TEST("bad_opcode", ctrl_tests::test_bad_opcode())
   `TB_TOP_TEST("not_built", ctrl_tests::test_not_built())

@@ -306,3 +306,125 @@ static task automatic test_irq();
   expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after writing EVENT_DROPPED");
   expect_irq(1'b0, "all enabled, nothing pending");
 endtask
+
+// -----------------------------------------------------------------------------
+// Completions against an event in every cycle
+// -----------------------------------------------------------------------------
+
+// Each round offers an event in every cycle for a random stretch and pushes NOPs into it,
+// so completions meet events with the stage full, and most rounds also fill the queue with
+// events. The queue is then read out and checked against the handshakes.
+localparam int unsigned StreamRounds = 12;
+
+static task automatic stream_read_entry(output evq_words_t entry);
+  for (int unsigned word = 0; word < NumHeadWords; word++) reg_read(head_addr(word), entry[word]);
+endtask
+
+static task automatic test_evq_event_stream();
+  int unsigned completions = 0;
+  int unsigned events_read = 0;
+  int unsigned offered_before = 0;
+  int unsigned dropped_before = 0;
+  logic [31:0] last_ordinal = '0;
+  bit any_event = 1'b0;
+
+  start_dut();
+  stream_force = 1'b1;
+  stream_watch = 1'b1;
+  expect_reg(AddrEventDrops, 0, "EVENT_DROPS after the sweep");
+
+  for (int unsigned round = 0; round < StreamRounds; round++) begin
+    int unsigned length = 10 + random_below(120);
+    int unsigned commands = 2 + random_below(10);
+    int unsigned lead = random_below(8);
+    int unsigned round_events = 0;
+    int unsigned round_completions = 0;
+    logic [15:0] first_tag = 16'(16'h5000 + 16 * round);
+    logic [31:0] drops;
+    logic [31:0] irq_status;
+    longint unsigned deadline;
+
+    fork
+      begin
+        @(posedge clk);
+        stream_on <= 1'b1;
+        repeat (length) @(posedge clk);
+        stream_on <= 1'b0;
+      end
+      begin
+        repeat (lead) @(posedge clk);
+        for (int unsigned index = 0; index < commands; index++) begin
+          push_expect(OP_NOP, first_tag + 16'(index));
+        end
+      end
+    join
+
+    // read out until every NOP has completed and the queue is empty
+    deadline = cycle + CommandTimeout;
+    while (round_completions < commands || stream_held != 0) begin
+      evq_words_t entry;
+      logic [32:0] expected;
+
+      if (cycle > deadline) fail_now($sformatf("round %0d: queue not drained", round));
+      stream_read_entry(entry);
+      if (!entry[0][31]) continue;
+      reg_write(AddrEvqPop, 32'h0);
+      if (stream_taken.size() == 0) fail_now($sformatf("round %0d: entry 0x%08x never taken", round, entry[0]));
+      expected = stream_taken.pop_front();
+
+      if (expected[32]) begin
+        check(entry[0] == 32'hc000_0001 && entry[1] == 0 && entry[2] == StreamTable &&
+              entry[3] == expected[31:0] && entry[4] == 0 && entry[5] == 0, $sformatf(
+              "round %0d: head %08x %08x %08x %08x, expected the event of ordinal %0d", round,
+              entry[0], entry[1], entry[2], entry[3], expected[31:0]));
+        check(!any_event || entry[3] > last_ordinal, $sformatf(
+              "round %0d: event %0d read after event %0d", round, entry[3], last_ordinal));
+        last_ordinal = entry[3];
+        any_event = 1'b1;
+        round_events++;
+      end else begin
+        check(entry[0] == completion_head(OP_NOP, CODE_OK) &&
+              entry[1] == {16'h0, first_tag + 16'(round_completions)} &&
+              expected[15:0] == first_tag + 16'(round_completions), $sformatf(
+              "round %0d: head %08x %08x, expected the completion of NOP %04x", round, entry[0],
+              entry[1], first_tag + 16'(round_completions)));
+        round_completions++;
+      end
+    end
+    check(stream_taken.size() == 0, $sformatf("round %0d: %0d entries taken and not read", round,
+                                              stream_taken.size()));
+
+    // every offered event is either read or counted
+    reg_read(AddrEventDrops, drops);
+    check(drops == stream_dropped - dropped_before, $sformatf(
+          "round %0d: EVENT_DROPS %0d, the queue refused %0d events", round, drops,
+          stream_dropped - dropped_before));
+    check(round_events + drops == stream_offered - offered_before, $sformatf(
+          "round %0d: %0d events read and %0d dropped of %0d offered", round, round_events, drops,
+          stream_offered - offered_before));
+    reg_read(AddrIrqStatus, irq_status);
+    check(irq_status[IrqEventDropped] == (drops != 0), $sformatf(
+          "round %0d: IRQ_STATUS.EVENT_DROPPED %0d with %0d drops", round,
+          irq_status[IrqEventDropped], drops));
+    reg_write(AddrEventDrops, 32'h0);
+    reg_write(AddrIrqStatus, 32'h1 << IrqEventDropped);
+    expect_reg(AddrEventDrops, 0, $sformatf("round %0d: EVENT_DROPS after the clear", round));
+
+    $display("round %0d: %0d cycles of events, %0d NOPs, %0d events read, %0d dropped", round,
+             length, commands, round_events, drops);
+    completions += round_completions;
+    events_read += round_events;
+    offered_before = stream_offered;
+    dropped_before = stream_dropped;
+  end
+
+  $display("evq_event_stream: %0d completions, %0d events offered, %0d read, %0d dropped",
+           completions, stream_offered, events_read, stream_dropped);
+  $display("evq_event_stream: %0d completions met an event, %0d drops with room, longest wait with room %0d cycles",
+           stream_meetings, stream_drops_with_room, stream_wait_max);
+  check(stream_wait_max == 0, $sformatf(
+        "a completion waited %0d cycles while the queue had room", stream_wait_max));
+  check(stream_meetings != 0, "no completion was offered against an event with room");
+  check(stream_drops_with_room != 0, "no event was dropped for a full stage");
+  stream_watch = 1'b0;
+endtask
