@@ -463,7 +463,7 @@ Packets and bytes are counted at an outbound allocation and at an accepted inbou
 sme_life compares the counts and the sequence number against the SA's limits. A soft limit
 posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``. Events
 go to the event input of sme_csr. The row records an event as reported only in the cycle the
-completion and event queue takes it, so an event dropped for a full queue is raised again by
+completion and event queue takes it, so an event that the queue drops is raised again by
 the next operation on the row or by the scrubber's next visit.
 
 The write stage can post one event a cycle, and its row is written in that same cycle. When
@@ -676,6 +676,34 @@ command, checks its fields, runs it locally (NOP, codes decided by the field che
 sme_ins (policy commands) or in sme_seq_cmd (SA commands), and queues exactly one completion
 before it pops the next. Datapath events may use only 63 entries of the queue, so a
 completion always finds room. The interrupt is the OR of the enabled status bits.
+
+The completion and event queue (``sme_csr_evq``) has one write port into its RAM FIFO, while a
+completion and an event can arrive in the same cycle. A two-entry stage sits in front of the
+FIFO. Entries go into the stage in the order they are taken, a completion ahead of an event of
+the same cycle, and the stage writes its oldest entry into the FIFO in every cycle. A
+completion that finds the stage empty is written into the FIFO in the cycle it is taken.
+Events always pass through the stage, which keeps the path from the
+event merge out of the encoder and the RAM write.
+
+A completion is taken whenever the FIFO and the stage together hold fewer than 64 entries.
+The stage passes one entry on in every cycle and takes at most two, so it always has a slot for
+the completion, and the event of the same cycle gets the next slot if there is one. With two
+entries already staged there is none, and we drop the event rather than hold the completion.
+The first version held the completion instead. Its proof showed that with an event in every
+cycle the completion then waits until events have filled 63 entries, or for as long as pops
+keep pace, and the command sequencer stalls all that time. A deeper stage would not help,
+because an event in every cycle plus the completions is more than one write port can take.
+
+The event sources already cope with a drop. ``sme_seq`` marks a limit event as reported only
+on ``evt_taken_o``, so a dropped one stays owed and the row's next operation or scrub visit
+raises it again. The error log lets its event go on the grant, so the drop only costs the
+event, and ``EVENT_DROPS`` counts it as it counts a drop for a full queue. A drop for a full
+stage needs an event in every cycle from one completion to the next, so it is rare in
+practice. ``evq_event_stream`` in ``make test-top`` drives that case.
+
+For timing, ``cpl_taken_o`` depends on the occupancy compare alone, not on ``evt_valid_i``,
+and the write mux is selected by a decode of the stage count. ``evt_taken_o`` goes through the
+occupancy adder and compare and through ``cpl_taken_o``.
 
 Limit events from sme_seq and ``ECC_UNCORRECTABLE`` events from the error log meet in
 sme_ecc_evt_merge in front of the event input. sme_seq writes a limit event's reported flag

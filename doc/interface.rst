@@ -514,7 +514,7 @@ full command queue. Reserved bits read as 0.
      - ``EVENT_DROPS``
      - RO, write clears
      - 0
-     - Datapath events dropped for a full queue, saturating at 2^32-1.
+     - Datapath events dropped for want of room (see Completion and event queue), saturating at 2^32-1.
    * - 0x024
      - ``SCRATCH``
      - RW
@@ -550,11 +550,31 @@ Completion and event queue
 --------------------------
 
 The queue holds 64 entries. Every command posts exactly one completion, in command order.
-Datapath events are posted between completions as they occur. Datapath events may fill at
-most 63 entries. An event that finds no room is dropped, counted in ``EVENT_DROPS``, and
-sets ``EVENT_DROPPED``. A completion waits for room, and the command sequencer does not
-start the next command until its completion is queued, so a completion always finds the
-entry that events cannot take.
+Datapath events are posted between completions in the order in which the queue takes them,
+and a completion and an event taken in the same cycle are posted with the completion first.
+Datapath events may fill at most 63 entries. A completion is taken in the cycle it is
+offered unless the queue holds 64 entries, and the command sequencer does not start the next
+command until its completion is taken, so a completion always finds the entry that events
+cannot take and never waits while software keeps popping.
+
+Entries reach the queue through a stage of two entries, which passes one entry on in every
+cycle. A completion that finds the stage empty goes straight into the queue. An entry counts
+in ``EVQ_LEVEL`` at most three cycles after the cycle in which it is taken. In one cycle the
+stage can take a completion and an event, one entry more than it passes on, and it stays
+full while an event arrives in every cycle. A completion that meets a full stage takes its
+last slot, and the event of that cycle is dropped.
+
+An event is dropped, counted in ``EVENT_DROPS``, and sets ``EVENT_DROPPED`` when it finds no
+room, which is the case in either of these cycles:
+
+* the entries held, counting a completion taken in the same cycle and the entries in the
+  stage, already number 63 or more;
+* a completion is taken in the same cycle while two entries wait in the stage.
+
+For example, with an event offered in every cycle from cycle t, a completion taken in cycle
+t+5 fills the stage, and an event offered with the next completion of that run of events is
+dropped. Had one cycle between the two completions offered no event, both events would have
+been taken.
 
 .. list-table:: Entry words
    :header-rows: 1
@@ -1319,10 +1339,10 @@ commits arrive in every cycle.
 
 An SA records a limit event as reported only once the event is queued. An event that is not
 queued stays owed, and so do the events that would have followed it. This happens only when
-the queue is full, and the event is then counted in ``EVENT_DROPS``. Every visit of the SA
-scrubber to a row that shows a crossed limit not yet reported raises the event again, so an
-event dropped for a full queue is raised within one scrub pass even when no further packet
-reaches the SA.
+the queue has no room for the event (see Completion and event queue), and the event is then
+counted in ``EVENT_DROPS``. Every visit of the SA scrubber to a row that shows a crossed
+limit not yet reported raises the event again, so a dropped event is raised within one scrub
+pass even when no further packet reaches the SA.
 
 A limit event and an ``ECC_UNCORRECTABLE`` event that are ready in the same cycle do not
 compete. The limit event is queued, or dropped and counted, in its own cycle, and the error
@@ -1610,6 +1630,10 @@ Where requests meet
      - SLVERR, the command is lost, ``CMD_OVERFLOW`` is set.
    * - An event and a full queue
      - The event is dropped and counted. Completions are never dropped.
+   * - A completion and an event in the same cycle
+     - Both are taken if there is room, the completion ahead of the event. The completion is
+       taken whenever the queue holds fewer than 64 entries, and the event is dropped and
+       counted when it finds no room, as under Completion and event queue.
    * - A limit event and an ``ECC_UNCORRECTABLE`` event in the same cycle
      - The limit event goes first. The error log's event is queued in a later cycle, as
        under Lifetime events.

@@ -207,6 +207,20 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        doubled. A write to EVQ_POP with no byte enabled still pops.
      - Registers
      - passes
+   * - ``evq_event_stream``
+     - In 12 rounds the testbench stands in for the error log's event output and offers an
+       event in every cycle for 10 to 129 cycles, while 2 to 11 NOPs are pushed into the
+       stream. It records the handshakes at the queue and then reads the queue out. Every
+       completion offered while fewer than 64 entries are held is taken in that cycle.
+       Entries come out in the order taken, a completion ahead of an event of its cycle,
+       every NOP completes once in push order, and the events read plus ``EVENT_DROPS``
+       equal the events offered in each round. EVENT_DROPPED is set exactly in the rounds
+       with drops. The run must see a completion taken against an event and an event
+       dropped for a full stage while the queue had room.
+     - Completion and event queue, Where requests meet
+     - passes on gw4 (seed 1): 77 completions and 704 events offered, 511 events read and
+       193 dropped, 65 completions taken against an event, 53 events dropped for a full
+       stage with room in the queue, and no cycle of waiting with room
    * - ``irq``
      - EVQ_NONEMPTY follows the queue and ignores writes. ``irq_o`` follows
        ``IRQ_STATUS & IRQ_ENABLE`` for each enable setting and rises with a completion.
@@ -1485,7 +1499,7 @@ testbench.
      - ``make test-csr``, seeds 1 and 2 in both simulators, and seed 3 on the gw4q file
        list in the simulator only, which reaches ``BAD_ID``
      - ``reset_values``, ``access_types``, ``write_orders``, ``command_checks``,
-       ``cmdq_overflow``, ``start_gating``, ``event_limit``, ``completion_first``,
+       ``cmdq_overflow``, ``start_gating``, ``event_limit``, ``taken_order``,
        ``interrupt``, ``ecc``, ``error_log``, ``report_drops``, ``random``,
        ``reset_traffic``
    * - ``tb_ecc``
@@ -2193,6 +2207,16 @@ failed each of them in ``err_report_burst``, and all but ``EvqDropRule`` and
 the ``data_checked`` flags of the new modules where it corrupts an entry, as it does for the
 FIFO's.
 
+When completions took priority over events in ``sme_csr_evq``, ``EvqDropRule`` gained the
+case of a full stage, ``EvqCplTakenWithRoom`` replaced ``EvqCplWaitsForRoom``, and
+``EvqOwnEntry`` came to follow every entry in one queue in the order taken, so it also checks
+the order of events against completions. With that file, ``evq_event_stream``,
+``evq_order``, ``cmdq_overflow``, ``evq_full``, ``evq_pop_empty``, ``irq``,
+``err_queue_ecc``, ``err_report_burst``, ``err_event_merge``, ``sa_event_dropped``,
+``sa_events``, ``sa_event_queueing``, ``reset_traffic`` and ``random`` (seeds 1 to 5, the
+others seed 1) passed on gw4 in Verilator with no assertion failing. The copy with compares
+turned round was not run again for the changed properties.
+
 Running
 -------
 
@@ -2206,7 +2230,10 @@ part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files l
 other jobs kept its load average near 17. The longest proofs were ``match`` (127 s),
 ``seqfwd`` (102 s), ``seqfwd_bmc`` (80 s) and ``secded_state`` (54 s). ``seqfwd_cover`` was
 added after that run and took 26 s on its own. ``dv/formal/prove --faults --jobs 2``, which
-is what ``make formal-faults`` runs, took 1 min 34 s.
+is what ``make formal-faults`` runs, took 1 min 34 s. ``evq_wait`` and the faults
+``evq_stage_overrun`` and ``evq_cpl_waits`` came later. ``dv/formal/prove evq evq_wait
+codec_evq --jobs 1`` passed all three in 25 s (12 s and 13 s for the two queue proofs), and
+the five ``evq`` faults each failed within 2 s, from reset at steps 5 or less.
 
 Proofs
 ------
@@ -2342,17 +2369,24 @@ Proofs
      - smtbmc with yices, depth 1, complete
    * - ``evq``
      - ``sme_csr_evq`` with ``sme_fifo_ram`` and ``sme_ram_1r1w``, 64 entries
-     - An offered event is either taken or reported dropped, never both, and it is taken
-       exactly when the entries held, counting the completion taken in the same cycle, are
-       fewer than 63. A completion is taken only with room, and waits while there is room only
-       in a cycle that offers an event. An entry picked at random from the completions and
-       events taken enters the FIFO as itself and leaves at the head as its own code word,
-       after exactly the entries ahead of it. The order is the one that
-       ``sme_csr_evq`` describes: a completion goes behind every entry in the FIFO, an event
-       waits in the stage behind the events taken before it, and the stage moves one event a
-       cycle into the FIFO in every cycle that takes no completion. Completions therefore
-       leave in the order taken, and so do events. ``count_o`` is never more than the entries
-       held and never fewer than those held less two staged events.
+     - An offered event is either taken or reported dropped, never both. It is taken exactly
+       when the entries held, counting the completion taken in the same cycle, are fewer
+       than 63 and the stage does not hold two entries while a completion is taken in the
+       same cycle. A completion is taken only with room, and whenever it is offered with
+       room. An entry picked at random from the completions and events taken enters the FIFO
+       as itself and leaves at the head as its own code word, after exactly the entries
+       ahead of it. Entries wait in the stage in the order taken, a completion ahead of an
+       event of the same cycle, the stage moves one entry a cycle into the FIFO whenever it
+       holds one, and a completion that finds the stage empty goes straight into the FIFO.
+       Entries therefore leave in the order taken. ``count_o`` is never more than the
+       entries held and never fewer than those held less two staged entries.
+     - k-induction, smtbmc with yices, depth 6, unbounded
+   * - ``evq_wait``
+     - as ``evq``
+     - The same harness with a counter of the cycles in which a completion has been offered
+       with room and not taken, which must stay below 1. A completion offered while the
+       queue holds fewer than 64 entries is therefore taken in that same cycle, whatever
+       events arrive.
      - k-induction, smtbmc with yices, depth 6, unbounded
    * - ``codec_evq``
      - ``sme_secded_enc`` and ``sme_secded_dec``, 185 data bits, one queue entry
@@ -2623,20 +2657,6 @@ tests:
 * Two or more flipped bits in a queue entry, the error entry that ``sme_csr_evq`` shows in
   place of an uncorrectable head, and the ``ECC_ERROR`` completion of an uncorrectable
   command. The error test ``err_queue_ecc`` makes entries of both queues uncorrectable.
-* How long a completion waits, which is a known issue. The ``evq`` proof shows that a
-  completion waits with room only in a cycle that offers an event, but the specification
-  says that a completion always finds room. Task ``wait`` of ``dv/formal/evq.sby`` asks that a
-  completion offered with room is taken within 8 cycles, and fails at depth 14 (2 min): an
-  event taken in cycle 1 and a completion with an event in cycle 2 fill the stage, and a
-  completion offered from cycle 3 with an event in every cycle waits 8 cycles while the
-  queue holds 3 to 8 entries. Each cycle the stage passes one event on and takes the next, so
-  the completion waits until events have filled 63 entries, or for as long as pops keep pace
-  with the events. The task is not in ``make formal``. Whether the block's event sources can
-  offer an event in every cycle for that long was not checked.
-* The order of events against completions. The specification says that events are posted
-  between completions as they occur. A completion taken while one or two events wait in the
-  stage goes ahead of them, so an event taken one or two cycles before a completion can reach
-  the head after it. The ``evq`` proof states the order that the RTL gives.
 * Cuckoo moves of entries during an add, and the parts of the rekey described below.
 
 The rekey's pointer move
@@ -2833,7 +2853,7 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - proof fails
    * - ``evq_event_twice``
      - ``sme_csr_evq.sv``
-     - the stage keeps an event that it has passed to the FIFO, so the event is queued twice
+     - the stage keeps an entry that it has passed to the FIFO, so the entry is queued twice
      - ``evq``
      - proof fails
    * - ``evq_taken_and_dropped``
@@ -2843,9 +2863,21 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - proof fails
    * - ``evq_event_lost``
      - ``sme_csr_evq.sv``
-     - the stage passes an event on in a cycle that takes a completion, and the completion
-       takes the write port, so the event is lost
+     - a completion taken while entries wait in the stage takes the FIFO's write data, so the
+       staged entry passed on in that cycle is lost
      - ``evq``
+     - proof fails
+   * - ``evq_stage_overrun``
+     - ``sme_csr_evq.sv``
+     - an event that meets a completion with the stage full is taken anyway, into a slot that
+       the stage does not have
+     - ``evq``
+     - proof fails
+   * - ``evq_cpl_waits``
+     - ``sme_csr_evq.sv``
+     - a completion is refused while the stage is full and an event arrives, so it waits for
+       as long as events keep coming
+     - ``evq_wait``
      - proof fails
    * - ``merge_silent_drop``
      - ``sme_ecc_report_merge.sv``
