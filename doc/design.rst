@@ -682,8 +682,8 @@ completion and an event can arrive in the same cycle. A two-entry stage sits in 
 FIFO. Entries go into the stage in the order they are taken, a completion ahead of an event of
 the same cycle, and the stage writes its oldest entry into the FIFO in every cycle. A
 completion that finds the stage empty is written into the FIFO in the cycle it is taken.
-Events always pass through the stage, which keeps the path from the
-event merge out of the encoder and the RAM write.
+Events always pass through the stage, which keeps the path from the event merge out of the
+encoder and the RAM write.
 
 A completion is taken whenever the FIFO and the stage together hold fewer than 64 entries.
 The stage passes one entry on in every cycle and takes at most two, so it always has a slot for
@@ -695,11 +695,11 @@ keep pace, and the command sequencer stalls all that time. A deeper stage would 
 because an event in every cycle plus the completions is more than one write port can take.
 
 The event sources already cope with a drop. ``sme_seq`` marks a limit event as reported only
-on ``evt_taken_o``, so a dropped one stays owed and the row's next operation or scrub visit
-raises it again. The error log lets its event go on the grant, so the drop only costs the
-event, and ``EVENT_DROPS`` counts it as it counts a drop for a full queue. A drop for a full
-stage needs an event in every cycle from one completion to the next, so it is rare in
-practice. ``evq_event_stream`` in ``make test-top`` drives that case.
+in the cycle the queue takes it, so a dropped one stays owed and the row's next operation or
+scrub visit raises it again. The error log lets its event go on the grant and keeps its log
+entry, so the drop costs only the event, and ``EVENT_DROPS`` counts it as it counts a drop for
+a full queue. A drop for a full stage needs an event in every cycle from one completion to
+the next. ``evq_event_stream`` in ``make test-top`` drives that case.
 
 For timing, ``cpl_taken_o`` depends on the occupancy compare alone, not on ``evt_valid_i``,
 and the write mux is selected by a decode of the stage count. ``evt_taken_o`` goes through the
