@@ -218,9 +218,13 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        with drops. The run must see a completion taken against an event and an event
        dropped for a full stage while the queue had room.
      - Completion and event queue, Where requests meet
-     - passes on gw4 (seed 1): 77 completions and 704 events offered, 511 events read and
-       193 dropped, 65 completions taken against an event, 53 events dropped for a full
-       stage with room in the queue, and no cycle of waiting with room
+     - passes on gw4 (seed 1, in Verilator and in the simulator) and gw46 (seed 1, in the
+       simulator): 77 completions
+       and 704 events offered, 511 events read and 193 dropped, 65 completions taken against
+       an event, 53 events dropped for a full stage with room in the queue, and no cycle of
+       waiting with room. Against a copy with the earlier ``sme_csr_evq``, which held the
+       completion, it failed in the simulator with entries out of order, a wait of 56 cycles
+       with room and no drop for a full stage.
    * - ``irq``
      - EVQ_NONEMPTY follows the queue and ignores writes. ``irq_o`` follows
        ``IRQ_STATUS & IRQ_ENABLE`` for each enable setting and rises with a completion.
@@ -2214,8 +2218,9 @@ the order of events against completions. With that file, ``evq_event_stream``,
 ``evq_order``, ``cmdq_overflow``, ``evq_full``, ``evq_pop_empty``, ``irq``,
 ``err_queue_ecc``, ``err_report_burst``, ``err_event_merge``, ``sa_event_dropped``,
 ``sa_events``, ``sa_event_queueing``, ``reset_traffic`` and ``random`` (seeds 1 to 5, the
-others seed 1) passed on gw4 in Verilator with no assertion failing. The copy with compares
-turned round was not run again for the changed properties.
+others seed 1) passed on gw4 in Verilator and on gw4 and gw46 in the simulator, with no
+assertion failing. The copy with compares turned round was not run again for the changed
+properties.
 
 Running
 -------
