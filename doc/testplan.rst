@@ -2219,8 +2219,8 @@ the order of events against completions. With that file, ``evq_event_stream``,
 ``err_queue_ecc``, ``err_report_burst``, ``err_event_merge``, ``sa_event_dropped``,
 ``sa_events``, ``sa_event_queueing``, ``reset_traffic`` and ``random`` (seeds 1 to 5, the
 others seed 1) passed on gw4 in Verilator and on gw4 and gw46 in the simulator, with no
-assertion failing. The copy with compares turned round was not run again for the changed
-properties.
+assertion failing, and so did every run of ``make test-ctrl-sim`` and ``make test-sa-sim``
+on gw4. The copy with compares turned round was not run again for the changed properties.
 
 Running
 -------
