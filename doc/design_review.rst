@@ -104,3 +104,41 @@ Second reading
      - high
      - Fixed. The SA scrub, and every later operation on the row, raise a limit event that the row owes.
      - Top level: ``model_dropped_expiry``. Unit: ``seq_limits`` (sme_seq). Model: ``make model`` (sapipe-scrub fails as expected without the rule).
+
+Later changes
+=============
+
+These cases were found after the first release was built, by tests written from the
+specification, by the proofs and by reading the RTL. Their fixes change how the inserter
+keeps a repaired action row, how the event merge and the completion and event queue take
+their inputs, and what the error log does at a clear. These changes have not had a review by
+readers outside the work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 30 40
+
+   * - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+   * - A repaired POLICY_DELETE in a batch of more than 64 ids: the journal overflows, the retire walks every id without the repair mark, and the id is never freed.
+     - medium
+     - Fixed. The repair marks sit in the action row, so the journal and the walk over every id both see them.
+     - Top level: ``err_repair_big_batch``. Unit: ``repair_big_batch`` (sme_ins).
+   * - A repaired POLICY_DELETE of a free id counts down the present policies, so TUPLE_SET is accepted while a policy is present and rehashes its entries away.
+     - high
+     - Fixed. A repair looks for the policy's entries, and the present count moves only where presence is known to change.
+     - Top level: ``err_repair_free_id``. Unit: ``repair_free_id`` (sme_ins).
+   * - ABORT of a repair leaves the policy absent in both copies with its entries still in the tables, and POLICY_DELETE then answers ``NO_POLICY``, so the entries can never be removed.
+     - high
+     - Fixed. The row keeps a held mark, and a held row that no repair in the batch wrote is taken as lost, so a later delete or modify repairs it again.
+     - Top level: ``err_repair_abort``, ``err_repair_lost_row``. Unit: ``repair_abort`` (sme_ins).
+   * - Limit events ready in every cycle keep the error log's event waiting without bound, and ECC_LOG_CLEAR in that window drops it uncounted.
+     - medium
+     - Fixed. The error log's event waits at most one cycle at the merge, the limit event that gives way stays owed, and an event owed at a clear is still posted.
+     - Top level: ``err_merge_meet``, ``err_merge_full``, ``err_merge_clear``.
+   * - An event offered in every cycle with the event stage full keeps a completion waiting while the queue has room, and the command sequencer with it.
+     - medium
+     - Fixed. A completion is taken in the cycle it is offered whenever the queue has room, entries enter in the order taken, and an event that meets a full stage beside a completion is dropped and counted.
+     - Proof: ``evq_wait``. Top level: ``evq_event_stream``.

@@ -2977,6 +2977,7 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - ``sme_act.sv``
      - the allocation answer is merged one delay stage early, into the result behind its own
      - ``act_result``
+     - proof fails
    * - ``cmdq_write_stuck``
      - ``sme_fifo_ram.sv``
      - the write pointer never advances, so every push overwrites the same row
