@@ -2366,15 +2366,12 @@ wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof an
 ``N passed, N failed`` line. A proof passes only when SymbiYosys answers ``PASS``. A
 counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
-``build/formal/proofs/NAME``. In the last run every proof passed, and ``dv/formal/prove
---jobs 2``, which is what ``make formal`` runs, took 3 min 40 s on the 8-core machine while
-other jobs kept its load average near 17. The longest proofs were ``match`` (127 s),
-``seqfwd`` (102 s), ``seqfwd_bmc`` (80 s) and ``secded_state`` (54 s). ``seqfwd_cover`` was
-added after that run and took 26 s on its own. ``dv/formal/prove --faults --jobs 2``, which
-is what ``make formal-faults`` runs, took 1 min 34 s. ``evq_wait`` and the faults
-``evq_stage_overrun`` and ``evq_cpl_waits`` came later. ``dv/formal/prove evq evq_wait
-codec_evq --jobs 1`` passed all three in 25 s (12 s and 13 s for the two queue proofs), and
-the five ``evq`` faults each failed within 2 s, from reset at steps 5 or less.
+``build/formal/proofs/NAME``. In the last run all 24 proofs passed, and ``make formal`` took
+about 6 minutes on the 8-core machine beside ``make formal-faults`` and other jobs. The
+longest proofs were ``seqfwd`` (83 s), ``match`` (79 s), ``seqfwd_bmc`` (63 s),
+``act_result`` (61 s) and ``report_merge`` (55 s). ``make formal-faults`` ran its 36 faults
+in the same minutes, each proof failing on its fault, the slowest ``act_other_generation``
+(149 s).
 
 Proofs
 ------
