@@ -181,15 +181,6 @@ always @(posedge clk) begin
   if (stream_on) stream_ordinal <= stream_ordinal + 1'b1;
 end
 
-initial begin
-  wait (stream_force);
-  force dut.u_ecc_log.evt_valid_o = stream_on;
-  force dut.u_ecc_log.evt_o = stream_event;
-end
-
-// Handshakes at the queue, sampled before the edge that takes them. Entries taken are kept
-// in the order the specification gives (a completion ahead of an event of the same cycle),
-// bit 32 set for an event, with the event's ordinal or the completion's tag below.
 bit stream_watch = 1'b0;
 int unsigned stream_held = 0;
 int unsigned stream_offered = 0;
@@ -200,27 +191,6 @@ int unsigned stream_wait = 0;
 int unsigned stream_wait_max = 0;
 logic [32:0] stream_taken[$];
 
-always @(negedge clk) begin
-  if (stream_watch && rst_n) begin
-    automatic bit cpl_valid = dut.u_csr.u_evq.cpl_valid_i;
-    automatic bit cpl_taken = dut.u_csr.u_evq.cpl_taken_o;
-    automatic bit evt_valid = dut.u_csr.u_evq.evt_valid_i;
-    automatic bit evt_taken = dut.u_csr.u_evq.evt_taken_o;
-    automatic bit evt_dropped = dut.u_csr.u_evq.evt_dropped_o;
-    automatic bit popped = dut.u_csr.u_evq.pop_i && dut.u_csr.u_evq.head_valid_o;
+// The force and the watcher reach into the RTL, so the gate-level build stands in for them
+`include "ctrl/ctrl_stream_probe.svh"
 
-    if (cpl_valid && !cpl_taken && stream_held < EvqDepth) stream_wait++;
-    else stream_wait = 0;
-    if (stream_wait > stream_wait_max) stream_wait_max = stream_wait;
-
-    if (cpl_taken) stream_taken.push_back({1'b0, 16'h0, dut.u_csr.u_evq.cpl_i.tag});
-    if (evt_valid) begin
-      stream_offered++;
-      if (evt_taken) stream_taken.push_back({1'b1, dut.u_csr.u_evq.evt_i.data[1]});
-      if (evt_dropped) stream_dropped++;
-      if (evt_dropped && stream_held + 32'(cpl_taken) < EvqDatapathLimit) stream_drops_with_room++;
-      if (cpl_taken && stream_held < EvqDatapathLimit) stream_meetings++;
-    end
-    stream_held = stream_held + 32'(cpl_taken) + 32'(evt_taken) - 32'(popped);
-  end
-end
