@@ -171,6 +171,9 @@ gate-sim: $(GATE_NETLIST)
 list_files = $(1) $(foreach list,$(shell sed -n 's/^-f *//p' $(1) 2>/dev/null),$(call list_files,$(list)))
 list_sources = $(call list_files,$(1)) $(shell sed -n '/^[^-+/ ]/p' $(call list_files,$(1)) 2>/dev/null)
 
+# the gate-level netlist is made again whenever the RTL it comes from changes
+$(GATE_NETLIST): $(call list_sources,$(FILELIST_gw4q)) $(wildcard rtl/*/*.svh) syn/sme_top.sdc
+
 # Verilator builds that make ci runs ahead of everything else, added to by the fragments
 CI_BUILDS :=
 
