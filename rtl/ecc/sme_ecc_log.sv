@@ -140,7 +140,7 @@ module sme_ecc_log
   // Entries above the level that still owe an event were emptied by a clear. We place no report
   // at or above the lowest of them, because its event reads the table and address from there.
   assign held    = pending_q & ~base_used;
-  assign ceiling = first_held(held);
+  assign ceiling = held == '0 ? LevelWidth'(Entries) : LevelWidth'(first_pending(held));
 
   // The reports being placed in this cycle are not in site_q yet, so a report that equals one of
   // them takes that report's entry through prior_match and placed_q in the next cycle.
@@ -323,15 +323,6 @@ module sme_ecc_log
     logic [FullWidth:0] sum;
     sum = (FullWidth + 1)'(count) + (FullWidth + 1)'(add);
     return sum[FullWidth] ? '1 : sum[FullWidth-1:0];
-  endfunction
-
-  function automatic logic [LevelWidth-1:0] first_held(logic [Entries-1:0] flags);
-    logic [LevelWidth-1:0] index;
-    index = LevelWidth'(Entries);
-    for (int position = Entries - 1; position >= 0; position--) begin
-      if (flags[position]) index = LevelWidth'(position);
-    end
-    return index;
   endfunction
 
   function automatic logic [IndexWidth-1:0] first_pending(logic [Entries-1:0] flags);

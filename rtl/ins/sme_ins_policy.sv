@@ -780,8 +780,7 @@ module sme_ins_policy
               repair_q && state_q != P_IDLE |->
               opcode_i inside {OP_POLICY_DELETE, OP_POLICY_MODIFY, OP_SLOT_CLEAR})
   `SME_ASSERT(LostRowAbsent,
-              state_q == P_ROW_READ && act_done && !act_rsp_i.uncorrectable &&
-              act_rsp_i.row.mark.held && !act_rsp_i.row.mark.repaired |->
+              state_q == P_ROW_READ && act_done && !act_rsp_i.uncorrectable && rsp_lost |->
               !act_rsp_i.row.copy[0].present && !act_rsp_i.row.copy[1].present)
   `SME_ASSERT(HcheckOnlyForStaging,
               hcheck_valid_o |-> opcode_i inside {OP_POLICY_ADD, OP_POLICY_MODIFY})
