@@ -69,11 +69,16 @@ module sme_ins_tree
     end
   end
 
+  logic read_in_range;
+  assign read_in_range = 32'(read_index_i) < SearchNodes;
+
   assign count_o       = count_q;
   assign on_tree_o     = on_tree_q;
-  assign read_slot_o   = slot_q[read_index_i];
-  assign read_parent_o = parent_q[read_index_i];
-  assign read_depth_o  = depth_q[read_index_i];
+  // Reads past the last node give zero instead of x, so that the routed netlist can be proved
+  // equal to the RTL without showing that such an index is never read.
+  assign read_slot_o   = read_in_range ? slot_q[read_index_i] : '0;
+  assign read_parent_o = read_in_range ? parent_q[read_index_i] : '0;
+  assign read_depth_o  = read_in_range ? depth_q[read_index_i] : '0;
 
   `SME_ASSERT_KNOWN(ClearKnown, clear_i)
   `SME_ASSERT_KNOWN(PushKnown, push_i)
