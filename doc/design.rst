@@ -872,7 +872,10 @@ probes of the nodes already in the tree ahead of the victim being worked on, up 
 that bucket, tags each operation in a FIFO and keeps the probe results in node order in a
 second FIFO, so the search finds the same path as one that waits for each operation.
 sme_ins_tree keeps the nodes, which are the search queue too, and sme_ins_mnt_client the
-request register of the maintenance port. sme_ins_place_shadow is a simulation check only: a
+request register of the maintenance port. The tree holds 384 nodes behind a 9-bit index, and a
+read at an index past the last node returns zero. Such a read used to give x in simulation, and
+synthesis was free to return any node there, which we think is what kept the proof of the routed
+netlist from finishing (Layouts of sme_csr, sme_act and sme_ins). sme_ins_place_shadow is a simulation check only: a
 record of the search per table slot, apart from the tree, that checks that no path returns to
 a slot and that every move reads back the entry the search saw.
 
@@ -1587,33 +1590,49 @@ hold at BC by 6.75 ps with a margin of 10 ps, and by 5.62 ps with 30 ps, each ti
 a register to a tile's data pin. With 30 ps the worst hold slack at BC was +30.03 ps on the
 global routes, so detailed routing took about 36 ps from it.
 
-sme_act of gw46q is not met. With 60 ps it missed hold at BC by 7.69 ps at the output
-``ob_res_o``, launched by a register whose clock came 191 ps ahead of the port clock on a die of
-609 um. A second attempt with a margin of 100 ps for sme_act stopped after the clock tree,
-because the second hold repair reached its cap of 75,136 buffers with 12,943 ends still short of
-the margin, so that margin was taken back out. Of its parts, only the maintenance block
-has a layout at gw46q (an earlier one, in the README's results). The counter block and the result
-queues have none there.
+Before the presence store, sme_act of gw46q missed hold at BC twice. With 60 ps it missed by
+7.69 ps at the output ``ob_res_o``, launched by a register whose clock came 191 ps ahead of the
+port clock on a die of 609 um. A second attempt with a margin of 100 ps stopped after the clock
+tree, because the second hold repair reached its cap of 75,136 buffers with 12,943 ends still
+short of the margin, so that margin was taken back out. On the final RTL the unit closes whole
+at both builds with the shared settings (table below).
 
-sme_ins has no RAM tiles and takes the shared settings. Its whole layout at gw4q, search tree included,
-routed clean with no negative slack from 124,042 cells of synthesis, but the proof of its routed
-netlist was stopped unfinished after 28 minutes, so it is not met. sme_ins of gw46q has not been
-laid out.
+``ob_res_o`` is driven straight from the head register of the outbound result FIFO
+(``u_ob_fifo.head_data_q``), so the port already has a register of its own. What makes these
+paths tight is the virtual clock, which has one latency that spans both corners. A timing report
+to the ports of the routed layout of ``make pnr-gw46q-sme_act`` gives it 279.22 ps early and
+512.11 ps late, while the clock of ``head_data_q[45]`` arrives at 298.31 ps at BC and 481.66 ps
+at WC. An output therefore needs about 214 ps of data delay at BC to meet hold, and the same path
+has +562.55 ps of hold slack at WC. Hold repair now meets it, with +79.35 ps at ``ob_res_o[45]``.
+The worst hold at BC is +30.81 ps at ``alloc_o[12]``, from ``alloc_length_q``, whose clock
+arrives at 290.19 ps. We did not isolate why the earlier attempts fell short, since the presence
+store changed the die (628 um instead of 609) and the placement. A clock for each corner would
+remove this pessimism, but the settings do not give one yet.
+
+sme_ins has no RAM tiles and takes the shared settings. Its whole layout at gw4q, search tree
+included, now closes and its routed netlist is proved equal in about 3 minutes. The earlier
+proof was stopped unfinished after 28 minutes. Its reference had x on the tree's read ports,
+because the node arrays hold 384 entries behind a 9-bit index. Under the proof's rules the
+netlist must agree whatever such an x holds, so the checker has to show that no read past the
+last node reaches a register or a port, which takes an argument over reachable states. The tree
+now returns zero for such a read, and the findings of the reference no longer name these ports.
+This costs 1,456 cells of synthesis (125,332 against 123,876) and takes the synthesis slack from
++294.9 to +229.1 ps.
 
 Layouts of sme_csr, sme_act and sme_ins
 ---------------------------------------
 
 The table lists every layout of these units since the tile columns came in, and the last one
-before them, with the stock macro placement. Each was run as
-``make pnr-BUILD-UNIT PNR_MAX_CELLS=100000000 PNR_THREADS=3`` under ``nice``, beside other
-layouts and simulations on a machine with 8 cores, so the run times (wall clock, synthesis and
-the equivalence proof included) are long. The slacks are in ps. Placed cells
-count the buffers of the repairs and leave out fill and tap cells. A layout is met when every net
-is routed, no DRC violation is left, no slack is negative and the routed netlist is proved equal
-to its RTL. The commit is that of the layout settings the run used. sme_act is laid out whole
-although it is over 40,000 cells. Its synthesis for layout gave 45,138 cells at gw4q and 53,540
-at gw46q, against the 48,710 and 57,770 of ``make synth-parts-BUILD-UNIT``, which keeps every
-part whole.
+before them, with the stock macro placement. The earlier rows were run as
+``make pnr-BUILD-UNIT PNR_MAX_CELLS=100000000 PNR_THREADS=3`` under ``nice`` and the rows on the
+final RTL as ``make pnr-BUILD-UNIT PNR_THREADS=3``, each beside other layouts and simulations on
+a machine with 8 cores, so the run times (wall clock, synthesis and the equivalence proof
+included) vary with the load. The slacks are in ps. Placed cells count the buffers of the
+repairs and leave out fill and tap cells. A layout is met when every net is routed, no DRC
+violation is left, no slack is negative and the routed netlist is proved equal to its RTL. The
+commit is that of the RTL and settings the run used. sme_act and sme_ins are laid out whole
+although they are over 40,000 cells. On the final RTL the synthesis for layout gave sme_act
+45,193 cells at gw4q and 53,751 at gw46q.
 
 .. list-table:: Layouts of sme_csr, sme_act and sme_ins
    :header-rows: 1
@@ -1699,22 +1718,12 @@ part whole.
      - ``make pnr-gw46q-sme_csr``
      - 03b8760
    * - sme_act
-     - gw4q
-     - 45,138
-     - 119,097
-     - +114.74 / +100.55
-     - +453.26 / +45.66
-     - met, proved equal
-     - 24 min 6 s
-     - ``make pnr-gw4q-sme_act``
-     - 03b8760
-   * - sme_act
      - gw46q
      - 53,540
      - 138,467
      - +74.63 / +40.70
      - +484.30 / -7.69
-     - missed hold at BC at an output port, routed clean, proved equal
+     - RTL before the presence store: missed hold at BC at an output port, routed clean, proved equal
      - 10 min 29 s
      - ``make pnr-gw46q-sme_act``
      - c70f106
@@ -1724,7 +1733,7 @@ part whole.
      - 
      - 
      - 
-     - hold margin 100 ps: the hold repair after the clock tree reached its buffer cap and the flow stopped
+     - RTL before the presence store, hold margin 100 ps: the hold repair after the clock tree reached its buffer cap and the flow stopped
      - 2 min 56 s
      - ``make pnr-gw46q-sme_act``
      - 57d251b
@@ -1734,10 +1743,40 @@ part whole.
      - 183,849
      - +352.42 / +18.43
      - +578.04 / +9.15
-     - routed clean, no negative slack; the equivalence proof was stopped unfinished after 28 minutes, so not met
+     - RTL before the presence store: routed clean, no negative slack; the equivalence proof was stopped unfinished after 28 minutes, so not met
      - 24 min to the routed layout, synthesis included
      - ``make pnr-gw4q-sme_ins``
      - 92a6bd2
+   * - sme_act
+     - gw4q
+     - 45,193
+     - 113,882
+     - +159.73 / +46.08
+     - +528.15 / +23.83
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 4 min 16 s
+     - ``make pnr-gw4q-sme_act``
+     - 7ef676b
+   * - sme_act
+     - gw46q
+     - 53,751
+     - 146,660
+     - +55.60 / +83.82
+     - +413.31 / +30.81
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 17 min 8 s
+     - ``make pnr-gw46q-sme_act``
+     - 7ef676b
+   * - sme_ins
+     - gw4q
+     - 125,332
+     - 183,341
+     - +391.16 / +26.48
+     - +594.67 / +7.66
+     - met: 0 DRC violations, 0 unrouted nets, proved equal in about 3 minutes
+     - 12 min 47 s
+     - ``make pnr-gw4q-sme_ins``
+     - 6069632
 
 Units over one layout
 ---------------------
@@ -1802,15 +1841,16 @@ A build at smaller sizes would also turn a table of 4,096 bits or fewer into flo
 cells. We have therefore not added such a build. Each unit needs a split instead:
 
 * sme_act: the two result queues on their own, or their entries in a register file tile as in
-  ``sme_fifo_ram``. Either leaves about 19,800 cells. At gw4q sme_act is laid out whole all the
-  same (Layouts of sme_csr, sme_act and sme_ins).
+  ``sme_fifo_ram``. Either leaves about 19,800 cells. sme_act is laid out whole at both builds
+  all the same (Layouts of sme_csr, sme_act and sme_ins).
 * sme_sad: the lookup, the maintenance engine and the scrubber each on their own. This needs no
   change at gw4q, where the unit also closes whole (Layout results). At gw46q the engine (64,544) and the scrubber (57,463) are still over, and would
   have to be split by way.
 * sme_seq: the check pipeline, the update pipeline, and sme_life with the commit queues, each
   with its own RAM tiles.
 * sme_ins: the tree in banks of at most about 96 nodes, each with its own compare, which is a
-  change to the RTL. The rest of the inserter is 25,581 cells.
+  change to the RTL. The rest of the inserter is 25,581 cells. sme_ins is laid out whole all the
+  same (Layouts of sme_csr, sme_act and sme_ins).
 * sme_tss: the banks fit alone, but the stash, the match stage, the hash and the encoders are
   each over the limit, and the match stage takes 128 words of 214 bits as ports. The unit is
   now laid out as the parts described below.
