@@ -1609,8 +1609,9 @@ arrives at 290.19 ps. We did not isolate why the earlier attempts fell short, si
 store changed the die (628 um instead of 609) and the placement. A clock for each corner would
 remove this pessimism, but the settings do not give one yet.
 
-sme_ins has no RAM tiles and takes the shared settings. Its whole layout at gw4q, search tree
-included, now closes and its routed netlist is proved equal in about 3 minutes. The earlier
+sme_ins has no RAM tiles and takes the shared settings. Its whole layouts, search tree
+included, now close at both builds, and their routed netlists are proved equal in about 3
+minutes at gw4q and 6 at gw46q. The earlier
 proof was stopped unfinished after 28 minutes. Its reference had x on the tree's read ports,
 because the node arrays hold 384 entries behind a 9-bit index. Under the proof's rules the
 netlist must agree whatever such an x holds, so the checker has to show that no read past the
@@ -1776,6 +1777,16 @@ although they are over 40,000 cells. On the final RTL the synthesis for layout g
      - met: 0 DRC violations, 0 unrouted nets, proved equal in about 3 minutes
      - 12 min 47 s
      - ``make pnr-gw4q-sme_ins``
+     - 6069632
+   * - sme_ins
+     - gw46q
+     - 129,804
+     - 217,152
+     - +312.95 / +21.22
+     - +551.36 / +9.15
+     - met: 0 DRC violations, 0 unrouted nets, proved equal in about 6 minutes
+     - 18 min 8 s
+     - ``make pnr-gw46q-sme_ins``
      - 6069632
 
 Units over one layout
