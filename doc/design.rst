@@ -1668,16 +1668,6 @@ although they are over 40,000 cells. On the final RTL the synthesis for layout g
      - 
      - ``make pnr-gw4q-sme_act_counter``
      - before ed47086
-   * - sme_act_counter
-     - gw4q
-     - 5,123
-     - 10,066
-     - +424.67 / +33.92
-     - +974.94 / +9.02
-     - met, proved equal
-     - 2 min 8 s
-     - ``make pnr-gw4q-sme_act_counter``
-     - ed47086
    * - sme_csr
      - gw4q
      - 15,701
@@ -1787,6 +1777,46 @@ although they are over 40,000 cells. On the final RTL the synthesis for layout g
      - met: 0 DRC violations, 0 unrouted nets, proved equal in about 6 minutes
      - 18 min 8 s
      - ``make pnr-gw46q-sme_ins``
+     - 6069632
+   * - sme_act_counter
+     - gw4q
+     - 5,123
+     - 12,363
+     - +203.21 / +64.71
+     - +874.27 / +51.04
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 1 min 58 s
+     - ``make pnr-gw4q-sme_act_counter``
+     - 6069632
+   * - sme_act_counter
+     - gw46q
+     - 5,123
+     - 12,363
+     - +203.21 / +64.71
+     - +874.27 / +51.04
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 3 min 0 s
+     - ``make pnr-gw46q-sme_act_counter``
+     - 6069632
+   * - sme_act_maint
+     - gw4q
+     - 6,877
+     - 13,891
+     - +359.33 / +22.34
+     - +785.40 / +8.23
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 2 min 31 s
+     - ``make pnr-gw4q-sme_act_maint``
+     - 6069632
+   * - sme_act_maint
+     - gw46q
+     - 15,300
+     - 29,243
+     - +188.29 / +12.81
+     - +731.86 / +9.29
+     - met: 0 DRC violations, 0 unrouted nets, proved equal
+     - 3 min 36 s
+     - ``make pnr-gw46q-sme_act_maint``
      - 6069632
 
 Units over one layout
