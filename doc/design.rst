@@ -1611,14 +1611,18 @@ remove this pessimism, but the settings do not give one yet.
 
 sme_ins has no RAM tiles and takes the shared settings. Its whole layouts, search tree
 included, now close at both builds, and their routed netlists are proved equal in about 3
-minutes at gw4q and 6 at gw46q. The earlier
-proof was stopped unfinished after 28 minutes. Its reference had x on the tree's read ports,
-because the node arrays hold 384 entries behind a 9-bit index. Under the proof's rules the
-netlist must agree whatever such an x holds, so the checker has to show that no read past the
-last node reaches a register or a port, which takes an argument over reachable states. The tree
-now returns zero for such a read, and the findings of the reference no longer name these ports.
-This costs 1,456 cells of synthesis (125,332 against 123,876) and takes the synthesis slack from
-+294.9 to +229.1 ps.
+minutes at gw4q and 6 at gw46q. The earlier proof was stopped unfinished after 28 minutes. Its
+reference had x on the tree's read ports, because the node arrays hold 384 entries behind a
+9-bit index. Under the proof's rules the netlist must agree whatever such an x holds, so the
+checker has to show that no read past the last node reaches a register or a port, which takes
+an argument over reachable states. The tree now returns zero for such a read, and the findings
+of the reference no longer name these ports. The guard costs 1,456 cells of synthesis (125,332
+against 123,876 at gw4q) and takes the synthesis slack from +294.9 to +229.1 ps.
+
+We ran the proof step of the layout by hand on the gw4q synthesized netlist, with two threads,
+once for each version of the tree. With the new tree it passed in about 5 minutes. With the old
+one the search was still at work after 42 minutes, when the run was ended from outside, so the
+comparison has no finished time for the old tree.
 
 Layouts of sme_csr, sme_act and sme_ins
 ---------------------------------------
