@@ -624,6 +624,32 @@ Tests
        old or the new list, lookups must be in flight across the commit, and lookups on a
        renumbered policy move from it to its twin.
      - POLICY_DELETE and POLICY_MODIFY, Epochs
+   * - ``cls_stash_priority``
+     - One tuple holds the wildcard group of each direction and three more take destination
+       ports of 8, 12 and 16 bits. A policy and seven fillers fill the group, so the next two
+       policies go to the stash, one with a single entry and one with all its 28 entries
+       (completion data 2), and three policies go to the port tuples. One key then meets
+       candidates in four bank pairs and the stash at once. Under eleven sets of priorities,
+       committed while random lookups run, every candidate wins alone, ties go by id in both
+       directions between stash and banks, and priorities 0 and 2^24-1 are used. Ten port
+       pairs per set hit all six candidates, subsets of them, the stash alone (on and just
+       inside the multi-entry policy's port bounds) and the fillers. Each result must name the
+       winner that the test works out itself, on both channels, as well as pass the model.
+     - Classification, Choosing tuples
+   * - ``cls_stash_epoch``
+     - The set-up of ``cls_stash_priority``, with one key K that a bank entry of the port
+       tuple matches behind every other policy. Twelve COMMITs run while both channels look
+       up K in every cycle they can: a stash entry added and then deleted, bank and stash
+       entries present in one epoch only, arranged so that a lookup taking the banks from one
+       epoch and the stash from the other gives a third policy (both ways round), the same
+       selector moved from a bank to the stash and back under new ids, priority changes in
+       place in the stash and in a bank, and a deleted id added again into the stash. Every
+       result must name the old or the new winner, every lookup that saw the new list must have
+       been accepted after every lookup that saw the old one on both channels, both kinds must
+       be seen, and K must give the new winner after each COMMIT and the old one while four of
+       the batches are staged. Each add must reach the bank or the stash as the group's room
+       says.
+     - Epochs, Where requests meet, How POLICY_ADD places an entry
    * - ``cls_v6_ranges`` (gw46)
      - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination
        or 2 source port prefixes or with itself it is refused with TOO_MANY_ENTRIES and 257.

@@ -2,6 +2,7 @@
 
 if (1) begin : cls_area
   `include "cls/cls_state.svh"
+  `include "cls/cls_stash_state.svh"
 
   class cls_tests;
     `include "cls/cls_lib.svh"
@@ -11,6 +12,7 @@ if (1) begin : cls_area
     `include "cls/cls_renumber_tests.svh"
     `include "cls/cls_family_tests.svh"
     `include "cls/cls_v6_tests.svh"
+    `include "cls/cls_stash_tests.svh"
 
     // The model scoreboard follows every classifier test from time 0.
     static function automatic void start_classifier_test();
@@ -65,4 +67,6 @@ if (1) begin : cls_area
   `CLS_TEST("cls_v6_apart", test_v6_apart())
   `CLS_TEST("cls_v6_long_prefix", test_v6_long_prefix())
   `CLS_TEST("cls_fill_v6", test_fill("cls_fill_v6", FAMILY_IPV6))
+  `CLS_TEST("cls_stash_priority", test_stash_priority())
+  `CLS_TEST("cls_stash_epoch", test_stash_epoch())
 end

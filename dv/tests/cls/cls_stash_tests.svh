@@ -1,0 +1,466 @@
+// Lookups that meet bank and stash entries at once, and entries valid in one epoch only
+
+// -----------------------------------------------------------------------------
+// Set-up
+// -----------------------------------------------------------------------------
+
+static function automatic int unsigned stash_id(input int unsigned id, input int unsigned channel);
+  return channel == ChannelOut ? id : id + StashInboundOffset;
+endfunction
+
+// A policy with wildcard addresses and protocol on the test's VRF of its direction.
+static function automatic ref_policy_t stash_policy(input int unsigned id, input int unsigned channel,
+                                                    input logic [15:0] src_port_lo,
+                                                    input logic [15:0] src_port_hi,
+                                                    input logic [15:0] dst_port_lo,
+                                                    input logic [15:0] dst_port_hi,
+                                                    input int unsigned prio);
+  ref_policy_t policy = wide_policy(stash_id(id, channel), channel == ChannelOut ? DIR_OUT : DIR_IN,
+                                    channel == ChannelOut ? StashVrf : stash_inbound_vrf,
+                                    ACTION_BYPASS, prio);
+  policy.selector.src_port_lo = src_port_lo;
+  policy.selector.src_port_hi = src_port_hi;
+  policy.selector.dst_port_lo = dst_port_lo;
+  policy.selector.dst_port_hi = dst_port_hi;
+  return policy;
+endfunction
+
+// key of the tuple 0 group of a direction, for the model's hash
+static function automatic key_t stash_group_key(input dir_e dir, input int unsigned vrf);
+  sel_req_t req = base_request(vrf, 32'h0a00_0001, 32'h0b00_0001, 17, 1, 1);
+  return ref_model::ref_request_key(dir, req);
+endfunction
+
+// Tuple 0 holds the wildcard groups, tuples 1 to 3 the destination port prefixes. The
+// inbound VRF is chosen so that the two tuple 0 groups share no bucket, because each
+// group needs all 8 slots of its two buckets.
+static task automatic stash_tuples();
+  lens_t host = lens_of(AddrWidth, AddrWidth, 1, PortWidth, PortWidth);
+  key_t out_key;
+  key_t in_key;
+  cmd_expect(OP_TUPLE_SET, tuple_set_args(0, lens_of(0, 0, 0, 0, 0), 64'h0123_4567_89ab_cdef,
+                                          64'hfedc_ba98_7654_3210), CODE_OK, "wildcard tuple");
+  cmd_expect(OP_TUPLE_SET, tuple_set_args(1, lens_of(0, 0, 0, 0, 8), 64'h1111, 64'h2222), CODE_OK,
+             "destination port /8 tuple");
+  cmd_expect(OP_TUPLE_SET, tuple_set_args(2, lens_of(0, 0, 0, 0, 12), 64'h3333, 64'h4444),
+             CODE_OK, "destination port /12 tuple");
+  cmd_expect(OP_TUPLE_SET, tuple_set_args(3, lens_of(0, 0, 0, 0, 16), 64'h5555, 64'h6666),
+             CODE_OK, "destination port /16 tuple");
+  for (int unsigned t = 4; t < NumTuples; t++) begin
+    cmd_expect(OP_TUPLE_SET, tuple_set_args(t, host, 64'(2 * t + 1), 64'(2 * t + 2)), CODE_OK,
+               "host tuple");
+  end
+  out_key = stash_group_key(DIR_OUT, StashVrf);
+  for (int unsigned vrf = StashVrf + 1; vrf < StashVrf + 200; vrf++) begin
+    in_key = stash_group_key(DIR_IN, vrf);
+    if (ref_model::ref_bucket_row(0, in_key) != ref_model::ref_bucket_row(0, out_key) &&
+        ref_model::ref_bucket_row(1, in_key) != ref_model::ref_bucket_row(1, out_key)) begin
+      stash_inbound_vrf = vrf;
+      break;
+    end
+  end
+  if (stash_inbound_vrf == StashVrf) fail_now("no inbound VRF whose group has buckets of its own");
+  $display("outbound VRF %0d rows %02x %02x, inbound VRF %0d rows %02x %02x", StashVrf,
+           ref_model::ref_bucket_row(0, out_key), ref_model::ref_bucket_row(1, out_key),
+           stash_inbound_vrf, ref_model::ref_bucket_row(0, stash_group_key(DIR_IN, stash_inbound_vrf)),
+           ref_model::ref_bucket_row(1, stash_group_key(DIR_IN, stash_inbound_vrf)));
+endtask
+
+// Adds the policy in both directions and checks how many entries went to the stash.
+static task automatic stash_add(input int unsigned id, input logic [15:0] src_port_lo,
+                                input logic [15:0] src_port_hi, input logic [15:0] dst_port_lo,
+                                input logic [15:0] dst_port_hi, input int unsigned prio,
+                                input int unsigned stashed, input string what);
+  cpl_t cpl;
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    add_expect(stash_policy(id, channel, src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, prio),
+               CODE_OK, what, cpl);
+    check(cpl.data[2] == stashed, $sformatf("%s (policy %0d): %0d of %0d entries in the stash, expected %0d",
+                                            what, stash_id(id, channel), cpl.data[2], cpl.data[1],
+                                            stashed));
+  end
+endtask
+
+// A one-entry policy with a wildcard destination port, which fits tuple 0 only. It
+// takes a bank slot while its group has fewer than 8 entries, and the stash otherwise.
+static task automatic group_add(input int unsigned id, input logic [15:0] src_port_lo,
+                                input logic [15:0] src_port_hi, input int unsigned prio,
+                                input string what);
+  bit to_stash = stash_group_used >= GroupLimit;
+  stash_add(id, src_port_lo, src_port_hi, 16'h0000, 16'hffff, prio, to_stash, what);
+  if (!to_stash) stash_group_used++;
+endtask
+
+static task automatic stash_delete(input int unsigned id, input bit in_bank, input string what);
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    cmd_expect(OP_POLICY_DELETE, id_args(stash_id(id, channel)), CODE_OK, what);
+  end
+  if (in_bank) stash_group_freed++;
+endtask
+
+static task automatic stash_priority(input int unsigned id, input int unsigned prio, input string what);
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    cmd_expect(OP_POLICY_MODIFY, modify_args(stash_id(id, channel), 1'b0, ACTION_BYPASS, 1'b0, '0,
+                                             1'b1, prio), CODE_OK, what);
+  end
+endtask
+
+static task automatic stash_commit(input string what);
+  commit(what);
+  stash_group_used -= stash_group_freed;
+  stash_group_freed = 0;
+endtask
+
+// the fillers of the tuple 0 group, which no probe of these tests matches
+static task automatic add_fillers(input int unsigned count);
+  for (int unsigned k = 0; k < count; k++) begin
+    group_add(StashFillerId + k, StashFillerPorts, 16'hffff, 5000 + k, "filler");
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Probes
+// -----------------------------------------------------------------------------
+
+// a lookup with the given ports, random addresses, protocol and length
+static function automatic sel_req_t stash_request(input int unsigned channel, input logic [15:0] src_port,
+                                                  input logic [15:0] dst_port);
+  sel_req_t req = '0;
+  req.vrf = VrfWidth'(channel == ChannelOut ? StashVrf : stash_inbound_vrf);
+  req.family = FAMILY_IPV4;
+  req.src_addr = v4(random_word()) | v4_noise();
+  req.dst_addr = v4(random_word()) | v4_noise();
+  req.proto = 8'(random_word());
+  req.src_port = src_port;
+  req.dst_port = dst_port;
+  req.length = 16'(64 + random_below(1400));
+  return req;
+endfunction
+
+// the outbound id that the candidates give for the ports, smallest priority then id
+static function automatic int unsigned stash_winner(input logic [15:0] src_port, input logic [15:0] dst_port,
+                                                    output bit found);
+  int unsigned best = 0;
+  found = 1'b0;
+  foreach (stash_cands[k]) begin
+    if (src_port < stash_cands[k].src_port_lo || src_port > stash_cands[k].src_port_hi ||
+        dst_port < stash_cands[k].dst_port_lo || dst_port > stash_cands[k].dst_port_hi) begin
+      continue;
+    end
+    if (!found || stash_cands[k].prio < stash_cands[best].prio ||
+        (stash_cands[k].prio == stash_cands[best].prio && stash_cands[k].id < stash_cands[best].id)) begin
+      best = k;
+    end
+    found = 1'b1;
+  end
+  return found ? stash_cands[best].id : 0;
+endfunction
+
+// Both channels look up the ports twice, and the result must name the winner that the
+// test works out for itself, on top of the model's check.
+static task automatic stash_probe(input logic [15:0] src_port, input logic [15:0] dst_port,
+                                  input string what);
+  bit found;
+  int unsigned winner = stash_winner(src_port, dst_port, found);
+  for (int unsigned round = 0; round < 4; round++) begin
+    int unsigned channel = round % 2;
+    sel_req_t req = stash_request(channel, src_port, dst_port);
+    if (found) begin
+      expect_lookup(channel, req, REASON_MATCH, stash_id(winner, channel), $sformatf(
+                    "%s, ports %0d and %0d", what, src_port, dst_port));
+    end else begin
+      expect_lookup(channel, req, REASON_NO_MATCH, 0, $sformatf("%s, ports %0d and %0d", what,
+                                                                 src_port, dst_port));
+    end
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// cls_stash_priority
+// -----------------------------------------------------------------------------
+
+static function automatic stash_cand_t stash_cand(input int unsigned id, input int unsigned prio,
+                                                  input logic [15:0] src_port_lo,
+                                                  input logic [15:0] src_port_hi,
+                                                  input logic [15:0] dst_port_lo,
+                                                  input logic [15:0] dst_port_hi, input bit stash);
+  return '{id: PolicyIdWidth'(id), prio: PrioWidth'(prio), src_port_lo: src_port_lo,
+           src_port_hi: src_port_hi, dst_port_lo: dst_port_lo, dst_port_hi: dst_port_hi,
+           stash: stash};
+endfunction
+
+static function automatic int unsigned cand_index(input int unsigned id);
+  foreach (stash_cands[k]) if (stash_cands[k].id == id) return k;
+  return 0;
+endfunction
+
+// New priorities for every candidate, committed while random lookups run.
+static task automatic rank_candidates(input int unsigned prios[6], input string what);
+  int unsigned ids[6] = '{CandS1, CandA, CandB, CandC, CandD, CandS2};
+  start_feeders();
+  foreach (ids[k]) begin
+    stash_priority(ids[k], prios[k], what);
+    stash_cands[cand_index(ids[k])].prio = PrioWidth'(prios[k]);
+  end
+  commit(what);
+  stop_feeders(what);
+endtask
+
+static task automatic probe_all(input string what);
+  logic [15:0] probes[10][2] = '{
+      '{16'h5000, 16'd1000},
+      '{16'h5000, 16'd1001},
+      '{16'h5000, 16'h03f0},
+      '{16'h5000, 16'h0400},
+      '{16'h1000, 16'h0400},
+      '{16'h0000, 16'h0400},
+      '{16'h7fff, 16'h0400},
+      '{16'h0001, 16'h0400},
+      '{16'h1000, 16'd1000},
+      '{16'h9000, 16'd1000}
+  };
+  foreach (probes[p]) stash_probe(probes[p][0], probes[p][1], what);
+endtask
+
+static task automatic test_stash_priority();
+  int unsigned prios[6];
+  cpl_t cpl;
+
+  start_dut();
+  stash_tuples();
+  stash_cands.delete();
+  stash_group_used = 0;
+  stash_group_freed = 0;
+
+  // A and the fillers fill the tuple 0 group, so S1 and S2 go to the stash. B, C and D
+  // go to the first tuple their destination port fits, in banks of their own.
+  group_add(CandA, 16'h4000, 16'h7fff, 300, "A, tuple 0");
+  add_fillers(StashFillers);
+  group_add(CandS1, 16'h0000, 16'h7fff, 300, "S1, group full");
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    add_expect(stash_policy(CandS2, channel, 16'h0001, 16'h7ffe, 16'h0000, 16'hffff, 300), CODE_OK,
+               "S2, group full", cpl);
+    check(cpl.data[1] == 28 && cpl.data[2] == 28, $sformatf(
+          "S2 of channel %0d: %0d of %0d entries in the stash, expected all of 28", channel,
+          cpl.data[2], cpl.data[1]));
+  end
+  stash_add(CandB, 16'h0000, 16'hffff, 16'h0300, 16'h03ff, 300, 0, "B, tuple 1");
+  stash_add(CandC, 16'h0000, 16'hffff, 16'h03e0, 16'h03ef, 300, 0, "C, tuple 2");
+  stash_add(CandD, 16'h0000, 16'hffff, 16'd1000, 16'd1000, 300, 0, "D, tuple 3");
+  commit("commit the candidates");
+
+  stash_cands.push_back(stash_cand(CandS1, 300, 16'h0000, 16'h7fff, 16'h0000, 16'hffff, 1'b1));
+  stash_cands.push_back(stash_cand(CandA, 300, 16'h4000, 16'h7fff, 16'h0000, 16'hffff, 1'b0));
+  stash_cands.push_back(stash_cand(CandB, 300, 16'h0000, 16'hffff, 16'h0300, 16'h03ff, 1'b0));
+  stash_cands.push_back(stash_cand(CandC, 300, 16'h0000, 16'hffff, 16'h03e0, 16'h03ef, 1'b0));
+  stash_cands.push_back(stash_cand(CandD, 300, 16'h0000, 16'hffff, 16'd1000, 16'd1000, 1'b0));
+  stash_cands.push_back(stash_cand(CandS2, 300, 16'h0001, 16'h7ffe, 16'h0000, 16'hffff, 1'b1));
+  for (int unsigned k = 0; k < StashFillers; k++) begin
+    stash_cands.push_back(stash_cand(StashFillerId + k, 5000 + k, StashFillerPorts, 16'hffff, 16'h0000,
+                                     16'hffff, 1'b0));
+  end
+
+  // every candidate alone ahead, then ties decided by id
+  probe_all("all at priority 300");
+  for (int unsigned lead = 0; lead < 6; lead++) begin
+    foreach (prios[k]) prios[k] = k == lead ? 100 : 200 + 10 * k;
+    rank_candidates(prios, $sformatf("candidate %0d ahead", lead));
+    probe_all($sformatf("candidate %0d ahead", lead));
+  end
+  prios = '{100, 300, 300, 300, 100, 300};
+  rank_candidates(prios, "S1 ties D");
+  probe_all("S1 ties D");
+  prios = '{300, 300, 100, 300, 300, 100};
+  rank_candidates(prios, "S2 ties B");
+  probe_all("S2 ties B");
+  prios = '{300, 100, 300, 100, 300, 100};
+  rank_candidates(prios, "A, C and S2 tie");
+  probe_all("A, C and S2 tie");
+  prios = '{100, 300, 300, 300, 300, 100};
+  rank_candidates(prios, "S1 ties S2");
+  probe_all("S1 ties S2");
+  prios = '{(1 << PrioWidth) - 1, (1 << PrioWidth) - 1, (1 << PrioWidth) - 1, (1 << PrioWidth) - 1,
+            (1 << PrioWidth) - 1, 0};
+  rank_candidates(prios, "S2 at 0, the rest at the largest priority");
+  probe_all("S2 at 0, the rest at the largest priority");
+
+  // the banks alone once the stash candidates are gone
+  stash_delete(CandS1, 1'b0, "delete S1");
+  stash_delete(CandS2, 1'b0, "delete S2");
+  commit("commit the stash deletes");
+  stash_cands.delete(cand_index(CandS2));
+  stash_cands.delete(cand_index(CandS1));
+  probe_all("stash candidates deleted");
+  set_traffic(70, 80);
+  random_lookups(400, "random lookups");
+endtask
+
+// -----------------------------------------------------------------------------
+// cls_stash_epoch
+// -----------------------------------------------------------------------------
+
+// keeps a channel fed with lookups of K, recording their tags
+static task automatic stash_feed(input int unsigned channel);
+  logic [TagWidth-1:0] tag;
+  while (!stash_feed_stop) begin
+    if (backlog(channel) < 4) begin
+      watched[channel][next_lookup_tag[channel]] = 1'b1;
+      send_lookup(channel, stash_request(channel, EpochSrcPort, EpochDstPort), tag);
+      stash_tags[channel].push_back(tag);
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+// K on both channels, directed, with the outcome stated
+static task automatic expect_key(input int unsigned id, input string what);
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    expect_lookup(channel, stash_request(channel, EpochSrcPort, EpochDstPort), REASON_MATCH,
+                  stash_id(id, channel), what);
+  end
+endtask
+
+// A COMMIT while both channels look up K in every cycle they can. Each result must name
+// the old or the new winner, and every lookup that saw the new one must have been
+// accepted after every lookup that saw the old one, on both channels together.
+static task automatic commit_under_key(input int unsigned old_id, input int unsigned new_id,
+                                       input string what);
+  longint unsigned last_old = 0;
+  longint unsigned first_new = '1;
+  int unsigned olds = 0;
+  int unsigned news = 0;
+
+  set_traffic(100, 100);
+  stash_tags[0].delete();
+  stash_tags[1].delete();
+  stash_accept_cycle[0].delete();
+  stash_accept_cycle[1].delete();
+  stash_watch_accepts = 1'b1;
+  stash_feed_stop = 1'b0;
+  fork
+    stash_feed(ChannelOut);
+    stash_feed(ChannelIn);
+  join_none
+  repeat (40) @(posedge clk);
+  stash_commit(what);
+  repeat (150) @(posedge clk);
+  stash_feed_stop = 1'b1;
+  @(posedge clk);
+  drain(what);
+  stash_watch_accepts = 1'b0;
+
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    bit seen_new = 1'b0;
+    for (int unsigned k = 0; k < stash_tags[channel].size(); k++) begin
+      logic [TagWidth-1:0] tag = stash_tags[channel][k];
+      sel_res_t res;
+      longint unsigned accepted_at;
+      if (!verified[channel].exists(tag) || !stash_accept_cycle[channel].exists(tag)) begin
+        note_error($sformatf("%s: lookup tag 0x%04x has no checked result or no acceptance", what, tag));
+        continue;
+      end
+      res = verified[channel][tag];
+      verified[channel].delete(tag);
+      accepted_at = stash_accept_cycle[channel][tag];
+      if (!res.matched || res.reason != REASON_MATCH ||
+          (res.policy.id != stash_id(old_id, channel) && res.policy.id != stash_id(new_id, channel))) begin
+        note_error($sformatf("%s: lookup accepted in cycle %0d gave %s, expected policy %0d or %0d", what,
+                             accepted_at, result_text(res), stash_id(old_id, channel),
+                             stash_id(new_id, channel)));
+      end else if (res.policy.id == stash_id(new_id, channel)) begin
+        seen_new = 1'b1;
+        news++;
+        if (accepted_at < first_new) first_new = accepted_at;
+      end else begin
+        if (seen_new) begin
+          note_error($sformatf("%s: channel %0d lookup accepted in cycle %0d used the old list after a new one",
+                               what, channel, accepted_at));
+        end
+        olds++;
+        if (accepted_at > last_old) last_old = accepted_at;
+      end
+    end
+  end
+  $display("%s: %0d lookups of the old list, the last accepted in cycle %0d, %0d of the new, the first in cycle %0d",
+           what, olds, last_old, news, first_new);
+  check(olds != 0 && news != 0, $sformatf("%s: the lookups did not span the flip", what));
+  check(olds == 0 || news == 0 || last_old < first_new, $sformatf(
+        "%s: a lookup accepted in cycle %0d used the old list after one accepted in cycle %0d used the new",
+        what, last_old, first_new));
+  expect_key(new_id, {what, ", after the COMMIT"});
+endtask
+
+static task automatic test_stash_epoch();
+  start_dut();
+  stash_tuples();
+  stash_group_used = 0;
+  stash_group_freed = 0;
+
+  // Z in tuple 3, the fillers and A in the tuple 0 group
+  stash_add(EpochZ, 16'h0000, 16'hffff, EpochDstPort, EpochDstPort, 1000000, 0, "Z, tuple 3");
+  add_fillers(StashFillers);
+  group_add(10, 16'h0000, 16'h7fff, 50, "A");
+  commit("commit A, Z and the fillers");
+  expect_key(10, "A");
+
+  // a stash entry present in the new epoch only, then in the old epoch only
+  group_add(11, 16'h0000, 16'h7fff, 10, "S, group full");
+  expect_key(10, "S staged");
+  commit_under_key(10, 11, "S added");
+  stash_delete(11, 1'b0, "delete S");
+  expect_key(11, "S delete staged");
+  commit_under_key(11, 10, "S deleted");
+
+  // Old list C (stash, 10) and A (bank, 20), new list B (stash, 30) and Z. A lookup that
+  // took the banks from the old epoch and the stash from the new one would give A.
+  stash_priority(10, 20, "A to 20");
+  group_add(12, 16'h0000, 16'h7fff, 10, "C, group full");
+  commit_under_key(10, 12, "C added");
+  stash_delete(12, 1'b0, "delete C");
+  stash_delete(10, 1'b1, "delete A");
+  group_add(13, 16'h0000, 16'h7fff, 30, "B, group full while A holds its slot");
+  expect_key(12, "old list staged over");
+  commit_under_key(12, 13, "bank and stash entry swapped for a stash entry");
+
+  // Old list A2 (bank, 10) and C2 (stash, 20), new list D (bank, 30). A lookup that took
+  // the banks from the new epoch and the stash from the old one would give C2.
+  stash_delete(StashFillerId + StashFillers - 1, 1'b1, "delete the last filler");
+  group_add(14, 16'h0000, 16'h7fff, 10, "A2, the slot A left");
+  group_add(15, 16'h0000, 16'h7fff, 20, "C2, group full while the filler holds its slot");
+  stash_delete(13, 1'b0, "delete B");
+  commit_under_key(13, 14, "A2 and C2 added, B deleted");
+  stash_delete(14, 1'b1, "delete A2");
+  stash_delete(15, 1'b0, "delete C2");
+  group_add(16, 16'h0000, 16'h7fff, 30, "D, the slot the filler left");
+  commit_under_key(14, 16, "bank and stash entry swapped for a bank entry");
+
+  // The same selector moves from a bank to the stash and back under a new id each time.
+  group_add(StashFillerId + StashFillers, StashFillerPorts, 16'hffff, 5000, "filler in the free slot");
+  stash_delete(16, 1'b1, "delete D");
+  group_add(17, 16'h0000, 16'h7fff, 30, "D1, the same selector, group full");
+  commit_under_key(16, 17, "bank to stash");
+  stash_delete(17, 1'b0, "delete D1");
+  group_add(18, 16'h0000, 16'h7fff, 30, "D2, the slot D left");
+  commit_under_key(17, 18, "stash to bank");
+
+  // priorities that differ between the epochs, changed in place
+  group_add(19, 16'h0000, 16'h7fff, 40, "S3, group full");
+  commit("commit S3");
+  expect_key(18, "S3 behind D2");
+  stash_priority(19, 5, "S3 to 5");
+  expect_key(18, "S3 to 5 staged");
+  commit_under_key(18, 19, "stash entry moved ahead in place");
+  stash_priority(18, 1, "D2 to 1");
+  commit_under_key(19, 18, "bank entry moved ahead in place");
+
+  // D2 deleted, then the id added again into the stash with the next generation
+  stash_delete(18, 1'b1, "delete D2");
+  commit_under_key(18, 19, "D2 deleted");
+  group_add(StashFillerId + StashFillers + 1, StashFillerPorts, 16'hffff, 5001, "filler in D2's slot");
+  group_add(18, 16'h0000, 16'h7fff, 1, "D2 again, group full");
+  commit_under_key(19, 18, "D2 again, from the stash");
+  set_traffic(70, 80);
+  random_lookups(400, "random lookups");
+  read_back_policies(StashInboundOffset + 40);
+endtask
