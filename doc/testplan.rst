@@ -1864,6 +1864,28 @@ Named cases
        while adds, deletes, modifies and commits run under full load. After each round no
        word is uncorrectable, every live policy has all its entries, and no readable entry
        is foreign. The words still holding a single error are printed.
+   * - ``err_first_report``
+     - Five rounds, each with two or three double errors where one outbound key reads them
+       (the key's row of the chosen banks, any stash slot): banks 3 and 12 and a stash slot,
+       slots 3 and 1 of one bank row with bank 14, two stash slots, bank 15 with stash slot 0,
+       and slot 3 of bank 0 with slot 0 of bank 1. 24 lookups of the key answer ``ECC``. The
+       log read at once must hold the first word (bank words before stash words, lower banks
+       and then lower slots first) with a repeat count of at least 23, and any other word with
+       at most 1, which a scrub visit can give. Within one scrub pass (400,000 cycles, the
+       1 ms of the scrub target) every word must be logged with its table and address and one
+       event, and stay uncorrectable. SLOT_CLEAR of each then answers ``OK``, and the key
+       and random lookups are normal with nothing new logged.
+   * - ``err_scrub_repair``
+     - Single errors in about 125 bank and stash words (every entry of nine policies, most
+       of one in the stash, 40 empty bank slots and every seventh stash slot) while 3,000
+       random lookups run. Every word must be written back correct, with its data unchanged,
+       within 400,000 cycles (``FIGURE scrub_single_repair_cycles``), and nothing is logged
+       or posted. Then, with no lookup running, a double error in an empty bank slot and one
+       in an empty stash slot must each be logged by the scrubber alone with its table and
+       address and one event within 400,000 cycles, stay uncorrectable, and have their repeat
+       counts raised by a later pass. Lookups then follow the model (every one ``ECC``),
+       SLOT_CLEAR of both answers ``OK`` and leaves correct empty words, and the log stays
+       empty after ECC_LOG_CLEAR.
    * - ``err_move``
      - The double error in an entry being moved by a cuckoo path, above.
    * - ``err_scrub_measure``

@@ -42,7 +42,9 @@ ERR_TESTS := \
   err_merge_owed \
   err_queue_ecc \
   err_seq_end \
-  err_repair_lost_row
+  err_repair_lost_row \
+  err_first_report \
+  err_scrub_repair
 
 # test.seed
 ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
@@ -53,7 +55,7 @@ TOP_RUNS += $(ERR_RUNS)
 TOP46_RUNS += $(ERR_RUNS)
 
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
-TOP_SIM_RUNS += err_double_bank.1 err_move.1 err_sa_state.1
+TOP_SIM_RUNS += err_double_bank.1 err_move.1 err_sa_state.1 err_first_report.1 err_scrub_repair.1
 TOP46_SIM_RUNS += err_double_bank.1 err_sa_hash.1
 
 .PHONY: test-err-sim test-err-vl test-err46-sim test-err46-vl

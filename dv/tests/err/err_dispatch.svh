@@ -5,6 +5,7 @@ if (1) begin : err_area
   `include "err/err_queue_state.svh"
   `include "err/err_seq_state.svh"
   `include "err/err_merge_state.svh"
+  `include "err/err_stash_state.svh"
 
   class err_tests;
     `include "err/err_lib.svh"
@@ -20,6 +21,7 @@ if (1) begin : err_area
     `include "err/err_merge_tests.svh"
     `include "err/err_queue_tests.svh"
     `include "err/err_seq_tests.svh"
+    `include "err/err_stash_tests.svh"
 
     // The model scoreboard follows every error test from time 0.
     static function automatic void start_error_test();
@@ -73,6 +75,8 @@ if (1) begin : err_area
   `TB_TOP_TEST("err_queue_ecc", err_tests::test_queue_ecc())
   `ERR_TEST("err_seq_end", err_tests::test_seq_end())
   `TB_TOP_TEST("err_repair_lost_row", err_tests::test_repair_lost_row())
+  `ERR_TEST("err_first_report", err_tests::test_first_report())
+  `ERR_TEST("err_scrub_repair", err_tests::test_scrub_repair())
 
 `undef ERR_TEST
 end
