@@ -1886,6 +1886,14 @@ Named cases
        counts raised by a later pass. Lookups then follow the model (every one ``ECC``),
        SLOT_CLEAR of both answers ``OK`` and leaves correct empty words, and the log stays
        empty after ECC_LOG_CLEAR.
+   * - ``err_move_lookups``
+     - No error is injected. The tables of ``err_move`` are built, and a first run finds the
+       entry that the add moves. On the same tables again, the outbound channel looks up
+       that entry in every cycle it can while the add moves it (160 lookups during the add on
+       seed 1), while the COMMIT flips the epoch and while another filler's delete retires.
+       Every result follows the model, which allows no miss outside the COMMIT, the entry must
+       have moved, the new entry sits in one bank slot, and no word is uncorrectable or
+       foreign. Seeds 1 and 2.
    * - ``err_move``
      - The double error in an entry being moved by a cuckoo path, above.
    * - ``err_scrub_measure``

@@ -44,10 +44,11 @@ ERR_TESTS := \
   err_seq_end \
   err_repair_lost_row \
   err_first_report \
-  err_scrub_repair
+  err_scrub_repair \
+  err_move_lookups
 
 # test.seed
-ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2
+ERR_RUNS := $(addsuffix .1,$(ERR_TESTS)) err_double_bank.2 err_load.2 err_move_lookups.2
 
 TOP_ARGS_err_seq_end := +max_cycles=100000
 

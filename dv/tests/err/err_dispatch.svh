@@ -77,6 +77,7 @@ if (1) begin : err_area
   `TB_TOP_TEST("err_repair_lost_row", err_tests::test_repair_lost_row())
   `ERR_TEST("err_first_report", err_tests::test_first_report())
   `ERR_TEST("err_scrub_repair", err_tests::test_scrub_repair())
+  `ERR_TEST("err_move_lookups", err_tests::test_move_lookups())
 
 `undef ERR_TEST
 end

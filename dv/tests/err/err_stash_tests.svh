@@ -349,3 +349,88 @@ static task automatic test_scrub_repair();
   expect_log("after the clears");
   report_events();
 endtask
+
+// -----------------------------------------------------------------------------
+// err_move_lookups
+// -----------------------------------------------------------------------------
+
+static task automatic move_feed();
+  while (!move_feed_stop) begin
+    if (ob_driver.backlog() < 4) send_request(ChannelOut, request_in(move_fillers[random_below(move_fillers.size())]));
+    else @(posedge clk);
+  end
+endtask
+
+// No error is injected. The buckets of err_move are filled, and a first run finds the
+// entry that the add moves. In a second run on the same tables the outbound channel
+// looks up that entry in every cycle it can, while the add moves it, while its COMMIT
+// flips the epoch and while a delete's retire runs. The staged add is invisible until
+// the COMMIT, so every result follows the model exactly outside the COMMIT, and a lookup
+// that missed the moving entry would answer NO_MATCH.
+static task automatic test_move_lookups();
+  ref_policy_t newcomer;
+  ref_policy_t fillers[$];
+  err_place_t start_places[$];
+  err_place_t end_places[$];
+  err_place_t found[$];
+  err_place_t bad[$];
+  int moved = -1;
+  int unsigned singles;
+  int unsigned doubles;
+  longint unsigned started;
+  longint unsigned accepted_before;
+  cpl_t cpl;
+
+  setup_move(newcomer, fillers);
+  filler_places(fillers, start_places);
+  expect_command(OP_POLICY_ADD, policy_args(newcomer), CODE_OK, "add that needs a move");
+  wait_idle();
+  filler_places(fillers, end_places);
+  foreach (fillers[k]) if (!same_place(start_places[k], end_places[k]) && moved < 0) moved = k;
+  if (moved < 0) fail_now("the add moved no entry");
+  $display("policy %0d moves from %s to %s", fillers[moved].id, place_text(start_places[moved]),
+           place_text(end_places[moved]));
+
+  // the same tables again, with the lookups on the entry that moves
+  setup_move(newcomer, fillers);
+  filler_places(fillers, start_places);
+  move_fillers = '{fillers[moved]};
+  ob_driver.valid_percent = 100;
+  ob_sink.ready_percent = 100;
+  move_feed_stop = 1'b0;
+  fork
+    move_feed();
+  join_none
+  repeat (50) @(posedge clk);
+
+  accepted_before = accepted[ChannelOut];
+  started = cycle;
+  err_command(OP_POLICY_ADD, policy_args(newcomer), 1'b1, CODE_OK, "add that needs a move", cpl);
+  check(cpl.data[2] == 0, "the add put its entry in the stash, not in a bank after a move");
+  $display("add took %0d cycles, %0d lookups of the moving entry accepted meanwhile", cycle - started,
+           accepted[ChannelOut] - accepted_before);
+  check(accepted[ChannelOut] != accepted_before, "no lookup ran during the add");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the add");
+  wait_idle();
+  filler_places(fillers, end_places);
+  check(!same_place(start_places[moved], end_places[moved]), $sformatf(
+        "policy %0d did not move in the second run", fillers[moved].id));
+  repeat (100) @(posedge clk);
+
+  // a delete's retire under the same lookups
+  expect_command(OP_POLICY_DELETE, err_id_args(fillers[(moved + 1) % fillers.size()].id), CODE_OK,
+                 "delete of another filler");
+  expect_command(OP_COMMIT, '0, CODE_OK, "commit of the delete");
+  wait_idle();
+  repeat (100) @(posedge clk);
+  move_feed_stop = 1'b1;
+  @(posedge clk);
+  err_drain("lookups during the move");
+
+  find_entries(newcomer.id, found);
+  check(found.size() == 1 && !found[0].stash, "the new entry is not in one bank slot");
+  scan_tables(singles, doubles, bad, "after the move");
+  check(doubles == 0, $sformatf("%0d uncorrectable words after the move", doubles));
+  move_lookups(newcomer, fillers, found);
+  report_events();
+endtask
