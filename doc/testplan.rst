@@ -1870,8 +1870,10 @@ Named cases
        slots 3 and 1 of one bank row with bank 14, two stash slots, bank 15 with stash slot 0,
        and slot 3 of bank 0 with slot 0 of bank 1. 24 lookups of the key answer ``ECC``. The
        log read at once must hold the first word (bank words before stash words, lower banks
-       and then lower slots first) with a repeat count of at least 23, and any other word with
-       at most 1, which a scrub visit can give. Within one scrub pass (400,000 cycles, the
+       and then lower slots first) with a repeat count of at least 23, and any other word only
+       with the count that scrub visits can give, at most one per 4 x ``BankRows`` cycles of
+       the round, since the scrubber has the wheel's maintenance cycle and one row of all banks
+       a visit. Within one scrub pass (400,000 cycles, the
        1 ms of the scrub target) every word must be logged with its table and address and one
        event, and stay uncorrectable. SLOT_CLEAR of each then answers ``OK``, and the key
        and random lookups are normal with nothing new logged.

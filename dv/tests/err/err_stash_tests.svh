@@ -79,9 +79,8 @@ endtask
 // The words are put where one outbound key reads them: bank words in the key's row of
 // their bank, stash words anywhere. Every lookup of the key answers ECC and reports
 // the first word only, bank words before stash words, lower banks and slots first, so
-// that word's repeat count counts every lookup, while the scrubber can have reached
-// each other word at most once in the time the round takes. The scrubber then logs
-// every word, each with one event.
+// that word's repeat count counts every lookup, while only the scrubber can have
+// reached the others. The scrubber then logs every word, each with one event.
 static task automatic first_report_round(input err_place_t spec[$], input string what);
   sel_req_t key = stray_request();
   key_t masked = ref_model::ref_request_key(DIR_OUT, key);
@@ -91,6 +90,8 @@ static task automatic first_report_round(input err_place_t spec[$], input string
   logic [31:0] info[16];
   logic [31:0] address[16];
   longint unsigned waited;
+  longint unsigned started;
+  int unsigned visits;
   int unsigned bank_words = 0;
   int unsigned stash_words = 0;
   bit first_seen = 1'b0;
@@ -115,14 +116,18 @@ static task automatic first_report_round(input err_place_t spec[$], input string
   end
   $display("%s: first word %s", what, place_text(first));
 
+  started = cycle;
   foreach (words[k]) poison_place(words[k]);
   for (int unsigned round = 0; round < FirstReportLookups; round++) begin
     key.length = 16'(64 + round);
     expect_ecc(ChannelOut, key, 1'b1, {what, ": lookup of the key"});
   end
 
-  // at once: the first word counted by every lookup, the others at most by the scrubber
+  // At once: the first word counted by every lookup, the others at most by the scrubber.
+  // The scrubber has the maintenance cycle of the wheel, one in four, and takes at least
+  // one for each bank row, so it visits a word at most once per 4 x BankRows cycles.
   read_log(level, info, address);
+  visits = int'((cycle - started) / (4 * BankRows)) + 1;
   for (int unsigned entry = 0; entry < level && entry < 16; entry++) begin
     begin
       bit is_first = info[entry][19:16] == place_table(first) && address[entry] == place_address(first);
@@ -134,9 +139,10 @@ static task automatic first_report_round(input err_place_t spec[$], input string
               "%s: the first word %s has a repeat count of %0d after %0d lookups", what,
               place_text(first), info[entry][15:0], FirstReportLookups));
       end else begin
-        check(info[entry][15:0] <= 1, $sformatf(
-              "%s: table %0d address 0x%08x, not the first word, has a repeat count of %0d after %0d lookups",
-              what, info[entry][19:16], address[entry], info[entry][15:0], FirstReportLookups));
+        check(info[entry][15:0] < visits, $sformatf(
+              "%s: table %0d address 0x%08x, not the first word, has a repeat count of %0d after %0d lookups in %0d cycles",
+              what, info[entry][19:16], address[entry], info[entry][15:0], FirstReportLookups,
+              cycle - started));
       end
     end
   end
