@@ -650,6 +650,18 @@ Tests
        the batches are staged. Each add must reach the bank or the stash as the group's room
        says.
      - Epochs, Where requests meet, How POLICY_ADD places an entry
+   * - ``cls_stash_slots``
+     - The eight tuples take destination ports of 16, 14, 12, 10, 8, 6, 4 and 0 bits and
+       nothing else, so 128 copies of one outbound policy with one destination port fill the
+       copies' group in each tuple (8 each, every slot of the group's row in all 16 banks)
+       and then the stash, as completion data 2 must show. Every one of the 128 places a lookup
+       compares then holds a match. A further copy is refused with ``TABLE_FULL`` (its search
+       took 77,889 cycles on seed 1, so that one command may take up to 1,000,000). Each copy
+       in turn then gets the smallest priority together with the next id, and after each
+       COMMIT the lookups must name it, so the winner walks through every bank slot and
+       stash slot with a partner that loses the tie by id. A stash copy deleted frees its slot
+       for a new copy after the retire.
+     - Classification, How POLICY_ADD places an entry
    * - ``cls_v6_ranges`` (gw46)
      - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination
        or 2 source port prefixes or with itself it is refused with TOO_MANY_ENTRIES and 257.

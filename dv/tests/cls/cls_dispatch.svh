@@ -69,4 +69,5 @@ if (1) begin : cls_area
   `CLS_TEST("cls_fill_v6", test_fill("cls_fill_v6", FAMILY_IPV6))
   `CLS_TEST("cls_stash_priority", test_stash_priority())
   `CLS_TEST("cls_stash_epoch", test_stash_epoch())
+  `CLS_TEST("cls_stash_slots", test_stash_slots())
 end

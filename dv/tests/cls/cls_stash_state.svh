@@ -57,3 +57,13 @@ localparam int unsigned CandS2 = 40;
 localparam logic [15:0] EpochSrcPort = 16'h1000;
 localparam logic [15:0] EpochDstPort = 16'd2000;
 localparam int unsigned EpochZ = 30;
+
+// cls_stash_slots: 128 copies of one policy on the tuples of SlotTupleLens, the first 64
+// added in the banks and the rest in the stash, ids of the stash copies below the banks'
+localparam int unsigned SlotVrf = 9;
+localparam logic [15:0] SlotDstPort = 16'd4500;
+localparam int unsigned SlotCopies = 128;
+localparam int unsigned SlotBankIdBase = 64;
+localparam int unsigned SlotPrioBase = 1000;
+int unsigned slot_prio[SlotCopies];
+localparam int unsigned SlotFullAddTimeout = 1000000;

@@ -464,3 +464,109 @@ static task automatic test_stash_epoch();
   random_lookups(400, "random lookups");
   read_back_policies(StashInboundOffset + 40);
 endtask
+
+// -----------------------------------------------------------------------------
+// cls_stash_slots
+// -----------------------------------------------------------------------------
+
+// Every tuple takes destination ports only, from 16 bits down to none, so one exact
+// destination port fits all eight. Copies of one policy fill its group in each tuple in
+// turn, 8 each, which uses all four slots of its row in all 16 banks, and the next 64
+// fill the stash. Every one of the 128 candidate places of a lookup then holds a match.
+static task automatic slot_tuples();
+  int unsigned lengths[NumTuples] = '{16, 14, 12, 10, 8, 6, 4, 0};
+  for (int unsigned t = 0; t < NumTuples; t++) begin
+    cmd_expect(OP_TUPLE_SET, tuple_set_args(t, lens_of(0, 0, 0, 0, lengths[t]), 64'(3 * t + 101),
+                                            64'(5 * t + 203)), CODE_OK, "destination port tuple");
+  end
+endtask
+
+static function automatic ref_policy_t slot_copy(input int unsigned id);
+  ref_policy_t policy = wide_policy(id, DIR_OUT, SlotVrf, ACTION_BYPASS, slot_prio[id]);
+  policy.selector.dst_port_lo = SlotDstPort;
+  policy.selector.dst_port_hi = SlotDstPort;
+  return policy;
+endfunction
+
+static task automatic slot_set(input int unsigned id, input int unsigned prio);
+  if (slot_prio[id] == prio) return;
+  cmd_expect(OP_POLICY_MODIFY, modify_args(id, 1'b0, ACTION_BYPASS, 1'b0, '0, 1'b1, prio), CODE_OK,
+             $sformatf("priority of copy %0d", id));
+  slot_prio[id] = prio;
+endtask
+
+static task automatic slot_expect(input int unsigned id, input string what);
+  for (int unsigned round = 0; round < 2; round++) begin
+    sel_req_t req = base_request(SlotVrf, random_word(), random_word(), random_below(256),
+                                 random_below(65536), SlotDstPort);
+    req.length = 16'(64 + random_below(1400));
+    expect_lookup(ChannelOut, req, REASON_MATCH, id, what);
+  end
+endtask
+
+// Each copy in turn takes the smallest priority together with the next id, which
+// loses the tie, so the winner walks through every bank slot and stash slot of the
+// minimum tree with a partner beside it.
+static task automatic test_stash_slots();
+  cpl_t cpl;
+  int unsigned winner;
+  int unsigned partner;
+
+  start_dut();
+  slot_tuples();
+  for (int unsigned id = 0; id < SlotCopies; id++) slot_prio[id] = SlotPrioBase + (id * 37) % SlotCopies;
+
+  for (int unsigned k = 0; k < SlotCopies; k++) begin
+    int unsigned id = k < SlotBankIdBase ? SlotBankIdBase + k : k - SlotBankIdBase;
+    add_expect(slot_copy(id), CODE_OK, "copy", cpl);
+    check(cpl.data[2] == (k < SlotBankIdBase ? 0 : 1), $sformatf(
+          "copy %0d, add %0d: %0d entries in the stash, expected %0d", id, k, cpl.data[2],
+          k < SlotBankIdBase ? 0 : 1));
+  end
+  commit("commit the copies");
+
+  // No place is left for another copy. Its add runs a full move search first, which
+  // the specification puts no time bound on, so the command gets longer than usual.
+  allow_table_full = 1'b1;
+  begin
+    ref_policy_t extra = slot_copy(0);
+    int unsigned usual = command_timeout;
+    longint unsigned started = cycle;
+    extra.id = PolicyIdWidth'(SlotCopies + 10);
+    command_timeout = SlotFullAddTimeout;
+    add_expect(extra, CODE_TABLE_FULL, "copy with every group and the stash full", cpl);
+    command_timeout = usual;
+    $display("the refused add took %0d cycles", cycle - started);
+  end
+  allow_table_full = 1'b0;
+  abort("abort the refused copy");
+
+  winner = 0;
+  slot_expect(winner, "copies at their first priorities");
+  for (int unsigned id = 0; id < SlotCopies; id++) begin
+    if (id != 0) begin
+      slot_set(id - 1, SlotPrioBase + ((id - 1) * 37) % SlotCopies);
+      slot_set(id, SlotPrioBase + (id * 37) % SlotCopies);
+    end
+    partner = id + 1 < SlotCopies ? id + 1 : 0;
+    slot_set(id, 1);
+    if (partner > id) slot_set(partner, 1);
+    commit($sformatf("copy %0d ahead", id));
+    slot_expect(id, $sformatf("copy %0d ahead, %s", id, id < SlotBankIdBase ? "stash" : "bank"));
+  end
+
+  // a stash copy deleted frees its slot for a new one after the retire
+  cmd_expect(OP_POLICY_DELETE, id_args(5), CODE_OK, "delete a stash copy");
+  commit("commit the delete");
+  begin
+    ref_policy_t extra = slot_copy(0);
+    extra.id = PolicyIdWidth'(SlotCopies + 10);
+    extra.prio = 0;
+    add_expect(extra, CODE_OK, "copy into the freed stash slot", cpl);
+    check(cpl.data[2] == 1, $sformatf("copy into the freed slot: %0d entries in the stash", cpl.data[2]));
+  end
+  commit("commit the new copy");
+  slot_expect(SlotCopies + 10, "new copy ahead");
+  set_traffic(70, 80);
+  random_lookups(300, "random lookups");
+endtask
