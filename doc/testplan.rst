@@ -662,6 +662,17 @@ Tests
        stash slot with a partner that loses the tie by id. A stash copy deleted frees its slot
        for a new copy after the retire.
      - Classification, How POLICY_ADD places an entry
+   * - ``cls_stash_fields``
+     - All eight tuples are exact 5-tuples, so policies with shorter prefixes, a protocol
+       wildcard or port ranges fit no tuple and every entry goes to the stash (completion data
+       2 equal to data 1): a /24 source with a /12 destination, TCP and one port, a /25 source
+       over it with a higher priority and eight ports, a source range of two prefixes to one
+       host with UDP and port ranges, and any source to a /24 with six source port prefixes, in
+       each direction on a VRF of its own. Three rounds of lookups inside each policy, on every
+       bound of every range, one step outside each, with another protocol, VRF and family,
+       follow the model exactly, then again with a stash wildcard behind them. Every policy
+       must match and some lookups must miss.
+     - Classification, How POLICY_ADD places an entry
    * - ``cls_v6_ranges`` (gw46)
      - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination
        or 2 source port prefixes or with itself it is refused with TOO_MANY_ENTRIES and 257.

@@ -24,7 +24,8 @@ CLS_TESTS := \
   cls_renumber \
   cls_stash_priority \
   cls_stash_epoch \
-  cls_stash_slots
+  cls_stash_slots \
+  cls_stash_fields
 
 # The fill families, each run to its end with a check of the fill target. make test runs one
 # fill per build, the range-heavy family on gw4 and the random IPv6 family on gw46, and make
@@ -66,7 +67,8 @@ TOP_ARGS_cls_fill_v6 := $(FILL_ARGS)
 TOP46_RUNS += $(CLS46_RUNS)
 
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
-TOP_SIM_RUNS += cls_random.1 cls_churn.1 cls_reset_traffic.1 cls_stash_priority.1 cls_stash_epoch.1 cls_stash_slots.1
+TOP_SIM_RUNS += cls_random.1 cls_churn.1 cls_reset_traffic.1 cls_stash_priority.1 cls_stash_epoch.1 cls_stash_slots.1 \
+  cls_stash_fields.1
 TOP46_SIM_RUNS += cls_random.1 cls_v6_ranges.1
 
 .PHONY: test-cls-sim test-cls-vl test-cls46-sim test-cls46-vl

@@ -70,4 +70,5 @@ if (1) begin : cls_area
   `CLS_TEST("cls_stash_priority", test_stash_priority())
   `CLS_TEST("cls_stash_epoch", test_stash_epoch())
   `CLS_TEST("cls_stash_slots", test_stash_slots())
+  `CLS_TEST("cls_stash_fields", test_stash_fields())
 end

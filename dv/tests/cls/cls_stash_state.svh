@@ -67,3 +67,9 @@ localparam int unsigned SlotBankIdBase = 64;
 localparam int unsigned SlotPrioBase = 1000;
 int unsigned slot_prio[SlotCopies];
 localparam int unsigned SlotFullAddTimeout = 1000000;
+
+// cls_stash_fields: policies that fit no tuple, on VRFs of their own per direction
+localparam int unsigned FieldVrfOut = 11;
+localparam int unsigned FieldVrfIn = 12;
+int unsigned field_matches[int unsigned];
+int unsigned field_misses = 0;

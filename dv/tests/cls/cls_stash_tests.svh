@@ -570,3 +570,161 @@ static task automatic test_stash_slots();
   set_traffic(70, 80);
   random_lookups(300, "random lookups");
 endtask
+
+// -----------------------------------------------------------------------------
+// cls_stash_fields
+// -----------------------------------------------------------------------------
+
+// A policy on the field test's VRF of its direction, IPv4 bounds given as 32-bit values.
+static function automatic ref_policy_t field_policy(input int unsigned id, input int unsigned channel,
+                                                    input logic [31:0] src_lo, input logic [31:0] src_hi,
+                                                    input logic [31:0] dst_lo, input logic [31:0] dst_hi,
+                                                    input bit proto_any, input logic [7:0] proto,
+                                                    input logic [15:0] src_port_lo,
+                                                    input logic [15:0] src_port_hi,
+                                                    input logic [15:0] dst_port_lo,
+                                                    input logic [15:0] dst_port_hi,
+                                                    input int unsigned prio);
+  ref_policy_t policy = wide_policy(stash_id(id, channel), channel == ChannelOut ? DIR_OUT : DIR_IN,
+                                    channel == ChannelOut ? FieldVrfOut : FieldVrfIn, ACTION_BYPASS, prio);
+  policy.selector.src_lo = v4(src_lo);
+  policy.selector.src_hi = v4_top(src_hi);
+  policy.selector.dst_lo = v4(dst_lo);
+  policy.selector.dst_hi = v4_top(dst_hi);
+  policy.selector.proto_any = proto_any;
+  policy.selector.proto = proto;
+  policy.selector.src_port_lo = src_port_lo;
+  policy.selector.src_port_hi = src_port_hi;
+  policy.selector.dst_port_lo = dst_port_lo;
+  policy.selector.dst_port_hi = dst_port_hi;
+  return policy;
+endfunction
+
+// Every entry of the policy must go to the stash, because no tuple fits it.
+static task automatic field_add(input ref_policy_t policy, input int unsigned entries, input string what);
+  cpl_t cpl;
+  add_expect(policy, CODE_OK, what, cpl);
+  check(cpl.data[1] == entries && cpl.data[2] == entries, $sformatf(
+        "%s (policy %0d): %0d of %0d entries in the stash, expected all of %0d", what, policy.id,
+        cpl.data[2], cpl.data[1], entries));
+endtask
+
+static task automatic field_lookup(input int unsigned channel, input sel_req_t req);
+  sel_res_t res;
+  lookup(channel, req, res);
+  if (res.matched) field_matches[res.policy.id]++;
+  else field_misses++;
+endtask
+
+// Lookups inside the policy, on each bound of each range and one step outside it, with
+// another protocol, VRF and family. The model decides each result, with no COMMIT
+// in flight.
+static task automatic field_probes(input ref_policy_t policy, input int unsigned channel);
+  selector_t sel = policy.selector;
+  sel_req_t base = '0;
+  sel_req_t req;
+  logic [31:0] src_lo = v4_of(sel.src_lo);
+  logic [31:0] src_hi = v4_of(sel.src_hi);
+  logic [31:0] dst_lo = v4_of(sel.dst_lo);
+  logic [31:0] dst_hi = v4_of(sel.dst_hi);
+
+  base.vrf = sel.vrf;
+  base.family = FAMILY_IPV4;
+  base.src_addr = v4(32'(random_between(64'(src_lo), 64'(src_hi))));
+  base.dst_addr = v4(32'(random_between(64'(dst_lo), 64'(dst_hi))));
+  base.proto = sel.proto_any ? 8'(random_word()) : sel.proto;
+  base.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
+  base.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
+  base.length = 16'd100;
+  field_lookup(channel, base);
+
+  for (int unsigned bound = 0; bound < 16; bound++) begin
+    req = base;
+    case (bound)
+      0: req.src_addr = v4(src_lo);
+      1: req.src_addr = v4(src_hi);
+      2: if (src_lo != 0) req.src_addr = v4(src_lo - 1); else continue;
+      3: if (src_hi != '1) req.src_addr = v4(src_hi + 1); else continue;
+      4: req.dst_addr = v4(dst_lo);
+      5: req.dst_addr = v4(dst_hi);
+      6: if (dst_lo != 0) req.dst_addr = v4(dst_lo - 1); else continue;
+      7: if (dst_hi != '1) req.dst_addr = v4(dst_hi + 1); else continue;
+      8: if (sel.src_port_lo != 0) req.src_port = sel.src_port_lo - 1; else continue;
+      9: if (sel.src_port_hi != '1) req.src_port = sel.src_port_hi + 1; else continue;
+      10: if (sel.dst_port_lo != 0) req.dst_port = sel.dst_port_lo - 1; else continue;
+      11: if (sel.dst_port_hi != '1) req.dst_port = sel.dst_port_hi + 1; else continue;
+      12: if (!sel.proto_any) req.proto = sel.proto + 8'd1; else continue;
+      13: req.vrf = sel.vrf + VrfWidth'(2);
+      14: req.family = FAMILY_IPV6;
+      default: begin
+        req.src_port = sel.src_port_hi;
+        req.dst_port = sel.dst_port_lo;
+      end
+    endcase
+    req.src_addr |= v4_noise();
+    req.dst_addr |= v4_noise();
+    field_lookup(channel, req);
+  end
+endtask
+
+// With every tuple an exact 5-tuple, policies of shorter prefixes, protocol wildcards
+// and port ranges fit no tuple and live in the stash alone, so each field of the stash
+// compare decides these lookups.
+static task automatic test_stash_fields();
+  ref_policy_t policies[2][$];
+  lens_t host = lens_of(AddrWidth, AddrWidth, 1, PortWidth, PortWidth);
+
+  start_dut();
+  for (int unsigned t = 0; t < NumTuples; t++) begin
+    cmd_expect(OP_TUPLE_SET, tuple_set_args(t, host, 64'(7 * t + 1), 64'(11 * t + 2)), CODE_OK,
+               "host tuple");
+  end
+  field_matches.delete();
+  field_misses = 0;
+
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    policies[channel].push_back(field_policy(1, channel, 32'h0a01_0200, 32'h0a01_02ff, 32'hac10_0000,
+                                             32'hac1f_ffff, 1'b0, 8'd6, 16'h0000, 16'hffff, 16'd443,
+                                             16'd443, 30));
+    policies[channel].push_back(field_policy(2, channel, 32'h0a01_0280, 32'h0a01_02ff, 32'h0000_0000,
+                                             32'hffff_ffff, 1'b1, 8'd0, 16'h0000, 16'hffff, 16'd440,
+                                             16'd447, 20));
+    policies[channel].push_back(field_policy(3, channel, 32'hc0a8_0000, 32'hc0a8_0009, 32'h0a00_0001,
+                                             32'h0a00_0001, 1'b0, 8'd17, 16'd5000, 16'd5007, 16'd53,
+                                             16'd53, 10));
+    policies[channel].push_back(field_policy(4, channel, 32'h0000_0000, 32'hffff_ffff, 32'hcb00_7100,
+                                             32'hcb00_71ff, 1'b1, 8'd0, 16'd1024, 16'hffff, 16'd0,
+                                             16'd1023, 40));
+    field_add(policies[channel][0], 1, "/24 source, /12 destination, TCP, one port");
+    field_add(policies[channel][1], 1, "/25 source over the /24, eight ports");
+    field_add(policies[channel][2], 2, "source range, host destination, UDP, port ranges");
+    field_add(policies[channel][3], 6, "any source, /24 destination, source ports 1024 up");
+  end
+  commit("commit the stash policies");
+  for (int unsigned round = 0; round < 3; round++) begin
+    for (int unsigned channel = 0; channel < 2; channel++) begin
+      for (int unsigned k = 0; k < policies[channel].size(); k++) field_probes(policies[channel][k], channel);
+    end
+  end
+  for (int unsigned k = 0; k < policies[0].size(); k++) begin
+    check(field_matches.exists(policies[0][k].id) && field_matches.exists(policies[1][k].id), $sformatf(
+          "policy %0d or %0d never matched", policies[0][k].id, policies[1][k].id));
+  end
+  check(field_misses != 0, "no lookup missed");
+
+  // a wildcard of each direction behind them, also in the stash
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    policies[channel].push_back(field_policy(5, channel, 32'h0, 32'hffff_ffff, 32'h0, 32'hffff_ffff, 1'b1,
+                                             8'd0, 16'h0000, 16'hffff, 16'h0000, 16'hffff, 50));
+    field_add(policies[channel][4], 1, "wildcard");
+  end
+  commit("commit the wildcards");
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    for (int unsigned k = 0; k < policies[channel].size(); k++) field_probes(policies[channel][k], channel);
+  end
+  check(field_matches.exists(5) && field_matches.exists(5 + StashInboundOffset), "the wildcards never matched");
+  $display("%0d lookups missed, matches by policy:", field_misses);
+  foreach (field_matches[id]) $display("  policy %0d: %0d", id, field_matches[id]);
+  set_traffic(70, 80);
+  random_lookups(300, "random lookups");
+endtask
