@@ -647,7 +647,10 @@ Tests
        result must name the old or the new winner, every lookup that saw the new list must have
        been accepted after every lookup that saw the old one on both channels, both kinds must
        be seen, and K must give the new winner after each COMMIT and the old one while four of
-       the batches are staged. Each add must reach the bank or the stash as the group's room
+       the batches are staged. Two ABORTs follow under the same lookups, one of a stash add, a
+       stash delete and a priority change, one of a bank add, and every lookup across them
+       must name the committed winner. A bank add after the second ABORT must take the slot
+       the aborted add had. Each add must reach the bank or the stash as the group's room
        says.
      - Epochs, Where requests meet, How POLICY_ADD places an entry
    * - ``cls_stash_slots``

@@ -24,10 +24,11 @@ typedef struct packed {
 stash_cand_t stash_cands[$];
 int unsigned stash_inbound_vrf = StashVrf;
 
-// Occupied slots of the tuple 0 group, counting entries whose delete is staged, and
-// those deletes, which free their slots at the retire.
+// Occupied slots of the tuple 0 group, counting entries whose delete is staged, the
+// deletes, which free their slots at the retire, and the adds, which an ABORT undoes.
 int unsigned stash_group_used = 0;
 int unsigned stash_group_freed = 0;
+int unsigned stash_group_added = 0;
 
 // lookups sent across a COMMIT, with the cycle each was accepted in
 bit stash_feed_stop = 1'b0;

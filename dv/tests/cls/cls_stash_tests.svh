@@ -88,7 +88,10 @@ static task automatic group_add(input int unsigned id, input logic [15:0] src_po
                                 input string what);
   bit to_stash = stash_group_used >= GroupLimit;
   stash_add(id, src_port_lo, src_port_hi, 16'h0000, 16'hffff, prio, to_stash, what);
-  if (!to_stash) stash_group_used++;
+  if (!to_stash) begin
+    stash_group_used++;
+    stash_group_added++;
+  end
 endtask
 
 static task automatic stash_delete(input int unsigned id, input bit in_bank, input string what);
@@ -109,6 +112,14 @@ static task automatic stash_commit(input string what);
   commit(what);
   stash_group_used -= stash_group_freed;
   stash_group_freed = 0;
+  stash_group_added = 0;
+endtask
+
+static task automatic stash_abort(input string what);
+  abort(what);
+  stash_group_used -= stash_group_added;
+  stash_group_freed = 0;
+  stash_group_added = 0;
 endtask
 
 // the fillers of the tuple 0 group, which no probe of these tests matches
@@ -391,6 +402,54 @@ static task automatic commit_under_key(input int unsigned old_id, input int unsi
   expect_key(new_id, {what, ", after the COMMIT"});
 endtask
 
+// An ABORT while both channels look up K: every result must name the committed winner.
+static task automatic abort_under_key(input int unsigned id, input string what);
+  int unsigned seen = 0;
+  set_traffic(100, 100);
+  stash_tags[0].delete();
+  stash_tags[1].delete();
+  stash_feed_stop = 1'b0;
+  fork
+    stash_feed(ChannelOut);
+    stash_feed(ChannelIn);
+  join_none
+  repeat (40) @(posedge clk);
+  stash_abort(what);
+  wait_idle_status(what);
+  repeat (40) @(posedge clk);
+  stash_feed_stop = 1'b1;
+  @(posedge clk);
+  drain(what);
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    for (int unsigned k = 0; k < stash_tags[channel].size(); k++) begin
+      logic [TagWidth-1:0] tag = stash_tags[channel][k];
+      sel_res_t res;
+      if (!verified[channel].exists(tag)) begin
+        note_error($sformatf("%s: lookup tag 0x%04x has no checked result", what, tag));
+        continue;
+      end
+      res = verified[channel][tag];
+      verified[channel].delete(tag);
+      seen++;
+      check(res.matched && res.reason == REASON_MATCH && res.policy.id == stash_id(id, channel), $sformatf(
+            "%s: %s, expected policy %0d", what, result_text(res), stash_id(id, channel)));
+    end
+  end
+  $display("%s: %0d lookups across the ABORT", what, seen);
+  check(seen != 0, $sformatf("%s: no lookup ran across the ABORT", what));
+  expect_key(id, {what, ", after the ABORT"});
+endtask
+
+// ABORT's scan has ended once BUSY is clear.
+static task automatic wait_idle_status(input string what);
+  logic [31:0] status;
+  longint unsigned deadline = cycle + command_timeout;
+  do begin
+    read_status(status);
+    if (cycle > deadline) fail_now($sformatf("%s: BUSY still set", what));
+  end while (status[StatusBusy]);
+endtask
+
 static task automatic test_stash_epoch();
   start_dut();
   stash_tuples();
@@ -401,7 +460,7 @@ static task automatic test_stash_epoch();
   stash_add(EpochZ, 16'h0000, 16'hffff, EpochDstPort, EpochDstPort, 1000000, 0, "Z, tuple 3");
   add_fillers(StashFillers);
   group_add(10, 16'h0000, 16'h7fff, 50, "A");
-  commit("commit A, Z and the fillers");
+  stash_commit("commit A, Z and the fillers");
   expect_key(10, "A");
 
   // a stash entry present in the new epoch only, then in the old epoch only
@@ -446,7 +505,7 @@ static task automatic test_stash_epoch();
 
   // priorities that differ between the epochs, changed in place
   group_add(19, 16'h0000, 16'h7fff, 40, "S3, group full");
-  commit("commit S3");
+  stash_commit("commit S3");
   expect_key(18, "S3 behind D2");
   stash_priority(19, 5, "S3 to 5");
   expect_key(18, "S3 to 5 staged");
@@ -460,6 +519,20 @@ static task automatic test_stash_epoch();
   group_add(StashFillerId + StashFillers + 1, StashFillerPorts, 16'hffff, 5001, "filler in D2's slot");
   group_add(18, 16'h0000, 16'h7fff, 1, "D2 again, group full");
   commit_under_key(19, 18, "D2 again, from the stash");
+
+  // ABORTs of a stash add, a stash delete and a priority change, and of a bank add,
+  // whose slot must be free again afterwards
+  group_add(40, 16'h0000, 16'h7fff, 0, "S4, group full");
+  stash_delete(18, 1'b0, "delete D2");
+  stash_priority(19, 0, "S3 to 0");
+  expect_key(18, "stash changes staged");
+  abort_under_key(18, "stash changes aborted");
+  stash_delete(StashFillerId + StashFillers, 1'b1, "delete a filler");
+  stash_commit("commit the filler delete");
+  group_add(41, 16'h0000, 16'h7fff, 0, "bank add into the free slot");
+  abort_under_key(18, "bank add aborted");
+  group_add(42, 16'h0000, 16'h7fff, 0, "bank add into the slot the aborted add left");
+  commit_under_key(18, 42, "bank add after the ABORT");
   set_traffic(70, 80);
   random_lookups(400, "random lookups");
   read_back_policies(StashInboundOffset + 40);
