@@ -147,18 +147,13 @@ static task automatic first_report_round(input err_place_t spec[$], input string
     end
   end
   check(first_seen, $sformatf("%s: the first word %s is not in the log", what, place_text(first)));
-  foreach (words[k]) begin
-    ref_model::ref_log_report(place_table(words[k]), place_address(words[k]),
-                              !(words[k].stash == first.stash && words[k].bank == first.bank &&
-                                words[k].slot == first.slot));
-  end
-  expect_log({what, ", after the lookups"});
 
-  // the scrubber finds the rest, and leaves every word uncorrectable
+  // The scrubber finds the rest, and leaves every word uncorrectable. The log and its
+  // events are compared only once every word is in, because an entry that the scrubber
+  // makes can be read before its event is collected.
+  foreach (words[k]) ref_model::ref_log_report(place_table(words[k]), place_address(words[k]));
   wait_scrub_events(TABLE_BANK, bank_words, what, waited);
   wait_scrub_events(TABLE_STASH, stash_words, what, waited);
-  ref_model::ref_log_require(TABLE_BANK);
-  ref_model::ref_log_require(TABLE_STASH);
   expect_log({what, ", after a scrub pass"});
   foreach (words[k]) begin
     check(place_state(words[k]) == WordDouble, $sformatf("%s: %s is no longer uncorrectable", what,
