@@ -659,11 +659,12 @@ Tests
        copies' group in each tuple (8 each, every slot of the group's row in all 16 banks)
        and then the stash, as completion data 2 must show. Every one of the 128 places a lookup
        compares then holds a match. A further copy is refused with ``TABLE_FULL`` (its search
-       took 77,889 cycles on seed 1, so that one command may take up to 1,000,000). Each copy
-       in turn then gets the smallest priority together with the next id, and after each
-       COMMIT the lookups must name it, so the winner walks through every bank slot and
-       stash slot with a partner that loses the tie by id. A stash copy deleted frees its slot
-       for a new copy after the retire.
+       took 77,889 cycles on seed 1 in both simulators, ``make test-top-sim-cls_stash_slots.1``
+       and ``make test-top-vl-cls_stash_slots.1``, so that one command may take up to
+       1,000,000). Each copy in turn then gets the smallest priority together with the next
+       id, and after each COMMIT the lookups must name it, so the winner walks through every
+       bank slot and stash slot with a partner that loses the tie by id. A stash copy deleted
+       frees its slot for a new copy after the retire.
      - Classification, How POLICY_ADD places an entry
    * - ``cls_stash_fields``
      - All eight tuples are exact 5-tuples, so policies with shorter prefixes, a protocol
@@ -1918,7 +1919,7 @@ Named cases
      - No error is injected. The tables of ``err_move`` are built, and a first run finds the
        entry that the add moves. On the same tables again, the outbound channel looks up
        that entry in every cycle it can while the add moves it (160 lookups during the add on
-       seed 1), while the COMMIT flips the epoch and while another filler's delete retires.
+       seed 1, ``make test-top-vl-err_move_lookups.1``), while the COMMIT flips the epoch and while another filler's delete retires.
        Every result follows the model, which allows no miss outside the COMMIT, the entry must
        have moved, the new entry sits in one bank slot, and no word is uncorrectable or
        foreign. Seeds 1 and 2.
