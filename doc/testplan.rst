@@ -674,8 +674,10 @@ Tests
        host with UDP and port ranges, and any source to a /24 with six source port prefixes, in
        each direction on a VRF of its own. Three rounds of lookups inside each policy, on every
        bound of every range, one step outside each, with another protocol, VRF and family,
-       follow the model exactly, then again with a stash wildcard behind them. Every policy
-       must match and some lookups must miss.
+       follow the model exactly, then again with a stash wildcard behind them. In gw46 an IPv6
+       policy (a /48 source, a destination range of three prefixes, UDP, one port) is added
+       ahead of them and probed the same way, with the IPv4 family in place of IPv6. Every
+       policy must match and some lookups must miss.
      - Classification, How POLICY_ADD places an entry
    * - ``cls_v6_ranges`` (gw46)
      - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination

@@ -740,6 +740,40 @@ static task automatic field_probes(input ref_policy_t policy, input int unsigned
   end
 endtask
 
+// The same for an IPv6 policy, with the IPv4 family in place of IPv6.
+static task automatic field_probes_v6(input ref_policy_t policy, input int unsigned channel);
+  selector_t sel = policy.selector;
+  sel_req_t base = '0;
+  sel_req_t req;
+  base.vrf = sel.vrf;
+  base.family = FAMILY_IPV6;
+  base.src_addr = wide_between(sel.src_lo, sel.src_hi);
+  base.dst_addr = wide_between(sel.dst_lo, sel.dst_hi);
+  base.proto = sel.proto;
+  base.src_port = 16'(random_between(64'(sel.src_port_lo), 64'(sel.src_port_hi)));
+  base.dst_port = 16'(random_between(64'(sel.dst_port_lo), 64'(sel.dst_port_hi)));
+  base.length = 16'd100;
+  field_lookup(channel, base);
+  for (int unsigned bound = 0; bound < 12; bound++) begin
+    req = base;
+    case (bound)
+      0: req.src_addr = sel.src_lo;
+      1: req.src_addr = sel.src_hi;
+      2: req.src_addr = sel.src_lo - 1;
+      3: req.src_addr = sel.src_hi + 1;
+      4: req.dst_addr = sel.dst_lo;
+      5: req.dst_addr = sel.dst_hi;
+      6: req.dst_addr = sel.dst_lo - 1;
+      7: req.dst_addr = sel.dst_hi + 1;
+      8: req.dst_port = sel.dst_port_lo - 1;
+      9: req.dst_port = sel.dst_port_hi + 1;
+      10: req.proto = sel.proto + 8'd1;
+      default: req.family = FAMILY_IPV4;
+    endcase
+    field_lookup(channel, req);
+  end
+endtask
+
 // With every tuple an exact 5-tuple, policies of shorter prefixes, protocol wildcards
 // and port ranges fit no tuple and live in the stash alone, so each field of the stash
 // compare decides these lookups.
@@ -796,6 +830,31 @@ static task automatic test_stash_fields();
     for (int unsigned k = 0; k < policies[channel].size(); k++) field_probes(policies[channel][k], channel);
   end
   check(field_matches.exists(5) && field_matches.exists(5 + StashInboundOffset), "the wildcards never matched");
+
+  // In a dual-stack build, an IPv6 /48 source to a range of three prefixes ahead of them
+  if (DualStack) begin
+    for (int unsigned channel = 0; channel < 2; channel++) begin
+      ref_policy_t policy = wide_policy(stash_id(6, channel), channel == ChannelOut ? DIR_OUT : DIR_IN,
+                                        channel == ChannelOut ? FieldVrfOut : FieldVrfIn, ACTION_BYPASS, 5);
+      policy.selector.family = FAMILY_IPV6;
+      policy.selector.src_lo = AddrWidth'(128'h2001_0db8_000a_0000_0000_0000_0000_0000);
+      policy.selector.src_hi = AddrWidth'(128'h2001_0db8_000a_ffff_ffff_ffff_ffff_ffff);
+      policy.selector.dst_lo = AddrWidth'(128'h2001_0db8_0001_0000_0000_0000_0000_0005);
+      policy.selector.dst_hi = AddrWidth'(128'h2001_0db8_0001_0000_0000_0000_0000_0009);
+      policy.selector.proto_any = 1'b0;
+      policy.selector.proto = 8'd17;
+      policy.selector.dst_port_lo = 16'd500;
+      policy.selector.dst_port_hi = 16'd500;
+      field_add(policy, 3, "IPv6 /48 source to a range of three prefixes");
+      policies[channel].push_back(policy);
+    end
+    commit("commit the IPv6 policies");
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned channel = 0; channel < 2; channel++) field_probes_v6(policies[channel][5], channel);
+    end
+    check(field_matches.exists(6) && field_matches.exists(6 + StashInboundOffset),
+          "the IPv6 policies never matched");
+  end
   $display("%0d lookups missed, matches by policy:", field_misses);
   foreach (field_matches[id]) $display("  policy %0d: %0d", id, field_matches[id]);
   set_traffic(70, 80);
