@@ -800,6 +800,15 @@ policies are accepted under the tuples that the rule chooses for them
 (``cls_cross_product_tuples``). The refusals of ``cls_random_wildcard`` come with other
 policies present, where the specification gives no limit below the table capacity.
 
+``cls_stash_priority``, ``cls_stash_epoch``, ``cls_stash_slots`` and ``cls_stash_fields``
+pass on gw4 in Verilator, seed 1 (``make test-top-vl-TEST.1``), and in the simulator on gw4,
+seed 1 (``make test-top-sim-TEST.1``), on the same commit. In the simulator they also passed
+on gw46, seed 1, and on gw4 on seed 2, and ``cls_stash_epoch`` on seed 3. They have not run
+in Verilator on gw46. In every COMMIT of ``cls_stash_epoch`` the last lookup of the old list
+and the first of the new one were accepted one or two cycles apart, with 38 to 53 lookups of
+the old list and 138 or 139 of the new one, and each ABORT had about 3,200 lookups across
+it.
+
 Figures
 -------
 
@@ -2317,6 +2326,17 @@ than the last and the run did not finish within the one-hour limit. The property
 reads a flag that the block filling the array registers, and ``AllocIncreases`` reads its
 two arrays through scalars for the same reason. ``err_scrub_measure`` then ran 541,221
 cycles in Verilator on gw4 in 142 seconds of CPU.
+
+``err_first_report``, ``err_scrub_repair`` and ``err_move_lookups`` (seeds 1 and 2) pass on
+gw4 in Verilator (``make test-top-vl-TEST.SEED``) and in the simulator
+(``make test-top-sim-TEST.SEED``) on the same commit, so the force and release of the stash
+flops does work in the Verilator build of the top-level testbench. In the simulator they also
+passed on gw4 seed 3 and on gw46 seed 1 (``err_first_report`` on seed 2 there,
+``err_move_lookups`` on seeds 1 and 2). On gw4 seed 1 the single errors of
+``err_scrub_repair`` were all written back within 3,453 cycles of the first flip, and the
+scrubber logged the bank double error after 3,174 cycles. In ``err_first_report`` the first
+word's repeat count was 23 or 24 after the 24 lookups in every round, and the other words
+were logged by the scrubber with counts of 0.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
