@@ -624,6 +624,61 @@ Tests
        old or the new list, lookups must be in flight across the commit, and lookups on a
        renumbered policy move from it to its twin.
      - POLICY_DELETE and POLICY_MODIFY, Epochs
+   * - ``cls_stash_priority``
+     - One tuple holds the wildcard group of each direction and three more take destination
+       ports of 8, 12 and 16 bits. A policy and seven fillers fill the group, so the next two
+       policies go to the stash, one with a single entry and one with all its 28 entries
+       (completion data 2), and three policies go to the port tuples. One key then meets
+       candidates in four bank pairs and the stash at once. Under eleven sets of priorities,
+       committed while random lookups run, every candidate wins alone, ties go by id in both
+       directions between stash and banks, and priorities 0 and 2^24-1 are used. Ten port
+       pairs per set hit all six candidates, subsets of them, the stash alone (on and just
+       inside the multi-entry policy's port bounds) and the fillers. Each result must name the
+       winner that the test works out itself, on both channels, as well as pass the model.
+     - Classification, Choosing tuples
+   * - ``cls_stash_epoch``
+     - The set-up of ``cls_stash_priority``, with one key K that a bank entry of the port
+       tuple matches behind every other policy. Twelve COMMITs run while both channels look
+       up K in every cycle they can: a stash entry added and then deleted, bank and stash
+       entries present in one epoch only, arranged so that a lookup taking the banks from one
+       epoch and the stash from the other gives a third policy (both ways round), the same
+       selector moved from a bank to the stash and back under new ids, priority changes in
+       place in the stash and in a bank, and a deleted id added again into the stash. Every
+       result must name the old or the new winner, every lookup that saw the new list must have
+       been accepted after every lookup that saw the old one on both channels, both kinds must
+       be seen, and K must give the new winner after each COMMIT and the old one while four of
+       the batches are staged. Two ABORTs follow under the same lookups, one of a stash add, a
+       stash delete and a priority change, one of a bank add, and every lookup across them
+       must name the committed winner. A bank add after the second ABORT must take the slot
+       the aborted add had. Each add must reach the bank or the stash as the group's room
+       says.
+     - Epochs, Where requests meet, How POLICY_ADD places an entry
+   * - ``cls_stash_slots``
+     - The eight tuples take destination ports of 16, 14, 12, 10, 8, 6, 4 and 0 bits and
+       nothing else, so 128 copies of one outbound policy with one destination port fill the
+       copies' group in each tuple (8 each, every slot of the group's row in all 16 banks)
+       and then the stash, as completion data 2 must show. Every one of the 128 places a lookup
+       compares then holds a match. A further copy is refused with ``TABLE_FULL`` (its search
+       took 77,889 cycles on seed 1 in both simulators, ``make test-top-sim-cls_stash_slots.1``
+       and ``make test-top-vl-cls_stash_slots.1``, so that one command may take up to
+       1,000,000). Each copy in turn then gets the smallest priority together with the next
+       id, and after each COMMIT the lookups must name it, so the winner walks through every
+       bank slot and stash slot with a partner that loses the tie by id. A stash copy deleted
+       frees its slot for a new copy after the retire.
+     - Classification, How POLICY_ADD places an entry
+   * - ``cls_stash_fields``
+     - All eight tuples are exact 5-tuples, so policies with shorter prefixes, a protocol
+       wildcard or port ranges fit no tuple and every entry goes to the stash (completion data
+       2 equal to data 1): a /24 source with a /12 destination, TCP and one port, a /25 source
+       over it with a higher priority and eight ports, a source range of two prefixes to one
+       host with UDP and port ranges, and any source to a /24 with six source port prefixes, in
+       each direction on a VRF of its own. Three rounds of lookups inside each policy, on every
+       bound of every range, one step outside each, with another protocol, VRF and family,
+       follow the model exactly, then again with a stash wildcard behind them. In gw46 an IPv6
+       policy (a /48 source, a destination range of three prefixes, UDP, one port) is added
+       ahead of them and probed the same way, with the IPv4 family in place of IPv6. Every
+       policy must match and some lookups must miss.
+     - Classification, How POLICY_ADD places an entry
    * - ``cls_v6_ranges`` (gw46)
      - The widest IPv6 range, 1 to 2^128-2, gives 254 prefixes. Crossed with 2 destination
        or 2 source port prefixes or with itself it is refused with TOO_MANY_ENTRIES and 257.
@@ -744,6 +799,15 @@ crowded, so the placement limit of *Choosing tuples* allows both refusals, and t
 policies are accepted under the tuples that the rule chooses for them
 (``cls_cross_product_tuples``). The refusals of ``cls_random_wildcard`` come with other
 policies present, where the specification gives no limit below the table capacity.
+
+``cls_stash_priority``, ``cls_stash_epoch``, ``cls_stash_slots`` and ``cls_stash_fields``
+pass on gw4 in Verilator, seed 1 (``make test-top-vl-TEST.1``), and in the simulator on gw4,
+seed 1 (``make test-top-sim-TEST.1``), on the same commit. In the simulator they also passed
+on gw46, seed 1, and on gw4 on seed 2, and ``cls_stash_epoch`` on seed 3. They have not run
+in Verilator on gw46. In every COMMIT of ``cls_stash_epoch`` the last lookup of the old list
+and the first of the new one were accepted one or two cycles apart, with 38 to 53 lookups of
+the old list and 138 or 139 of the new one, and each ABORT had about 3,200 lookups across
+it.
 
 Figures
 -------
@@ -1838,6 +1902,38 @@ Named cases
        while adds, deletes, modifies and commits run under full load. After each round no
        word is uncorrectable, every live policy has all its entries, and no readable entry
        is foreign. The words still holding a single error are printed.
+   * - ``err_first_report``
+     - Five rounds, each with two or three double errors where one outbound key reads them
+       (the key's row of the chosen banks, any stash slot): banks 3 and 12 and a stash slot,
+       slots 3 and 1 of one bank row with bank 14, two stash slots, bank 15 with stash slot 0,
+       and slot 3 of bank 0 with slot 0 of bank 1. 24 lookups of the key answer ``ECC``. The
+       log read at once must hold the first word (bank words before stash words, lower banks
+       and then lower slots first) with a repeat count of at least 23, and any other word only
+       with the count that scrub visits can give, at most one per 4 x ``BankRows`` cycles of
+       the round, since the scrubber has the wheel's maintenance cycle and one row of all banks
+       a visit. Within one scrub pass (400,000 cycles, the
+       1 ms of the scrub target) every word must be logged with its table and address and one
+       event, and stay uncorrectable. SLOT_CLEAR of each then answers ``OK``, and the key
+       and random lookups are normal with nothing new logged.
+   * - ``err_scrub_repair``
+     - Single errors in about 125 bank and stash words (every entry of nine policies, most
+       of one in the stash, 40 empty bank slots and every seventh stash slot) while 3,000
+       random lookups run. Every word must be written back correct, with its data unchanged,
+       within 400,000 cycles (``FIGURE scrub_single_repair_cycles``), and nothing is logged
+       or posted. Then, with no lookup running, a double error in an empty bank slot and one
+       in an empty stash slot must each be logged by the scrubber alone with its table and
+       address and one event within 400,000 cycles, stay uncorrectable, and have their repeat
+       counts raised by a later pass. Lookups then follow the model (every one ``ECC``),
+       SLOT_CLEAR of both answers ``OK`` and leaves correct empty words, and the log stays
+       empty after ECC_LOG_CLEAR.
+   * - ``err_move_lookups``
+     - No error is injected. The tables of ``err_move`` are built, and a first run finds the
+       entry that the add moves. On the same tables again, the outbound channel looks up
+       that entry in every cycle it can while the add moves it (160 lookups during the add on
+       seed 1, ``make test-top-vl-err_move_lookups.1``), while the COMMIT flips the epoch and while another filler's delete retires.
+       Every result follows the model, which allows no miss outside the COMMIT, the entry must
+       have moved, the new entry sits in one bank slot, and no word is uncorrectable or
+       foreign. Seeds 1 and 2.
    * - ``err_move``
      - The double error in an entry being moved by a cuckoo path, above.
    * - ``err_scrub_measure``
@@ -2230,6 +2326,17 @@ than the last and the run did not finish within the one-hour limit. The property
 reads a flag that the block filling the array registers, and ``AllocIncreases`` reads its
 two arrays through scalars for the same reason. ``err_scrub_measure`` then ran 541,221
 cycles in Verilator on gw4 in 142 seconds of CPU.
+
+``err_first_report``, ``err_scrub_repair`` and ``err_move_lookups`` (seeds 1 and 2) pass on
+gw4 in Verilator (``make test-top-vl-TEST.SEED``) and in the simulator
+(``make test-top-sim-TEST.SEED``) on the same commit, so the force and release of the stash
+flops does work in the Verilator build of the top-level testbench. In the simulator they also
+passed on gw4 seed 3 and on gw46 seed 1 (``err_first_report`` on seed 2 there,
+``err_move_lookups`` on seeds 1 and 2). On gw4 seed 1 the single errors of
+``err_scrub_repair`` were all written back within 3,453 cycles of the first flip, and the
+scrubber logged the bank double error after 3,174 cycles. In ``err_first_report`` the first
+word's repeat count was 23 or 24 after the 24 lookups in every round, and the other words
+were logged by the scrubber with counts of 0.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
