@@ -91,7 +91,7 @@ Control path
 
 The control tests drive ``sme_top`` through its AXI4-Lite port only. They leave the
 selector, SA and commit channels idle (valid low, result ready high), except in
-``ready_init``.
+``ready_init``, ``init_ready_cycle`` and ``init_reset_traffic``.
 
 The host model puts the AW and W channels in a random order and adds random delays on
 AW, W, AR and the B and R ready, drawn from its own seed. Tests are written from the
@@ -322,10 +322,37 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        running, also after a reset in the middle of the sweep, and are taken within 8
        cycles of the STATUS read showing INIT_DONE. Each lookup gets its result, except
        one taken four cycles before a reset, which gets none. ``sa_req_ready_o`` and
-       ``commit_req_ready_o`` are low in reset. After the reset they are not checked,
-       because the specification does not say when those channels accept.
+       ``commit_req_ready_o`` are low in reset. After the reset they are checked in
+       ``init_ready_cycle``.
      - Reset and initialization, Ports
      - passes
+   * - ``init_ready_cycle``
+     - Valid is held on all four request channels through three resets, and every result
+       channel is always ready. The first reset is released on a rising edge, the second is
+       asserted and released between edges, and the third is cut by a second reset half-way
+       through the sweep. The block leaves reset on the second rising edge that sees
+       ``rst_ni`` high and sweeps for as many cycles as the SA tables have rows (16,384 in
+       both builds), which fixes E, the first cycle after the sweep. No ready is high before
+       E. The SA and commit channels take their first request in E, and the SA channel one
+       in every one of the 64 cycles from E. The selector channels take their first lookup
+       in E, or in E + 1 when E is the wheel's maintenance cycle, and then one lookup in
+       three cycles of every four at a fixed phase, alternating between the channels. Every
+       selector and SA result comes exactly 24 cycles after its request and answers from
+       empty tables (``NO_MATCH`` and ``NO_SA``), and every commit is answered ``STALE``. A
+       STATUS read taken from E on shows INIT_DONE, and one answered before E does not.
+     - Reset and initialization, Latency and throughput, SA lookups and commits
+     - passes on gw4 in the simulator
+   * - ``init_reset_traffic``
+     - The streams of ``init_ready_cycle`` run while ENGINE_SYNC, an inbound SA, a discard
+       policy and a COMMIT are added, until lookups have matched, checks have passed and
+       commits have been recorded. Three NOPs are left in the command queue, and a reset is
+       asserted between edges at a random point and released on an edge or between edges,
+       three times per seed. After each reset the first-cycle checks of ``init_ready_cycle``
+       hold, no result or response comes for a request from before the reset, every lookup
+       misses, every check is ``NO_SA`` and every commit ``STALE``, both queues are empty, and
+       STATUS reads 0x1, so the epoch is back at 0.
+     - Reset and initialization, Where requests meet, SA commands after a reset
+     - passes on gw4 in the simulator (seed 1)
    * - ``random``
      - 3,000 random operations with AXI delays of up to 6 cycles and random
        ``awprot`` and ``arprot``: writes with random
@@ -360,6 +387,15 @@ These checks are weaker than the specification, or absent, for the reasons given
   reading, ready high in the first cycle, would fail.
 * Lookups after the sweep are checked against the STATUS read that shows INIT_DONE, not
   against the cycle the sweep ends, which is not visible at the ports.
+* ``init_ready_cycle`` and ``init_reset_traffic`` take the sweep length from the
+  specification as the rows of the deepest table. That is the SA state, check replica and
+  limits, read as one row per SA, so 16,384 cycles in both builds. The read latency of
+  STATUS is not specified, so INIT_DONE is checked only against the cycles of the read's
+  address and data transfers. On the present RTL the last read showing INIT_DONE clear is
+  taken 4 cycles before E, and the first showing it set is taken in E - 1 and answered in
+  E + 1 (``make test-top-sim-init_ready_cycle.1``).
+* The two tests drive every result channel always ready, so they do not check the first
+  cycles after a reset under backpressure.
 * ``irq_o`` is sampled three cycles after the register access that changes it.
 * ``evq_full`` takes STATUS.BUSY as set while a command waits for room in the completion
   queue, because such a command has left the command queue.
@@ -1288,9 +1324,10 @@ Limits
   compared, so no test sends one.
 * The SA hash's bucket choice cannot be seen at the ports, so the W = 176 hash input of
   gw46 is exercised only through adds and lookups that must find their keys.
-* The specification does not say when the SA and commit channels accept after a reset. The
-  tests accept any cycle after the reset and record it: both wait for the sweep, 16,386
-  cycles after ``rst_ni`` rises.
+* The SA tests take a check or commit in any cycle after a reset and record it. Both wait
+  for the sweep, 16,386 cycles after ``rst_ni`` rises. ``init_ready_cycle`` and
+  ``init_reset_traffic`` check that both take their first request in exactly the first cycle
+  after the sweep.
 * Where the specification is open, the tests take this reading: an outbound SA_ADD ignores
   the family bit; the SA handle checks of POLICY_ADD come right after ``ID_IN_USE``; each
   limit event is posted once in the life of an SA, also after SA_MODIFY; data 1 of SA_READ

@@ -5,10 +5,11 @@ CTRL_DIRECTED := \
   nop_order cmdq_overflow evq_order evq_full evq_empty evq_pop_empty evq_event_stream irq \
   bad_opcode not_built check_policy_add check_policy_modify check_tuple_set \
   check_slot_clear batch_failed reset_traffic axi_first_cycle init_commands push_capture \
-  ready_init
+  ready_init init_ready_cycle init_reset_traffic
 
 # test.seed
 CTRL_RUNS := $(addsuffix .1,$(CTRL_DIRECTED)) reset_traffic.2 reset_traffic.3 \
+  init_reset_traffic.2 init_reset_traffic.3 \
   random.1 random.2 random.3 random.4 random.5
 
 # The control tests are short, so their watchdog fires earlier.
@@ -18,8 +19,8 @@ TOP_RUNS += $(CTRL_RUNS)
 TOP46_RUNS += $(CTRL_RUNS)
 
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
-TOP_SIM_RUNS += reg_reset.1 reset_traffic.1 random.1
-TOP46_SIM_RUNS += reg_reset.1 random.1
+TOP_SIM_RUNS += reg_reset.1 reset_traffic.1 random.1 init_ready_cycle.1 init_reset_traffic.1
+TOP46_SIM_RUNS += reg_reset.1 random.1 init_ready_cycle.1 init_reset_traffic.1
 
 .PHONY: test-ctrl-sim test-ctrl-vl test-ctrl46-sim test-ctrl46-vl
 test-ctrl-sim: $(addprefix test-top-sim-,$(CTRL_RUNS))

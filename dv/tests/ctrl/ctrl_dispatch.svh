@@ -2,6 +2,7 @@
 
 if (1) begin : ctrl_area
   `include "ctrl/ctrl_state.svh"
+  `include "ctrl/ctrl_init_state.svh"
 
   class ctrl_tests;
     `include "ctrl/ctrl_lib.svh"
@@ -10,6 +11,7 @@ if (1) begin : ctrl_area
     `include "ctrl/ctrl_command_tests.svh"
     `include "ctrl/ctrl_reset_tests.svh"
     `include "ctrl/ctrl_random_test.svh"
+    `include "ctrl/ctrl_init_tests.svh"
   endclass
 
   `TB_TOP_TEST("reg_reset", ctrl_tests::test_reg_reset())
@@ -38,4 +40,6 @@ if (1) begin : ctrl_area
   `TB_TOP_TEST("push_capture", ctrl_tests::test_push_capture())
   `TB_TOP_TEST("ready_init", ctrl_tests::test_ready_init())
   `TB_TOP_TEST("random", ctrl_tests::test_random())
+  `TB_TOP_TEST("init_ready_cycle", ctrl_tests::test_init_ready_cycle())
+  `TB_TOP_TEST("init_reset_traffic", ctrl_tests::test_init_reset_traffic())
 end
