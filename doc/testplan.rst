@@ -613,6 +613,16 @@ Tests
      - Every result 24 cycles after acceptance with ready high, for sparse and
        back-to-back lookups, then the every-test rule under 50 % ready.
      - Latency and throughput
+   * - ``cls_latency_maint``
+     - Tuple 0 is a wildcard and the other seven are host tuples, so policies that differ
+       only in one destination port share one masked key, and past the 8 entries of its
+       group they go to the stash. Both channels are valid in every cycle and every result
+       is taken at once. In six rounds 24 such policies are added and committed, and the
+       previous round's 24 are deleted and committed, while the lookups aim at the live
+       ones. Every result of the window must come exactly 24 cycles after its lookup
+       (counted against all results), the lookups take 3 of every 4 cycles, the channels
+       alternate, and at least 24 entries must have gone to the stash.
+     - Latency and throughput, Where requests meet
    * - ``cls_fill``
      - Random policies of 1 to 15 entries with spread keys are added in batches of 32
        until the first TABLE_FULL, and on to 85 % of the bank entries if that came
@@ -896,7 +906,7 @@ Limits
   traffic has drained. The lower bound takes a result as counted by the time it leaves.
 * Results taken before a reset are checked where the model knows every list they may
   have used. The rest are dropped unchecked and counted in the log.
-* Channel alternation is checked in ``cls_throughput`` only, where both channels are
+* Channel alternation is checked in ``cls_throughput`` and ``cls_latency_maint`` only, where both channels are
   always valid.
 * A result later than 24 cycles is checked only for order, unless it was due at 24.
 * ``make test`` runs one fill per build to its end in Verilator and checks the fill target:

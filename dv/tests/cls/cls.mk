@@ -17,6 +17,7 @@ CLS_TESTS := \
   cls_reset_traffic \
   cls_throughput \
   cls_latency \
+  cls_latency_maint \
   cls_stall \
   cls_tuple_order \
   cls_cross_product_tuples \

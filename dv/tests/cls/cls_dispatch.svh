@@ -7,6 +7,7 @@ if (1) begin : cls_area
     `include "cls/cls_lib.svh"
     `include "cls/cls_directed_tests.svh"
     `include "cls/cls_load_tests.svh"
+    `include "cls/cls_latency_tests.svh"
     `include "cls/cls_case_tests.svh"
     `include "cls/cls_renumber_tests.svh"
     `include "cls/cls_family_tests.svh"
@@ -52,6 +53,7 @@ if (1) begin : cls_area
   `CLS_TEST("cls_reset_traffic", test_reset_traffic())
   `CLS_TEST("cls_throughput", test_throughput())
   `CLS_TEST("cls_latency", test_latency())
+  `CLS_TEST("cls_latency_maint", test_latency_maint())
   `CLS_TEST("cls_stall", test_stall())
   `CLS_TEST("cls_fill", test_fill("cls_fill", FAMILY_IPV4))
   `CLS_TEST("model_path_revisit", test_path_revisit())
