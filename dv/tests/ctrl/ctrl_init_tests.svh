@@ -150,6 +150,8 @@ static task automatic test_init_ready_cycle();
   #0.4 rst_n = 1'b0;
   repeat (5) @(posedge clk);
   #0.9 rst_n = 1'b1;
+  // The host model's tasks start just after a rising edge.
+  @(posedge clk);
   init_round_end(1, "released between edges");
 
   reset_dut();
@@ -211,7 +213,10 @@ static task automatic test_init_reset_traffic();
     #(0.1 + 0.2 * real'(random_below(5))) rst_n = 1'b0;
     repeat (2 + random_below(8)) @(posedge clk);
     if (random_below(2) == 0) rst_n <= 1'b1;
-    else #(0.3 * real'(1 + random_below(3))) rst_n = 1'b1;
+    else begin
+      #(0.3 * real'(1 + random_below(3))) rst_n = 1'b1;
+      @(posedge clk);
+    end
     init_round_end(round, "reset in traffic");
 
     expect_reg(AddrEvqLevel, 0, $sformatf("EVQ_LEVEL after reset %0d", round));
