@@ -339,7 +339,9 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        three cycles of every four at a fixed phase, alternating between the channels. Every
        selector and SA result comes exactly 24 cycles after its request and answers from
        empty tables (``NO_MATCH`` and ``NO_SA``), and every commit is answered ``STALE``. A
-       STATUS read taken from E on shows INIT_DONE, and one answered before E does not.
+       STATUS read taken from E on shows INIT_DONE, and one answered before E does not. A
+       STATUS read on offer as the reset releases is taken in the first cycle out of reset,
+       the one after the second rising edge that sees ``rst_ni`` high.
      - Reset and initialization, Latency and throughput, SA lookups and commits
      - passes on gw4 in the simulator
    * - ``init_reset_traffic``

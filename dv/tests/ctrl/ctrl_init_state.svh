@@ -33,6 +33,7 @@ int unsigned init_early_ready = 0;
 longint unsigned init_last_clear_ar = NoCycle;
 longint unsigned init_first_done_ar = NoCycle;
 longint unsigned init_first_done_r = NoCycle;
+longint unsigned init_first_ar = NoCycle;
 
 // Requests accepted before these cycles were accepted before the command that could change
 // their answer was pushed, so they must see empty tables and no ENGINE_SYNC.
@@ -151,6 +152,7 @@ always @(posedge clk) begin
     init_last_clear_ar = NoCycle;
     init_first_done_ar = NoCycle;
     init_first_done_r = NoCycle;
+    init_first_ar = NoCycle;
     init_clean_sel_until = NoCycle;
     init_clean_sa_until = NoCycle;
     init_clean_commit_until = NoCycle;
@@ -289,6 +291,16 @@ always @(negedge clk) begin
 
     // STATUS.INIT_DONE against the end of the sweep. A read taken after the sweep must show
     // it, and a read answered before the sweep ended must not.
+    // The tests raise a STATUS read as the reset releases, and the block takes it in its
+    // first cycle out of reset.
+    if (init_released && cycle == init_high_edge + 1) begin
+      if (!arvalid) note_error($sformatf("no read on offer in cycle %0d, the first out of reset", cycle));
+      else if (arready !== 1'b1) begin
+        note_error($sformatf("read not taken in cycle %0d, the first out of reset", cycle));
+      end
+    end
+    if (arvalid && arready === 1'b1 && init_first_ar == NoCycle) init_first_ar = cycle;
+
     if (arvalid && arready === 1'b1) begin
       init_ar_addr.push_back(araddr);
       init_ar_cycle.push_back(cycle);

@@ -129,9 +129,17 @@ static task automatic init_round_end(input int unsigned round, input string what
 
   check(init_first_done_ar != NoCycle, $sformatf("round %0d: no STATUS read showed INIT_DONE",
                                                  round));
+  check(init_first_ar == init_high_edge + 1, $sformatf(
+        "round %0d (%s): first read taken in cycle %0d, the block leaves reset before cycle %0d",
+        round,
+        what,
+        init_first_ar,
+        init_high_edge + 1
+        ));
   $display(
-      "round %0d (%s): sweep ends before cycle %0d, %0d cycles after the first edge that saw rst_ni high; first transfers at +%0d (SA), +%0d (commit), +%0d (outbound), +%0d (inbound), maintenance at phase %0d; last STATUS read with INIT_DONE clear taken at %0d, first with it set taken at %0d and answered at %0d",
-      round, what, init_ready_at, init_ready_at - init_high_edge, init_first_sa - init_ready_at,
+      "round %0d (%s): sweep ends before cycle %0d, %0d cycles after the first edge that saw rst_ni high; first read taken %0d cycles after that edge; first transfers at +%0d (SA), +%0d (commit), +%0d (outbound), +%0d (inbound), maintenance at phase %0d; last STATUS read with INIT_DONE clear taken at %0d, first with it set taken at %0d and answered at %0d",
+      round, what, init_ready_at, init_ready_at - init_high_edge, init_first_ar - init_high_edge,
+      init_first_sa - init_ready_at,
       init_first_commit - init_ready_at, init_first_ob - init_ready_at,
       init_first_ib - init_ready_at, gap, longint'(init_last_clear_ar) - longint'(init_ready_at),
       longint'(init_first_done_ar) - longint'(init_ready_at),
@@ -141,6 +149,8 @@ endtask
 // Valid is held on all four request channels through three resets: released on a rising
 // edge, asserted and released between edges, and cut again half-way through the sweep.
 static task automatic test_init_ready_cycle();
+  logic [31:0] status;
+
   init_start_streams();
 
   reset_dut();
@@ -155,6 +165,8 @@ static task automatic test_init_ready_cycle();
   init_round_end(1, "released between edges");
 
   reset_dut();
+  reg_read(AddrStatus, status);
+  check(status === 0, $sformatf("STATUS 0x%08x at the start of the sweep", status));
   repeat (SweepRows / 2) @(posedge clk);
   check(init_first_sa == NoCycle && init_first_commit == NoCycle && init_first_ob == NoCycle &&
         init_first_ib == NoCycle, "a request taken half-way through the sweep");
