@@ -386,7 +386,9 @@ These checks are weaker than the specification, or absent, for the reasons given
 * "Answers from the first cycle after reset" is read as every request raised in that cycle
   being taken and answered, within 16 cycles. The RTL takes the first AW in the third
   cycle after the release and answers the write and the read within 5 cycles. A stricter
-  reading, ready high in the first cycle, would fail.
+  reading, ready high in the first cycle, would fail. ``init_ready_cycle`` counts the first
+  cycle from the block's release instead, the cycle after the second rising edge that sees
+  ``rst_ni`` high, and checks that a read on offer is taken in exactly that cycle.
 * Lookups after the sweep are checked against the STATUS read that shows INIT_DONE, not
   against the cycle the sweep ends, which is not visible at the ports.
 * ``init_ready_cycle`` and ``init_reset_traffic`` take the sweep length from the
