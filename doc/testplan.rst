@@ -343,7 +343,7 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        STATUS read on offer as the reset releases is taken in the first cycle out of reset,
        the one after the second rising edge that sees ``rst_ni`` high.
      - Reset and initialization, Latency and throughput, SA lookups and commits
-     - passes on gw4 in Verilator and in the simulator, and on gw46 in the simulator
+     - passes on gw4 and gw46 in Verilator and in the simulator
    * - ``init_reset_traffic``
      - The streams of ``init_ready_cycle`` run while ENGINE_SYNC, an inbound SA, a discard
        policy and a COMMIT are added, until lookups have matched, checks have passed and
@@ -354,8 +354,8 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        misses, every check is ``NO_SA`` and every commit ``STALE``, both queues are empty, and
        STATUS reads 0x1, so the epoch is back at 0.
      - Reset and initialization, Where requests meet, SA commands after a reset
-     - passes on seeds 1 to 3 of gw4 in Verilator and in the simulator, and on seed 1 of
-       gw46 in the simulator
+     - passes on seeds 1 to 3 of gw4 and gw46 in Verilator and of gw4 in the simulator,
+       and on seed 1 of gw46 in the simulator
    * - ``random``
      - 3,000 random operations with AXI delays of up to 6 cycles and random
        ``awprot`` and ``arprot``: writes with random
