@@ -91,7 +91,7 @@ Control path
 
 The control tests drive ``sme_top`` through its AXI4-Lite port only. They leave the
 selector, SA and commit channels idle (valid low, result ready high), except in
-``ready_init``.
+``ready_init``, ``init_ready_cycle`` and ``init_reset_traffic``.
 
 The host model puts the AW and W channels in a random order and adds random delays on
 AW, W, AR and the B and R ready, drawn from its own seed. Tests are written from the
@@ -322,10 +322,40 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        running, also after a reset in the middle of the sweep, and are taken within 8
        cycles of the STATUS read showing INIT_DONE. Each lookup gets its result, except
        one taken four cycles before a reset, which gets none. ``sa_req_ready_o`` and
-       ``commit_req_ready_o`` are low in reset. After the reset they are not checked,
-       because the specification does not say when those channels accept.
+       ``commit_req_ready_o`` are low in reset. After the reset they are checked in
+       ``init_ready_cycle``.
      - Reset and initialization, Ports
      - passes
+   * - ``init_ready_cycle``
+     - Valid is held on all four request channels through three resets, and every result
+       channel is always ready. The first reset is released on a rising edge, the second is
+       asserted and released between edges, and the third is cut by a second reset half-way
+       through the sweep. The block leaves reset on the second rising edge that sees
+       ``rst_ni`` high and sweeps for as many cycles as the SA tables have rows (16,384 in
+       both builds), which fixes E, the first cycle after the sweep. No ready is high before
+       E. The SA and commit channels take their first request in E, and the SA channel one
+       in every one of the 64 cycles from E. The selector channels take their first lookup
+       in E, or in E + 1 when E is the wheel's maintenance cycle, and then one lookup in
+       three cycles of every four at a fixed phase, alternating between the channels. Every
+       selector and SA result comes exactly 24 cycles after its request and answers from
+       empty tables (``NO_MATCH`` and ``NO_SA``), and every commit is answered ``STALE``. A
+       STATUS read taken from E on shows INIT_DONE, and one answered before E does not. A
+       STATUS read on offer as the reset releases is taken in the first cycle out of reset,
+       the one after the second rising edge that sees ``rst_ni`` high.
+     - Reset and initialization, Latency and throughput, SA lookups and commits
+     - passes on gw4 and gw46 in Verilator and in the simulator
+   * - ``init_reset_traffic``
+     - The streams of ``init_ready_cycle`` run while ENGINE_SYNC, an inbound SA, a discard
+       policy and a COMMIT are added, until lookups have matched, checks have passed and
+       commits have been recorded. Three NOPs are left in the command queue, and a reset is
+       asserted between edges at a random point and released on an edge or between edges,
+       three times per seed. After each reset the first-cycle checks of ``init_ready_cycle``
+       hold, no result or response comes for a request from before the reset, every lookup
+       misses, every check is ``NO_SA`` and every commit ``STALE``, both queues are empty, and
+       STATUS reads 0x1, so the epoch is back at 0.
+     - Reset and initialization, Where requests meet, SA commands after a reset
+     - passes on seeds 1 to 3 of gw4 and gw46 in Verilator and of gw4 in the simulator,
+       and on seed 1 of gw46 in the simulator
    * - ``random``
      - 3,000 random operations with AXI delays of up to 6 cycles and random
        ``awprot`` and ``arprot``: writes with random
@@ -357,9 +387,20 @@ These checks are weaker than the specification, or absent, for the reasons given
 * "Answers from the first cycle after reset" is read as every request raised in that cycle
   being taken and answered, within 16 cycles. The RTL takes the first AW in the third
   cycle after the release and answers the write and the read within 5 cycles. A stricter
-  reading, ready high in the first cycle, would fail.
+  reading, ready high in the first cycle, would fail. ``init_ready_cycle`` counts the first
+  cycle from the block's release instead, the cycle after the second rising edge that sees
+  ``rst_ni`` high, and checks that a read on offer is taken in exactly that cycle.
 * Lookups after the sweep are checked against the STATUS read that shows INIT_DONE, not
   against the cycle the sweep ends, which is not visible at the ports.
+* ``init_ready_cycle`` and ``init_reset_traffic`` take the sweep length from the
+  specification as the rows of the deepest table. That is the SA state, check replica and
+  limits, read as one row per SA, so 16,384 cycles in both builds. The read latency of
+  STATUS is not specified, so INIT_DONE is checked only against the cycles of the read's
+  address and data transfers. On the present RTL the last read showing INIT_DONE clear is
+  taken 4 cycles before E, and the first showing it set is taken in E - 1 and answered in
+  E + 1 (``make test-top-sim-init_ready_cycle.1``).
+* The two tests drive every result channel always ready, so they do not check the first
+  cycles after a reset under backpressure.
 * ``irq_o`` is sampled three cycles after the register access that changes it.
 * ``evq_full`` takes STATUS.BUSY as set while a command waits for room in the completion
   queue, because such a command has left the command queue.
@@ -577,6 +618,16 @@ Tests
      - Every result 24 cycles after acceptance with ready high, for sparse and
        back-to-back lookups, then the every-test rule under 50 % ready.
      - Latency and throughput
+   * - ``cls_latency_maint``
+     - Tuple 0 is a wildcard and the other seven are host tuples, so policies that differ
+       only in one destination port share one masked key, and past the 8 entries of its
+       group they go to the stash. Both channels are valid in every cycle and every result
+       is taken at once. In six rounds 24 such policies are added and committed, and the
+       previous round's 24 are deleted and committed, while the lookups aim at the live
+       ones. Every result of the window must come exactly 24 cycles after its lookup
+       (counted against all results), the lookups take 3 of every 4 cycles, the channels
+       alternate, and at least 24 entries must have gone to the stash.
+     - Latency and throughput, Where requests meet
    * - ``cls_fill``
      - Random policies of 1 to 15 entries with spread keys are added in batches of 32
        until the first TABLE_FULL, and on to 85 % of the bank entries if that came
@@ -924,7 +975,7 @@ Limits
   traffic has drained. The lower bound takes a result as counted by the time it leaves.
 * Results taken before a reset are checked where the model knows every list they may
   have used. The rest are dropped unchecked and counted in the log.
-* Channel alternation is checked in ``cls_throughput`` only, where both channels are
+* Channel alternation is checked in ``cls_throughput`` and ``cls_latency_maint`` only, where both channels are
   always valid.
 * A result later than 24 cycles is checked only for order, unless it was due at 24.
 * ``make test`` runs one fill per build to its end in Verilator and checks the fill target:
@@ -1352,9 +1403,10 @@ Limits
   compared, so no test sends one.
 * The SA hash's bucket choice cannot be seen at the ports, so the W = 176 hash input of
   gw46 is exercised only through adds and lookups that must find their keys.
-* The specification does not say when the SA and commit channels accept after a reset. The
-  tests accept any cycle after the reset and record it: both wait for the sweep, 16,386
-  cycles after ``rst_ni`` rises.
+* The SA tests take a check or commit in any cycle after a reset and record it. Both wait
+  for the sweep, 16,386 cycles after ``rst_ni`` rises. ``init_ready_cycle`` and
+  ``init_reset_traffic`` check that both take their first request in exactly the first cycle
+  after the sweep.
 * Where the specification is open, the tests take this reading: an outbound SA_ADD ignores
   the family bit; the SA handle checks of POLICY_ADD come right after ``ID_IN_USE``; each
   limit event is posted once in the life of an SA, also after SA_MODIFY; data 1 of SA_READ
