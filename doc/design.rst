@@ -1314,8 +1314,10 @@ The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sm
 sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
-not fill and tap cells. The RTL of every row is the same, so the commit names the settings that
-the layout ran with. Run times are wall-clock minutes from synthesis to the proof, on a machine
+not fill and tap cells. The commit names the settings that the layout ran with. The small units
+were laid out again on the final RTL of this release and gave the same cells and slacks as
+before, and the flow's final report counted no slew, capacitance or fanout violation in any of
+them. Run times are wall-clock minutes from synthesis to the proof, on a machine
 shared with other jobs.
 
 .. list-table:: Layouts at 400 MHz on ASAP7
@@ -1343,10 +1345,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 0.7 min
+     - 0.6 min
      - pass
      - ``make pnr-gw4q-sme_rst_sync``
-     - afd698e
+     - 7ef676b
    * - sme_ecc_evt_merge
      - gw4q
      - whole
@@ -1359,7 +1361,7 @@ shared with other jobs.
      - 0.7 min
      - pass
      - ``make pnr-gw4q-sme_ecc_evt_merge``
-     - afd698e
+     - 459d340
    * - sme_seq_cmd
      - gw4q
      - whole
@@ -1369,10 +1371,10 @@ shared with other jobs.
      - +20.6
      - +866.9
      - +9.7
-     - 0.8 min
+     - 1.4 min
      - pass
      - ``make pnr-gw4q-sme_seq_cmd``
-     - afd698e
+     - 459d340
    * - sme_ecc_log
      - gw4q
      - whole
@@ -1382,10 +1384,10 @@ shared with other jobs.
      - +27.7
      - +555.0
      - +9.5
-     - 1.5 min
+     - 3.0 min
      - pass
      - ``make pnr-gw4q-sme_ecc_log``
-     - afd698e
+     - 459d340
    * - sme_r2p
      - gw4q
      - whole
@@ -1395,10 +1397,10 @@ shared with other jobs.
      - +31.4
      - +1284.2
      - +9.3
-     - 1.6 min
+     - 2.1 min
      - pass
      - ``make pnr-gw4q-sme_r2p``
-     - afd698e
+     - 459d340
    * - sme_pri
      - gw4q
      - whole
@@ -1408,10 +1410,10 @@ shared with other jobs.
      - +32.9
      - +977.1
      - +7.3
-     - 3.8 min
+     - 4.0 min
      - pass
      - ``make pnr-gw4q-sme_pri``
-     - 7f1254d
+     - 459d340
    * - sme_sad
      - gw4q
      - whole
@@ -1434,10 +1436,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 1.2 min
+     - 0.7 min
      - pass
      - ``make pnr-gw46q-sme_rst_sync``
-     - 8c91c35
+     - 7ef676b
    * - sme_ecc_evt_merge
      - gw46q
      - whole
@@ -1447,10 +1449,10 @@ shared with other jobs.
      - +30.4
      - +726.1
      - +12.3
-     - 1.1 min
+     - 0.8 min
      - pass
      - ``make pnr-gw46q-sme_ecc_evt_merge``
-     - 8c91c35
+     - 459d340
    * - sme_seq_cmd
      - gw46q
      - whole
@@ -1460,10 +1462,10 @@ shared with other jobs.
      - +20.1
      - +868.2
      - +9.5
-     - 1.1 min
+     - 1.9 min
      - pass
      - ``make pnr-gw46q-sme_seq_cmd``
-     - 8c91c35
+     - 459d340
    * - sme_ecc_log
      - gw46q
      - whole
@@ -1473,10 +1475,10 @@ shared with other jobs.
      - +27.7
      - +555.0
      - +9.5
-     - 1.7 min
+     - 2.8 min
      - pass
      - ``make pnr-gw46q-sme_ecc_log``
-     - 8c91c35
+     - 459d340
    * - sme_r2p
      - gw46q
      - whole
@@ -1486,10 +1488,10 @@ shared with other jobs.
      - +27.6
      - +1104.2
      - +8.3
-     - 1.9 min
+     - 2.9 min
      - pass
      - ``make pnr-gw46q-sme_r2p``
-     - 8c91c35
+     - 459d340
    * - sme_pri
      - gw46q
      - whole
@@ -1499,10 +1501,10 @@ shared with other jobs.
      - +32.9
      - +977.1
      - +7.3
-     - 2.0 min
+     - 4.5 min
      - pass
      - ``make pnr-gw46q-sme_pri``
-     - 8c91c35
+     - 459d340
    * - sme_seq
      - gw4q
      - whole, die at 15%
@@ -1685,9 +1687,9 @@ part whole.
      - +106.31 / +71.12
      - +445.09 / +13.02
      - met, proved equal
-     - 8 min 26 s
+     - 3 min 35 s
      - ``make pnr-gw4q-sme_csr``
-     - 03b8760
+     - 459d340
    * - sme_csr
      - gw46q
      - 15,927
@@ -1695,9 +1697,9 @@ part whole.
      - +45.47 / +73.11
      - +423.07 / +5.57
      - met, proved equal
-     - 6 min 43 s
+     - 3 min 50 s
      - ``make pnr-gw46q-sme_csr``
-     - 03b8760
+     - 459d340
    * - sme_act
      - gw4q
      - 45,138
