@@ -33,6 +33,13 @@ export HOLD_SLACK_MARGIN = 10
 # a second hold repair after CTS, with a higher buffer cap
 export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)hold.tcl)
 
+# sme_sad of gw46q missed hold at BC by 0.18 ps after routing, from a write data register to a
+# pin of a RAM tile, where global routing had left the 10 ps of the margin. The router took
+# about 10 ps from such paths, so this unit repairs hold to 40 ps.
+ifeq ($(PNR_TOP),sme_sad)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # sme_pri has 4,893 ports, which need a die of about 470 um around, so its cells fill only 15%
 # of the core. The same figure serves every unit.
 export CORE_UTILIZATION = 15
