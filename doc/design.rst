@@ -1418,15 +1418,28 @@ shared with other jobs.
      - gw4q
      - whole
      - 79,923
-     - 105,233
-     - +82.6
-     - +47.7
-     - +404.8
-     - +3.8
-     - 27.6 min
+     - 102,654
+     - +237.3
+     - +10.7
+     - +502.9
+     - +3.4
+     - 7.1 min
      - pass
      - ``make pnr-gw4q-sme_sad``
-     - 8c91c35
+     - 459d340
+   * - sme_sad
+     - gw46q
+     - whole, hold margin 10 ps
+     - 161,141
+     - 213,005
+     - +142.3
+     - +20.0
+     - +441.3
+     - -0.18
+     - 16.5 min to the layout figures
+     - missed hold at BC, routed clean, proof not run
+     - ``make pnr-gw46q-sme_sad``
+     - a1de917
    * - sme_rst_sync
      - gw46q
      - whole
