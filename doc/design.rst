@@ -1440,6 +1440,19 @@ shared with other jobs.
      - missed hold at BC, routed clean, proof not run
      - ``make pnr-gw46q-sme_sad``
      - a1de917
+   * - sme_sad
+     - gw46q
+     - whole, hold margin 40 ps
+     - 161,141
+     - 259,793
+     - +71.5
+     - +44.6
+     - +406.3
+     - +20.0
+     - 19.1 min
+     - pass
+     - ``make pnr-gw46q-sme_sad``
+     - e2ba81d
    * - sme_rst_sync
      - gw46q
      - whole
@@ -1563,11 +1576,24 @@ layouts, so whether the router reaches the pins of the 480 register files is sti
 register on ``init_done_i`` inside sme_seq would take both paths off the ports, which is a change
 to its RTL. Until then ``make pnr`` also lays out the commit queues of sme_seq on their own.
 
-sme_sad of gw4q closes whole with the common settings. Its 16 RAM tiles and 79,923 cells give a
-die of 616 um, where the tree took 471 to 574 ps at WC and hold repair met every port path.
+sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
+die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141
+cells give a die of about 865 um. On both the worst setup path at WC runs from ``init_done_i``
+to ``sa_req_ready_o``, straight from port to port.
 
-Not yet laid out with these settings are sme_sad and sme_seq of gw46q, and the parts of sme_sad
-and sme_seq. sme_seq of gw46q has the same paths from ``init_done_i``.
+The first gw46q layout, with the common hold margin of 10 ps, routed clean but missed hold at BC
+by 0.18 ps, from a write data register of a ping-pong wrapper to a data pin of a RAM tile.
+Global routing had left every hold path at 10 ps or more, so the router took about 10 ps from
+that one. sme_sad therefore repairs hold to 40 ps (its block in ``syn/pnr/config.mk``), and the
+second gw46q layout met. Its worst hold path at BC again ends at a data pin of a tile, now with
+20.0 ps left, so the router took about 20 ps there. The price is size, because the 50 ps of
+clock uncertainty also applies to hold. The first repair stopped at its cap of 51,380 buffers,
+the repair after the clock tree added 22,589 and the one after global routing 1,348, so the unit
+placed 259,793 cells against 213,005 with the 10 ps margin. The port path from ``init_done_i``
+kept 71.5 ps of setup slack at WC instead of 142.3.
+
+Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_sad and sme_seq.
+sme_seq of gw46q has the same paths from ``init_done_i``.
 
 RAM tile columns
 ----------------
