@@ -1345,10 +1345,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 0.6 min
+     - 1.1 min
      - pass
      - ``make pnr-gw4q-sme_rst_sync``
-     - 7ef676b
+     - f802850
    * - sme_ecc_evt_merge
      - gw4q
      - whole
@@ -1418,15 +1418,15 @@ shared with other jobs.
      - gw4q
      - whole
      - 79,923
-     - 102,654
-     - +237.3
-     - +10.7
-     - +502.9
-     - +3.4
-     - 7.1 min
+     - 128,519
+     - +173.5
+     - +42.4
+     - +467.5
+     - +26.1
+     - 7.9 min
      - pass
      - ``make pnr-gw4q-sme_sad``
-     - 459d340
+     - e2ba81d
    * - sme_sad
      - gw46q
      - whole, hold margin 10 ps
@@ -1462,10 +1462,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 0.7 min
+     - 0.9 min
      - pass
      - ``make pnr-gw46q-sme_rst_sync``
-     - 7ef676b
+     - f802850
    * - sme_ecc_evt_merge
      - gw46q
      - whole
@@ -1590,7 +1590,9 @@ second gw46q layout met. Its worst hold path at BC again ends at a data pin of a
 clock uncertainty also applies to hold. The first repair stopped at its cap of 51,380 buffers,
 the repair after the clock tree added 22,589 and the one after global routing 1,348, so the unit
 placed 259,793 cells against 213,005 with the 10 ps margin. The port path from ``init_done_i``
-kept 71.5 ps of setup slack at WC instead of 142.3.
+kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout was run again with the new
+margin and met as well, with 128,519 placed cells. With the 10 ps margin it had met with 102,654,
++237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
 
 Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_sad and sme_seq.
 sme_seq of gw46q has the same paths from ``init_done_i``.
