@@ -1311,7 +1311,8 @@ Layout results
 --------------
 
 The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sme_r2p,
-sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole. A layout
+sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole, and the
+three parts of sme_sad (its lookup, maintenance engine and scrubber) on their own. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
 not fill and tap cells. The commit names the settings that the layout ran with. The small units
@@ -1453,6 +1454,84 @@ shared with other jobs.
      - pass
      - ``make pnr-gw46q-sme_sad``
      - e2ba81d
+   * - sme_sad_lookup
+     - gw4q
+     - part of sme_sad
+     - 17,014
+     - 24,754
+     - +740.2
+     - +11.3
+     - +808.1
+     - +5.8
+     - 1.9 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_lookup``
+     - 4c72979
+   * - sme_sad_scrub
+     - gw4q
+     - part of sme_sad
+     - 26,589
+     - 40,528
+     - +694.9
+     - +22.4
+     - +776.1
+     - +7.7
+     - 2.1 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_scrub``
+     - 4c72979
+   * - sme_sad_mnt
+     - gw4q
+     - part of sme_sad
+     - 30,498
+     - 44,594
+     - +636.1
+     - +14.0
+     - +749.9
+     - +8.6
+     - 2.5 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_mnt``
+     - 4c72979
+   * - sme_sad_lookup
+     - gw46q
+     - part of sme_sad
+     - 33,802
+     - 51,421
+     - +666.1
+     - +10.1
+     - +758.8
+     - +4.5
+     - 2.3 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_lookup``
+     - 4c72979
+   * - sme_sad_scrub
+     - gw46q
+     - part of sme_sad
+     - 56,263
+     - 92,916
+     - +418.8
+     - +33.8
+     - +626.0
+     - +9.3
+     - 3.2 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_scrub``
+     - 4c72979
+   * - sme_sad_mnt
+     - gw46q
+     - part of sme_sad
+     - 56,332
+     - 84,923
+     - +619.3
+     - +3.1
+     - +734.9
+     - +5.4
+     - 3.0 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_mnt``
+     - 4c72979
    * - sme_rst_sync
      - gw46q
      - whole
@@ -1594,8 +1673,12 @@ kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout was run agai
 margin and met as well, with 128,519 placed cells. With the 10 ps margin it had met with 102,654,
 +237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
 
-Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_sad and sme_seq.
-sme_seq of gw46q has the same paths from ``init_done_i``.
+The parts of sme_sad also meet on both builds with the common hold margin of 10 ps, since the
+block of sme_sad does not name them. They leave out the ping-pong RAM wrappers and the report
+merge, which only the whole layouts hold.
+
+Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_seq. sme_seq of
+gw46q has the same paths from ``init_done_i``.
 
 RAM tile columns
 ----------------
