@@ -1314,11 +1314,14 @@ Layout results
 --------------
 
 The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sme_r2p,
-sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole. A layout
+sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole, and the
+three parts of sme_sad (its lookup, maintenance engine and scrubber) on their own. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
-not fill and tap cells. The RTL of every row is the same, so the commit names the settings that
-the layout ran with. Run times are wall-clock minutes from synthesis to the proof, on a machine
+not fill and tap cells. The commit names the settings that the layout ran with. The small units
+were laid out again on the final RTL of this release and gave the same cells and slacks as
+before, and the flow's final report counted no slew, capacitance or fanout violation in any of
+them. Run times are wall-clock minutes from synthesis to the proof, on a machine
 shared with other jobs.
 
 .. list-table:: Layouts at 400 MHz on ASAP7
@@ -1346,10 +1349,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 0.7 min
+     - 1.1 min
      - pass
      - ``make pnr-gw4q-sme_rst_sync``
-     - afd698e
+     - f802850
    * - sme_ecc_evt_merge
      - gw4q
      - whole
@@ -1362,7 +1365,7 @@ shared with other jobs.
      - 0.7 min
      - pass
      - ``make pnr-gw4q-sme_ecc_evt_merge``
-     - afd698e
+     - 459d340
    * - sme_seq_cmd
      - gw4q
      - whole
@@ -1372,10 +1375,10 @@ shared with other jobs.
      - +20.6
      - +866.9
      - +9.7
-     - 0.8 min
+     - 1.4 min
      - pass
      - ``make pnr-gw4q-sme_seq_cmd``
-     - afd698e
+     - 459d340
    * - sme_ecc_log
      - gw4q
      - whole
@@ -1385,10 +1388,10 @@ shared with other jobs.
      - +27.7
      - +555.0
      - +9.5
-     - 1.5 min
+     - 3.0 min
      - pass
      - ``make pnr-gw4q-sme_ecc_log``
-     - afd698e
+     - 459d340
    * - sme_r2p
      - gw4q
      - whole
@@ -1398,10 +1401,10 @@ shared with other jobs.
      - +31.4
      - +1284.2
      - +9.3
-     - 1.6 min
+     - 2.1 min
      - pass
      - ``make pnr-gw4q-sme_r2p``
-     - afd698e
+     - 459d340
    * - sme_pri
      - gw4q
      - whole
@@ -1411,23 +1414,127 @@ shared with other jobs.
      - +32.9
      - +977.1
      - +7.3
-     - 3.8 min
+     - 4.0 min
      - pass
      - ``make pnr-gw4q-sme_pri``
-     - 7f1254d
+     - 459d340
    * - sme_sad
      - gw4q
      - whole
      - 79,923
-     - 105,233
-     - +82.6
-     - +47.7
-     - +404.8
-     - +3.8
-     - 27.6 min
+     - 128,519
+     - +173.5
+     - +42.4
+     - +467.5
+     - +26.1
+     - 7.9 min
      - pass
      - ``make pnr-gw4q-sme_sad``
-     - 8c91c35
+     - e2ba81d
+   * - sme_sad
+     - gw46q
+     - whole, hold margin 10 ps
+     - 161,141
+     - 213,005
+     - +142.3
+     - +20.0
+     - +441.3
+     - -0.18
+     - 16.5 min to the layout figures
+     - missed hold at BC, routed clean, proof not run
+     - ``make pnr-gw46q-sme_sad``
+     - a1de917
+   * - sme_sad
+     - gw46q
+     - whole, hold margin 40 ps
+     - 161,141
+     - 259,793
+     - +71.5
+     - +44.6
+     - +406.3
+     - +20.0
+     - 19.1 min
+     - pass
+     - ``make pnr-gw46q-sme_sad``
+     - e2ba81d
+   * - sme_sad_lookup
+     - gw4q
+     - part of sme_sad
+     - 17,014
+     - 24,754
+     - +740.2
+     - +11.3
+     - +808.1
+     - +5.8
+     - 1.9 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_lookup``
+     - 4c72979
+   * - sme_sad_scrub
+     - gw4q
+     - part of sme_sad
+     - 26,589
+     - 40,528
+     - +694.9
+     - +22.4
+     - +776.1
+     - +7.7
+     - 2.1 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_scrub``
+     - 4c72979
+   * - sme_sad_mnt
+     - gw4q
+     - part of sme_sad
+     - 30,498
+     - 44,594
+     - +636.1
+     - +14.0
+     - +749.9
+     - +8.6
+     - 2.5 min
+     - pass
+     - ``make pnr-gw4q-sme_sad_mnt``
+     - 4c72979
+   * - sme_sad_lookup
+     - gw46q
+     - part of sme_sad
+     - 33,802
+     - 51,421
+     - +666.1
+     - +10.1
+     - +758.8
+     - +4.5
+     - 2.3 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_lookup``
+     - 4c72979
+   * - sme_sad_scrub
+     - gw46q
+     - part of sme_sad
+     - 56,263
+     - 92,916
+     - +418.8
+     - +33.8
+     - +626.0
+     - +9.3
+     - 3.2 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_scrub``
+     - 4c72979
+   * - sme_sad_mnt
+     - gw46q
+     - part of sme_sad
+     - 56,332
+     - 84,923
+     - +619.3
+     - +3.1
+     - +734.9
+     - +5.4
+     - 3.0 min
+     - pass
+     - ``make pnr-gw46q-sme_sad_mnt``
+     - 4c72979
    * - sme_rst_sync
      - gw46q
      - whole
@@ -1437,10 +1544,10 @@ shared with other jobs.
      - +28.4
      - +1639.2
      - +11.0
-     - 1.2 min
+     - 0.9 min
      - pass
      - ``make pnr-gw46q-sme_rst_sync``
-     - 8c91c35
+     - f802850
    * - sme_ecc_evt_merge
      - gw46q
      - whole
@@ -1450,10 +1557,10 @@ shared with other jobs.
      - +30.4
      - +726.1
      - +12.3
-     - 1.1 min
+     - 0.8 min
      - pass
      - ``make pnr-gw46q-sme_ecc_evt_merge``
-     - 8c91c35
+     - 459d340
    * - sme_seq_cmd
      - gw46q
      - whole
@@ -1463,10 +1570,10 @@ shared with other jobs.
      - +20.1
      - +868.2
      - +9.5
-     - 1.1 min
+     - 1.9 min
      - pass
      - ``make pnr-gw46q-sme_seq_cmd``
-     - 8c91c35
+     - 459d340
    * - sme_ecc_log
      - gw46q
      - whole
@@ -1476,10 +1583,10 @@ shared with other jobs.
      - +27.7
      - +555.0
      - +9.5
-     - 1.7 min
+     - 2.8 min
      - pass
      - ``make pnr-gw46q-sme_ecc_log``
-     - 8c91c35
+     - 459d340
    * - sme_r2p
      - gw46q
      - whole
@@ -1489,10 +1596,10 @@ shared with other jobs.
      - +27.6
      - +1104.2
      - +8.3
-     - 1.9 min
+     - 2.9 min
      - pass
      - ``make pnr-gw46q-sme_r2p``
-     - 8c91c35
+     - 459d340
    * - sme_pri
      - gw46q
      - whole
@@ -1502,10 +1609,10 @@ shared with other jobs.
      - +32.9
      - +977.1
      - +7.3
-     - 2.0 min
+     - 4.5 min
      - pass
      - ``make pnr-gw46q-sme_pri``
-     - 8c91c35
+     - 459d340
    * - sme_seq
      - gw4q
      - whole, die at 15%
@@ -1551,11 +1658,30 @@ layouts, so whether the router reaches the pins of the 480 register files is sti
 register on ``init_done_i`` inside sme_seq would take both paths off the ports, which is a change
 to its RTL. Until then ``make pnr`` also lays out the commit queues of sme_seq on their own.
 
-sme_sad of gw4q closes whole with the common settings. Its 16 RAM tiles and 79,923 cells give a
-die of 616 um, where the tree took 471 to 574 ps at WC and hold repair met every port path.
+sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
+die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141
+cells give a die of about 865 um. On both the worst setup path at WC runs from ``init_done_i``
+to ``sa_req_ready_o``, straight from port to port.
 
-Not yet laid out with these settings are sme_sad and sme_seq of gw46q, and the parts of sme_sad
-and sme_seq. sme_seq of gw46q has the same paths from ``init_done_i``.
+The first gw46q layout, with the common hold margin of 10 ps, routed clean but missed hold at BC
+by 0.18 ps, from a write data register of a ping-pong wrapper to a data pin of a RAM tile.
+Global routing had left every hold path at 10 ps or more, so the router took about 10 ps from
+that one. sme_sad therefore repairs hold to 40 ps (its block in ``syn/pnr/config.mk``), and the
+second gw46q layout met. Its worst hold path at BC again ends at a data pin of a tile, now with
+20.0 ps left, so the router took about 20 ps there. The price is size, because the 50 ps of
+clock uncertainty also applies to hold. The first repair stopped at its cap of 51,380 buffers,
+the repair after the clock tree added 22,589 and the one after global routing 1,348, so the unit
+placed 259,793 cells against 213,005 with the 10 ps margin. The port path from ``init_done_i``
+kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout was run again with the new
+margin and met as well, with 128,519 placed cells. With the 10 ps margin it had met with 102,654,
++237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
+
+The parts of sme_sad also meet on both builds with the common hold margin of 10 ps, since the
+block of sme_sad does not name them. They leave out the ping-pong RAM wrappers and the report
+merge, which only the whole layouts hold.
+
+Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_seq. sme_seq of
+gw46q has the same paths from ``init_done_i``.
 
 RAM tile columns
 ----------------
@@ -1699,9 +1825,9 @@ although they are over 40,000 cells. On the final RTL the synthesis for layout g
      - +106.31 / +71.12
      - +445.09 / +13.02
      - met, proved equal
-     - 8 min 26 s
+     - 3 min 35 s
      - ``make pnr-gw4q-sme_csr``
-     - 03b8760
+     - 459d340
    * - sme_csr
      - gw46q
      - 15,927
@@ -1709,9 +1835,9 @@ although they are over 40,000 cells. On the final RTL the synthesis for layout g
      - +45.47 / +73.11
      - +423.07 / +5.57
      - met, proved equal
-     - 6 min 43 s
+     - 3 min 50 s
      - ``make pnr-gw46q-sme_csr``
-     - 03b8760
+     - 459d340
    * - sme_act
      - gw46q
      - 53,540
