@@ -13,7 +13,7 @@ module sme_seq
     input  logic       clk_i,
     input  logic       rst_ni,
     output logic       init_done_o,
-    input  logic       init_done_i,
+    input  logic       peer_done_i,
     input  logic [1:0] phase_i,
 
     // SA checks
@@ -64,6 +64,10 @@ module sme_seq
 
   logic                  init_busy_q;
   logic [SaRowWidth-1:0] init_row_q;
+  logic                  init_last;
+  logic                  init_done_q;
+
+  assign init_last = init_row_q == SaRowWidth'(NumSas - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,13 +75,24 @@ module sme_seq
       init_row_q  <= '0;
     end else if (init_busy_q) begin
       init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == SaRowWidth'(NumSas - 1)) begin
+      if (init_last) begin
         init_busy_q <= 1'b0;
       end
     end
   end
 
-  assign init_done_o = !init_busy_q;
+  // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
+  // channels' ready then comes from a flop, not from the AND of four units in sme_top. The SA
+  // table is the deepest in every build, so the others finish first and this costs no cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else if (peer_done_i && (init_last || !init_busy_q)) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // ---------------------------------------------------------------------------
   // Check pipeline
@@ -121,7 +136,7 @@ module sme_seq
   sme_seq_commit u_commit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .init_done_i       (init_done_i),
+      .init_done_i       (init_done_q),
       .sync_i            (sync),
       .commit_req_valid_i(commit_req_valid_i),
       .commit_req_ready_o(commit_req_ready_o),
@@ -169,7 +184,7 @@ module sme_seq
       .rst_ni              (rst_ni),
       .init_write_i        (init_busy_q),
       .init_row_i          (init_row_q),
-      .init_done_i         (init_done_i),
+      .init_done_i         (init_done_q),
       .phase_i             (phase_i),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
@@ -272,8 +287,11 @@ module sme_seq
   `SME_ASSERT_KNOWN(ValidsKnown, {sa_res_valid_o, commit_req_ready_o, commit_rsp_valid_o,
                                   alloc_rsp_valid_o, sa_op_ready_o, sa_op_rsp_valid_o, evt_valid_o})
   `SME_ASSERT(NoHitBeforeInit, hit_valid_i |-> init_done_o)
-  `SME_ASSERT(ChannelsWaitForInit, !init_done_i |-> !commit_req_ready_o && !sa_op_ready_o)
-  `SME_ASSERT(BlockInitAfterOwn, init_done_i |-> init_done_o)
+  `SME_ASSERT_KNOWN(PeerDoneKnown, peer_done_i)
+  `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
+  `SME_ASSERT(ChannelsWaitForInit, !init_done_o |-> !commit_req_ready_o && !sa_op_ready_o)
+  `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
+  `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))

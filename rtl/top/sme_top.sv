@@ -217,9 +217,11 @@ module sme_top
   logic act_init_done;
   logic sad_init_done;
   logic seq_init_done;
+  logic peer_init_done;
   logic init_done;
 
-  assign init_done = tss_init_done & act_init_done & sad_init_done & seq_init_done;
+  assign peer_init_done = tss_init_done & act_init_done & sad_init_done;
+  assign init_done      = peer_init_done & seq_init_done;
 
   sme_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -461,7 +463,7 @@ module sme_top
       .clk_i             (clk_i),
       .rst_ni            (rst_sync_n),
       .init_done_o       (seq_init_done),
-      .init_done_i       (init_done),
+      .peer_done_i       (peer_init_done),
       .phase_i           (phase),
       .hit_valid_i       (hit_valid),
       .hit_i             (hit),
