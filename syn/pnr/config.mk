@@ -44,9 +44,8 @@ export CORE_MARGIN = 2
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
 
 # sme_seq is nearly all RAM tiles (480 register files and 22 RAMs), and at 15% its die came to
-# 1,218 um, with a clock tree of 16 levels. The virtual clock then spans 527 ps at BC to 897 ps
-# at WC, and no hold buffer chain could fit that window on the port paths without breaking setup.
-# At 25% the span is 457 to 801 ps, which still leaves sa_op_ready_o 74 ps short of hold.
+# 1,218 um, with a clock tree of 16 levels. At 25% it is 944 um, and its tiles go in columns
+# like those of the units below.
 ifeq ($(PNR_TOP),sme_seq)
 export CORE_UTILIZATION = 25
 endif
@@ -55,7 +54,7 @@ endif
 # The macro placer packed the register file tiles of sme_act_counter 6 um apart and left 1,321
 # violations on M4 beside their pins, so these units place their tiles in columns at the core
 # edges and keep the ports on the top and bottom edges, clear of the columns.
-PNR_MACRO_COLUMN_UNITS = sme_act_counter sme_csr sme_act
+PNR_MACRO_COLUMN_UNITS = sme_act_counter sme_csr sme_act sme_seq
 ifneq ($(filter $(PNR_TOP),$(PNR_MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_columns.tcl)
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
