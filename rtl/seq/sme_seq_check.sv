@@ -389,7 +389,19 @@ module sme_seq_check
       .count_o     (count)
   );
 
-  assign sa_credit_o = sa_res_valid_o && sa_res_ready_i;
+  // The credit goes out a cycle after the pop, so that sa_res_ready_i has no path to sme_sad. The
+  // 32 entries cover the 24-cycle loop with room, so the late credit costs no throughput.
+  logic sa_credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sa_credit_q <= 1'b0;
+    end else begin
+      sa_credit_q <= sa_res_valid_o && sa_res_ready_i;
+    end
+  end
+
+  assign sa_credit_o = sa_credit_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -404,5 +416,6 @@ module sme_seq_check
   `SME_ASSERT(ResultLatency, hit_valid_i |-> ##(PushStage) push)
   `SME_ASSERT(ResultHeld, sa_res_valid_o && !sa_res_ready_i |=> sa_res_valid_o && $stable(sa_res_o))
   `SME_ASSERT(ResultKnown, sa_res_valid_o |-> !$isunknown(sa_res_o))
+  `SME_ASSERT(CreditAfterPop, sa_credit_o == $past(sa_res_valid_o && sa_res_ready_i))
 
 endmodule
