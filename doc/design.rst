@@ -347,8 +347,10 @@ SA lookups
 ----------
 
 An SA request is accepted by sme_sad while sme_seq has room for its result. sme_sad keeps
-the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` for every
-result popped, as the classifier does with sme_act. The hash, the read of both ways and the
+the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` in the
+cycle after every result popped, much as the classifier does with sme_act. The credit comes
+from a flop, so that the result ready has no path to sme_sad, and the 32 entries cover the
+loop of 26 cycles with room to spare. The hash, the read of both ways and the
 slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
 found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
 generation, owning policy, window top T and the 256-bit map), infers the high half of the
@@ -537,12 +539,18 @@ because the merge lets an error log event win only once per event.
 Initialization and errors
 -------------------------
 
-sme_sad and sme_seq run their own sweeps after reset, and the block's ``init_done`` is the
-AND of the sweeps of sme_tss, sme_act, sme_sad and sme_seq. An uncorrectable slot in a
-lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable replica word gives
-``ERROR`` for that check only, and the next scrub of the row rewrites it from the master. An
-uncorrectable master word stops the SA, and the allocation or commit that read it is
-answered ``SA_ERROR`` or ``ERROR``.
+sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
+the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
+other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The block's
+``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
+no path from an input port. The SA table is the deepest in every build (4,096 rows in the
+quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
+Were another sweep to end later, the block's sweep would end in the cycle after it.
+
+An uncorrectable slot in a lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable
+replica word gives ``ERROR`` for that check only, and the next scrub of the row rewrites it
+from the master. An uncorrectable master word stops the SA, and the allocation or commit that
+read it is answered ``SA_ERROR`` or ``ERROR``.
 
 The SA hash has a scrubber of its own, sme_sad_scrub. It earns one visit every 64 cycles and
 runs it while the maintenance engine is idle, holding the engine off for the 9 to 11 cycles a

@@ -453,7 +453,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:70``
+     - ``rtl/seq/sme_seq.sv:74``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``

@@ -1413,9 +1413,11 @@ Tests
        and STALE once the delete has answered. The generation wraps after 256 deletes.
    * - ``seq_reset``
      - Resets of 1 to 4 cycles in random traffic. Nothing is answered for requests from
-       before the reset, nothing is accepted before ``init_done_i``, and a commit, a
-       command, an allocation and an SA lookup all go through in the first cycle after
-       it.
+       before the reset, and nothing is accepted before ``init_done_o``. The other units'
+       sweeps (``peer_done_i``) end at a random point of the unit's own sweep or up to 24
+       cycles after it, and ``init_done_o`` must rise with the unit's last row or in the
+       cycle after ``peer_done_i``, whichever is later. A commit, a command, an allocation
+       and an SA lookup all go through in the first cycle of ``init_done_o``.
    * - ``seq_rate``
      - Commit rate under full allocation load and with none, and one scrub pass over
        single-bit errors in every quiet row of the master and the replica.

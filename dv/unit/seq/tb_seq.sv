@@ -8,6 +8,7 @@ module tb_seq;
   import sme_pkg::*;
 
   localparam int unsigned ScrubPass = NumSas * UpdateSlots;
+  localparam int unsigned OwnSweepCycles = NumSas;
   localparam int unsigned HistoryDepth = 512;
   localparam int unsigned OpTimeout = 4000;
   localparam int unsigned EventPrompt = 64;
@@ -23,7 +24,7 @@ module tb_seq;
   logic              clk = 1'b0;
   logic              rst_n;
   logic              init_done;
-  logic              init_done_in = 1'b0;
+  logic              peer_done = 1'b0;
   logic        [1:0] phase = '0;
   logic              hit_valid = 1'b0;
   sad_hit_t          hit = '0;
@@ -69,7 +70,7 @@ module tb_seq;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .init_done_o       (init_done),
-      .init_done_i       (init_done_in),
+      .peer_done_i       (peer_done),
       .phase_i           (phase),
       .hit_valid_i       (hit_valid),
       .hit_i             (hit),
@@ -549,8 +550,8 @@ module tb_seq;
   longint unsigned        op_version;
   longint unsigned        op_accepted;
   int unsigned            reset_cycles_left = 4;
-  int unsigned            init_extra = 0;
-  int unsigned            init_wait = 0;
+  int unsigned            peer_delay = 0;
+  longint unsigned        peer_cycle = 0;
   logic            [15:0] next_tag = 16'h0100;
   longint unsigned        last_pop = 0;
   int unsigned            ready_run = 0;
@@ -741,8 +742,7 @@ module tb_seq;
       rst_n = 1'b0;
       reset_cycles_left--;
       phase = '0;
-      init_done_in = 1'b0;
-      init_wait = 0;
+      peer_done = 1'b0;
       hit_valid = 1'b0;
       alloc_valid = 1'b0;
       drive_commits();
@@ -758,13 +758,10 @@ module tb_seq;
       phase = phase + 2'd1;
     end
 
-    // whole-block sweep, which may end after this unit's own
-    if (!init_done_in && init_done) begin
-      if (init_wait >= init_extra) begin
-        init_done_in = 1'b1;
-        init_cycle   = cycle;
-      end
-      init_wait++;
+    // the other units' sweeps, which may end before this unit's own or after it
+    if (!peer_done && cycle - release_cycle >= peer_delay) begin
+      peer_done  = 1'b1;
+      peer_cycle = cycle;
     end
 
     sa_res_ready = chance(result_ready_rate);
@@ -790,7 +787,7 @@ module tb_seq;
     end
 
     // the SA hash accepts a lookup when it holds a credit
-    if (!init_done_in || credits == 0) return;
+    if (init_done !== 1'b1 || credits == 0) return;
     if (check_script.size() == 0 && random_check_rate != 0 && chance(random_check_rate)) begin
       random_check();
     end
@@ -823,7 +820,7 @@ module tb_seq;
       note_error("testbench missed a scripted allocation slot");
       void'(alloc_script.pop_front());
     end
-    if (!init_done_in || phase == 2'd0) begin
+    if (init_done !== 1'b1 || phase == 2'd0) begin
       if (alloc_script.size() != 0 && alloc_script[0].cycle == cycle) begin
         note_error("testbench scripted an allocation in a phase 0 cycle");
         void'(alloc_script.pop_front());
@@ -923,11 +920,13 @@ module tb_seq;
     end
     if (init_done && !init_seen) begin
       init_seen = 1'b1;
+      init_cycle = cycle;
       sweep_cycles = cycle - release_cycle;
+      check_sweep_end();
     end
     if (init_seen && !init_done) note_error("init_done_o fell without a reset");
     if (credits == 0) count_no_credit++;
-    if (commit_valid && !commit_ready && init_done_in) count_commit_blocked++;
+    if (commit_valid && !commit_ready && init_done === 1'b1) count_commit_blocked++;
     sample_results();
     sample_allocs();
     sample_commit_responses();
@@ -1106,7 +1105,7 @@ module tb_seq;
   function automatic void sample_commits();
     commit_wait_t waiting;
     if (!(commit_valid && commit_ready)) return;
-    if (!init_done_in) note_error("commit accepted before init_done_i");
+    if (init_done !== 1'b1) note_error("commit accepted before init_done_o");
     commit_fired = 1'b1;
     last_commit_accept = cycle;
     void'(commit_script.pop_front());
@@ -1165,7 +1164,7 @@ module tb_seq;
     model_row_t  row;
     int unsigned index;
     if (op_valid && op_ready) begin
-      if (!init_done_in) note_error("SA command accepted before init_done_i");
+      if (init_done !== 1'b1) note_error("SA command accepted before init_done_o");
       op_fired = 1'b1;
       last_op_accept = cycle;
       op_outstanding = 1'b1;
@@ -1467,14 +1466,37 @@ module tb_seq;
   task automatic reset_dut(input int unsigned cycles = 3);
     step(1);
     reset_cycles_left = cycles;
-    init_extra = random_below(24);
+    pick_peer_delay();
     while (rst_n) step(1);
     while (!rst_n) step(1);
   endtask
 
+  // Half the resets let the other units finish somewhere in this unit's sweep, and half around
+  // its end, up to 24 cycles after it.
+  function automatic void pick_peer_delay();
+    if (chance(50)) peer_delay = random_below(OwnSweepCycles);
+    else peer_delay = OwnSweepCycles - 4 + random_below(28);
+  endfunction
+
+  // The block's sweep ends with this unit's own or in the cycle after the other units' end,
+  // whichever comes later.
+  function automatic void check_sweep_end();
+    longint unsigned expected;
+    expected = OwnSweepCycles;
+    if (peer_cycle + 1 - release_cycle > expected) expected = peer_cycle + 1 - release_cycle;
+    if (!peer_done || sweep_cycles != expected) begin
+      note_error($sformatf(
+                 "init_done_o rose %0d cycles after the release, expected %0d (others done at %0d)",
+                 sweep_cycles,
+                 expected,
+                 peer_cycle - release_cycle
+                 ));
+    end
+  endfunction
+
   task automatic wait_init();
     int unsigned waited = 0;
-    while (!init_done_in) begin
+    while (!init_seen) begin
       step(1);
       waited++;
       if (waited > NumSas + 4000) fail_now("init_done_o never rose");

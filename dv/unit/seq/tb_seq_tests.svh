@@ -1027,7 +1027,7 @@
       op_item = request;
       op_waiting = 1'b1;
       reset_cycles_left = 1 + random_below(4);
-      init_extra = random_below(24);
+      pick_peer_delay();
       while (rst_n) step(1);
       if (!commit_valid) begin
         held = '0;
@@ -1051,7 +1051,7 @@
       wait_init();
       step(1);
 
-      // first cycle after init_done_i: commit and command were presented throughout
+      // first cycle of init_done_o: commit and command were presented throughout
       if (last_commit_accept != init_cycle) begin
         note_error($sformatf(
                    "held commit accepted in cycle %0d, the sweep ended for cycle %0d",
