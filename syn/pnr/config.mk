@@ -44,8 +44,9 @@ export CORE_MARGIN = 2
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
 
 # sme_seq is nearly all RAM tiles (480 register files and 22 RAMs), and at 15% its die came to
-# 1,218 um, with a clock tree of 16 levels. At 25% it is 944 um, and its tiles go in columns
-# like those of the units below.
+# 1,218 um, with a clock tree of 16 levels. At 25% it is 944 um. Its tiles stay with the macro
+# placer, because in the 24 columns of macro_columns.tcl the global routes of gw4q were still
+# short of about 400,000 tracks after 30 iterations.
 ifeq ($(PNR_TOP),sme_seq)
 export CORE_UTILIZATION = 25
 endif
@@ -54,7 +55,7 @@ endif
 # The macro placer packed the register file tiles of sme_act_counter 6 um apart and left 1,321
 # violations on M4 beside their pins, so these units place their tiles in columns at the core
 # edges and keep the ports on the top and bottom edges, clear of the columns.
-PNR_MACRO_COLUMN_UNITS = sme_act_counter sme_csr sme_act sme_seq
+PNR_MACRO_COLUMN_UNITS = sme_act_counter sme_csr sme_act
 ifneq ($(filter $(PNR_TOP),$(PNR_MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_columns.tcl)
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
