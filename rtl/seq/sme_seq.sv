@@ -94,6 +94,18 @@ module sme_seq
 
   assign init_done_o = init_done_q;
 
+  // The wheel counts from the same reset, so a flop one step ahead holds the phase of this cycle,
+  // and the slot logic starts from a flop rather than from an input port.
+  logic [1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_i + 2'd1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Check pipeline
   // ---------------------------------------------------------------------------
@@ -185,7 +197,7 @@ module sme_seq
       .init_write_i        (init_busy_q),
       .init_row_i          (init_row_q),
       .init_done_i         (init_done_q),
-      .phase_i             (phase_i),
+      .phase_i             (phase_q),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
       .alloc_rsp_valid_o   (alloc_rsp_valid_o),
@@ -292,6 +304,7 @@ module sme_seq
   `SME_ASSERT(ChannelsWaitForInit, !init_done_o |-> !commit_req_ready_o && !sa_op_ready_o)
   `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
   `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
+  `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))
