@@ -46,9 +46,11 @@ export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
 # sme_seq is nearly all RAM tiles (480 register files and 22 RAMs), and at 15% its die came to
 # 1,218 um, with a clock tree of 16 levels. At 25% it is 944 um. Its tiles stay with the macro
 # placer, because in the 24 columns of macro_columns.tcl the global routes of gw4q were still
-# short of about 400,000 tracks after 30 iterations.
+# short of about 400,000 tracks after 30 iterations. Hold is repaired to 60 ps as in the column
+# units, because the tile inputs need 50 ps and routing took up to 36 ps of hold from them.
 ifeq ($(PNR_TOP),sme_seq)
 export CORE_UTILIZATION = 25
+export HOLD_SLACK_MARGIN = 60
 endif
 
 # Units with many RAM tiles
