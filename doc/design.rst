@@ -1322,8 +1322,8 @@ The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sm
 sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
-not fill and tap cells. The RTL of every row is the same, so the commit names the settings that
-the layout ran with. Run times are wall-clock minutes from synthesis to the proof, on a machine
+not fill and tap cells. The RTL of every row but those of sme_seq is the same, so the commit
+names the settings that the layout ran with. Run times are wall-clock minutes from synthesis to the proof, on a machine
 shared with other jobs.
 
 .. list-table:: Layouts at 400 MHz on ASAP7
@@ -1513,54 +1513,73 @@ shared with other jobs.
      - 8c91c35
    * - sme_seq
      - gw4q
-     - whole, die at 15%
-     - 79,046
+     - whole, die at 25%, tiles in columns
+     - 79,242
      - not reached
-     - +2.0 after the clock tree, both corners
+     - -3.66 after the clock tree
      - 
      - 
-     - -140.5 after global routing
-     - about 25 min, then stopped by the kernel for want of memory
-     - missed hold
-     - ``make pnr-gw4q-sme_seq PNR_MAX_CELLS=100000000``
-     - eeeb346
+     - met after the clock tree
+     - 37 min, then stopped in global routing
+     - global routes short of about 397,000 tracks
+     - ``make pnr-gw4q-sme_seq``
+     - 79d10e7
    * - sme_seq
      - gw4q
      - whole, die at 25%
-     - 79,046
-     - 179,674 after global routing
-     - +5.8 after global routing
+     - 79,022
+     - not counted (global routing added 5,037 hold and 273 setup buffers)
+     - +155.9 after global routing
      - 
      - 
-     - -73.7 after global routing
-     - 37 min, then stopped before detailed routing
-     - missed hold
+     - +59.9 after global routing
+     - 42 min, then stopped in detailed routing
+     - 64,189 DRC violations after 5 iterations
      - ``make pnr-gw4q-sme_seq``
-     - f6ffa8c
+     - d0e6579
 
-sme_seq has not closed whole. It is nearly all RAM tiles: 480 register files hold the check
-replica and the update pipeline's master copy, and 22 RAMs of 2,048 words hold the limits of
-sme_life. Its logic takes only about 13,000 um2, so the 502 tiles set the size of the die. At the
-15% utilization of the other units the die came to 1,218 um on a side, and the clock tree to 16
-levels and about 900 ps at WC. One virtual clock has to serve both corners, so the port delays
-are launched at the tree's earliest arrival at BC (527 ps) and captured at its latest at WC
-(897 ps). A path from an input straight to an output then needs about 320 ps at BC to meet hold
-and may take at most about 580 ps at WC to meet setup. Two such paths run from ``init_done_i``,
-to ``sa_op_ready_o`` and to ``commit_req_ready_o``, and hold repair could not fit both bounds.
-After global routing ``sa_op_ready_o`` still missed hold by 141 ps, and the kernel then stopped
-the run for want of memory. We therefore size the die of sme_seq at 25% (944 um),
-which gave a tree of 784 to 814 ps at WC and a span of 457 to 801 ps. After global routing
-``sa_op_ready_o`` still missed hold at BC by 74 ps, and ``commit_req_ready_o`` met setup at WC by
-only 5.8 ps. We stopped that run before detailed routing to free the machine for the other
-layouts, so whether the router reaches the pins of the 480 register files is still open. A
-register on ``init_done_i`` inside sme_seq would take both paths off the ports, which is a change
-to its RTL. Until then ``make pnr`` also lays out the commit queues of sme_seq on their own.
+sme_seq has not closed whole after three attempts. It is nearly all RAM tiles: 480 register
+files hold the check replica and the update pipeline's master copy, and 22 RAMs of 2,048 words
+hold the limits of sme_life. Its logic takes only about 13,000 um2, so the 502 tiles set the size
+of the die. At the 15% utilization of the other units the die came to 1,218 um on a side, and the
+clock tree to 16 levels and about 900 ps at WC. One virtual clock has to serve both corners, so
+the port delays are launched at the tree's earliest arrival at BC (527 ps) and captured at its
+latest at WC (897 ps). A path from an input straight to an output then needs about 320 ps at BC
+to meet hold and may take at most about 580 ps at WC to meet setup. In the first two attempts
+two such paths ran from ``init_done_i``, to ``sa_op_ready_o`` and to ``commit_req_ready_o``, and
+hold repair could not fit both bounds. After global routing ``sa_op_ready_o`` missed hold at BC
+by 141 ps on that die (the kernel then stopped the run for want of memory), and by 74 ps on a
+die of 944 um at 25%, where ``commit_req_ready_o`` met setup at WC by only 5.8 ps.
+
+sme_seq now ends the block's sweep in a flop of its own (see Initialization and errors), sends
+the SA credit from a flop and takes the wheel phase from a flop one step ahead of the port. A
+timing report of its synthesized gw4q netlist lists no path from an input to an output. The
+third attempt first placed the tiles in the 24 columns of ``macro_columns.tcl``. They fit the die
+of 944 um, but the global routes were still short of about 397,000 tracks after 30 iterations,
+and after the clock tree a path from ``phase_i`` missed setup at WC by 3.66 ps behind hold
+buffers, so we stopped that run. With the tiles left to the macro placer and the phase taken
+from a flop, timing met with room after global routing (WC setup +155.9 ps, BC hold +59.9 ps,
+repaired to 60 ps). The detailed router, however, left 98,046 violations after its first
+iteration, 55,365 after the third and 64,189 after the fifth, most of them metal spacing on M4
+(42,947). Of the 16,048 violations in its last report, 15,760 lie within 1 um of a register file
+tile, so we stopped the run there. The register file pins therefore
+stay out of the router's reach where the macro placer packs the tiles, and the columns that
+cure this at sme_act_counter leave too few tracks across a die of this size. A wider die with
+columns, or a layout in parts, is the next step.
+
+No part of sme_seq has been laid out on this RTL. ``PNR_PARTS_sme_seq`` still names only
+sme_seq_commit. ``make synth-parts-gw46q-sme_seq`` (commit d0e6579) gives 84,377 cells:
+sme_seq_check 32,558, sme_seq_update 30,792, sme_life 10,124, sme_seq_commit 9,033,
+sme_ecc_report_merge 1,806, and 64 in sme_seq itself (the sweep, the sweep end and the phase
+flop), so a set of parts that holds every cell needs those 64 moved into a submodule first. With
+the submodules kept whole, a path of sme_seq_update from ``forward_q`` through sme_seq_compute to
+``write_row_q`` misses setup there by 81.5 ps at ideal clocks, before any repair.
 
 sme_sad of gw4q closes whole with the common settings. Its 16 RAM tiles and 79,923 cells give a
 die of 616 um, where the tree took 471 to 574 ps at WC and hold repair met every port path.
 
 Not yet laid out with these settings are sme_sad and sme_seq of gw46q, and the parts of sme_sad
-and sme_seq. sme_seq of gw46q has the same paths from ``init_done_i``.
+and sme_seq. sme_seq of gw46q was not run on the new RTL.
 
 RAM tile columns
 ----------------
