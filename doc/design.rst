@@ -1567,13 +1567,103 @@ stay out of the router's reach where the macro placer packs the tiles, and the c
 cure this at sme_act_counter leave too few tracks across a die of this size. A wider die with
 columns, or a layout in parts, is the next step.
 
-No part of sme_seq has been laid out on this RTL. ``PNR_PARTS_sme_seq`` still names only
-sme_seq_commit. ``make synth-parts-gw46q-sme_seq`` (commit d0e6579) gives 84,377 cells:
-sme_seq_check 32,558, sme_seq_update 30,792, sme_life 10,124, sme_seq_commit 9,033,
-sme_ecc_report_merge 1,806, and 64 in sme_seq itself (the sweep, the sweep end and the phase
-flop), so a set of parts that holds every cell needs those 64 moved into a submodule first. With
-the submodules kept whole, a path of sme_seq_update from ``forward_q`` through sme_seq_compute to
-``write_row_q`` misses setup there by 81.5 ps at ideal clocks, before any repair.
+``PNR_PARTS_sme_seq`` now names every submodule of sme_seq: sme_seq_check, sme_seq_update,
+sme_life, sme_seq_commit and sme_ecc_report_merge. ``make synth-parts-gw46q-sme_seq`` (commit
+d0e6579) gives 84,377 cells: sme_seq_check 32,558, sme_seq_update 30,792, sme_life 10,124,
+sme_seq_commit 9,033, sme_ecc_report_merge 1,806, and 64 in sme_seq itself (the sweep, the
+sweep end and the phase flop). Those 64 belong to no part, so they would have to move into a
+submodule before the parts hold every cell. With the submodules kept whole, a path of
+sme_seq_update from ``forward_q`` through sme_seq_compute to ``write_row_q`` misses setup there
+by 81.5 ps at ideal clocks, before any repair. The check and update parts place their tiles in
+columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
+
+.. list-table:: Parts of sme_seq at 400 MHz on ASAP7
+   :header-rows: 1
+
+   * - Part
+     - Build
+     - Synthesized cells
+     - Placed cells
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Run time
+     - Result
+     - Make target
+     - Commit
+   * - sme_seq_commit
+     - gw4q, gw46q
+     - 9,270
+     - 13,322
+     - +745.7
+     - +17.2
+     - +811.4
+     - +9.9
+     - 1.0 and 0.9 min
+     - pass
+     - ``make pnr-gw4q-sme_seq_commit``, ``make pnr-gw46q-sme_seq_commit``
+     - 64e2b2b, 41e8ca3
+   * - sme_ecc_report_merge
+     - gw4q, gw46q
+     - 1,855
+     - 2,768
+     - +729.0
+     - +17.6
+     - +822.2
+     - +9.9
+     - 0.6 min each
+     - pass
+     - ``make pnr-gw4q-sme_ecc_report_merge``, ``make pnr-gw46q-sme_ecc_report_merge``
+     - 41e8ca3
+   * - sme_life
+     - gw4q, gw46q
+     - 9,560 and 22 RAMs
+     - 21,884
+     - -9.34
+     - +71.8
+     - +361.5
+     - -73.84
+     - 2.7 and 2.8 min
+     - missed setup and hold
+     - ``make pnr-gw4q-sme_life``, ``make pnr-gw46q-sme_life``
+     - 166306c
+   * - sme_seq_check
+     - gw4q
+     - 31,213 and 192 tiles
+     - not reached
+     - +59.0 after global routing
+     - 
+     - 
+     - +60.0 after global routing
+     - 8.9 min
+     - 376 DRC violations and unrouted nets
+     - ``make pnr-gw4q-sme_seq_check``
+     - 166306c
+   * - sme_seq_update
+     - gw4q
+     - 28,170 and 288 tiles
+     - not reached
+     - -660.21 after the clock tree
+     - 
+     - 
+     - not met after the clock tree
+     - 15 min, then stopped by a failed file copy after the clock tree
+     - missed setup
+     - ``make pnr-gw4q-sme_seq_update``
+     - 166306c
+
+The two builds give the same netlists for these parts, so their figures agree. Every net of
+sme_life routed with no DRC violation, but two of its ports miss. ``soft_reach_o`` is reached
+from ``seq_i`` through the limit compare and misses setup at WC by 9.34 ps, and ``hard_reach_o``
+is launched by ``limits_q`` and misses hold at BC by 73.84 ps. Both are paths between sme_life
+and sme_seq_update inside sme_seq, which the part times against the shared port budgets. In
+sme_seq_check the columns left the global routes short of only a few hundred tracks, but the
+detailed router stopped after five rounds with 376 violations and open nets, most of them at
+wires over the tiles of ``u_replica``. sme_seq_update ended its clock tree 660.21 ps short of
+setup at WC (TNS -156,953 ps), after hold repair had reached its buffer cap with hold still
+short, and the flow then stopped when a copy of its database failed (the log holds no cause). The
+parts of sme_seq_check and sme_seq_update at gw46q were not run.
 
 sme_sad of gw4q closes whole with the common settings. Its 16 RAM tiles and 79,923 cells give a
 die of 616 um, where the tree took 471 to 574 ps at WC and hold repair met every port path.
@@ -1845,7 +1935,7 @@ cells. We have therefore not added such a build. Each unit needs a split instead
 The parts that stand alone today are laid out as their own tops from the same config and
 constraints as the units (``PNR_PARTS_unit`` in the Makefile): the parts of sme_tss, the
 maintenance and counter blocks of sme_act, the lookup, maintenance engine and scrubber of sme_sad, and the
-commit queues of sme_seq. A part's ports get the same budgets as a unit's. These layouts leave
+submodules of sme_seq (Layout results). A part's ports get the same budgets as a unit's. These layouts leave
 out the rest of their unit, such as the ping-pong RAM wrappers and the report merge of sme_sad
 (9,922 cells at gw4q). In gw46q the maintenance engine and the scrubber of sme_sad are over
 40,000 cells themselves, and they have not been laid out since ``make pnr`` stopped refusing

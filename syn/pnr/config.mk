@@ -57,7 +57,7 @@ endif
 # The macro placer packed the register file tiles of sme_act_counter 6 um apart and left 1,321
 # violations on M4 beside their pins, so these units place their tiles in columns at the core
 # edges and keep the ports on the top and bottom edges, clear of the columns.
-# The check and update parts of sme_seq hold 240 register file tiles each.
+# The check and update parts of sme_seq hold most of its 480 register file tiles.
 PNR_MACRO_COLUMN_UNITS = sme_act_counter sme_csr sme_act sme_seq_check sme_seq_update
 ifneq ($(filter $(PNR_TOP),$(PNR_MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_columns.tcl)
