@@ -347,8 +347,10 @@ SA lookups
 ----------
 
 An SA request is accepted by sme_sad while sme_seq has room for its result. sme_sad keeps
-the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` for every
-result popped, as the classifier does with sme_act. The hash, the read of both ways and the
+the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` in the
+cycle after every result popped, much as the classifier does with sme_act. The credit comes
+from a flop, so that the result ready has no path to sme_sad, and the 32 entries cover the
+loop of 26 cycles with room to spare. The hash, the read of both ways and the
 slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
 found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
 generation, owning policy, window top T and the 256-bit map), infers the high half of the
@@ -537,12 +539,18 @@ because the merge lets an error log event win only once per event.
 Initialization and errors
 -------------------------
 
-sme_sad and sme_seq run their own sweeps after reset, and the block's ``init_done`` is the
-AND of the sweeps of sme_tss, sme_act, sme_sad and sme_seq. An uncorrectable slot in a
-lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable replica word gives
-``ERROR`` for that check only, and the next scrub of the row rewrites it from the master. An
-uncorrectable master word stops the SA, and the allocation or commit that read it is
-answered ``SA_ERROR`` or ``ERROR``.
+sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
+the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
+other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The block's
+``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
+no path from an input port. The SA table is the deepest in every build (4,096 rows in the
+quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
+Were another sweep to end later, the block's sweep would end in the cycle after it.
+
+An uncorrectable slot in a lookup's SA hash buckets gives verdict ``ERROR``. An uncorrectable
+replica word gives ``ERROR`` for that check only, and the next scrub of the row rewrites it
+from the master. An uncorrectable master word stops the SA, and the allocation or commit that
+read it is answered ``SA_ERROR`` or ``ERROR``.
 
 The SA hash has a scrubber of its own, sme_sad_scrub. It earns one visit every 64 cycles and
 runs it while the maintenance engine is idle, holding the engine off for the 9 to 11 cycles a
@@ -1318,10 +1326,11 @@ sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit 
 three parts of sme_sad (its lookup, maintenance engine and scrubber) on their own. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
-not fill and tap cells. The commit names the settings that the layout ran with. The small units
-were laid out again on the final RTL of this release and gave the same cells and slacks as
-before, and the flow's final report counted no slew, capacitance or fanout violation in any of
-them. Run times are wall-clock minutes from synthesis to the proof, on a machine
+not fill and tap cells. The commit names the settings that the layout ran with, and the RTL of
+every unit but sme_seq is that of the final release (sme_seq's rows name their own commits). The
+small units were laid out again on the final RTL of this release and gave the same cells and
+slacks as before, and the flow's final report counted no slew, capacitance or fanout violation
+in any of them. Run times are wall-clock minutes from synthesis to the proof, on a machine
 shared with other jobs.
 
 .. list-table:: Layouts at 400 MHz on ASAP7
@@ -1615,48 +1624,157 @@ shared with other jobs.
      - 459d340
    * - sme_seq
      - gw4q
-     - whole, die at 15%
-     - 79,046
+     - whole, die at 25%, tiles in columns
+     - 79,242
      - not reached
-     - +2.0 after the clock tree, both corners
+     - -3.66 after the clock tree
      - 
      - 
-     - -140.5 after global routing
-     - about 25 min, then stopped by the kernel for want of memory
-     - missed hold
-     - ``make pnr-gw4q-sme_seq PNR_MAX_CELLS=100000000``
-     - eeeb346
+     - met after the clock tree
+     - 37 min, then stopped in global routing
+     - global routes short of about 397,000 tracks
+     - ``make pnr-gw4q-sme_seq``
+     - 79d10e7
    * - sme_seq
      - gw4q
      - whole, die at 25%
-     - 79,046
-     - 179,674 after global routing
-     - +5.8 after global routing
+     - 79,022
+     - not counted (global routing added 5,037 hold and 273 setup buffers)
+     - +155.9 after global routing
      - 
      - 
-     - -73.7 after global routing
-     - 37 min, then stopped before detailed routing
-     - missed hold
+     - +59.9 after global routing
+     - 42 min, then stopped in detailed routing
+     - 64,189 DRC violations after 5 iterations
      - ``make pnr-gw4q-sme_seq``
-     - f6ffa8c
+     - d0e6579
 
-sme_seq has not closed whole. It is nearly all RAM tiles: 480 register files hold the check
-replica and the update pipeline's master copy, and 22 RAMs of 2,048 words hold the limits of
-sme_life. Its logic takes only about 13,000 um2, so the 502 tiles set the size of the die. At the
-15% utilization of the other units the die came to 1,218 um on a side, and the clock tree to 16
-levels and about 900 ps at WC. One virtual clock has to serve both corners, so the port delays
-are launched at the tree's earliest arrival at BC (527 ps) and captured at its latest at WC
-(897 ps). A path from an input straight to an output then needs about 320 ps at BC to meet hold
-and may take at most about 580 ps at WC to meet setup. Two such paths run from ``init_done_i``,
-to ``sa_op_ready_o`` and to ``commit_req_ready_o``, and hold repair could not fit both bounds.
-After global routing ``sa_op_ready_o`` still missed hold by 141 ps, and the kernel then stopped
-the run for want of memory. We therefore size the die of sme_seq at 25% (944 um),
-which gave a tree of 784 to 814 ps at WC and a span of 457 to 801 ps. After global routing
-``sa_op_ready_o`` still missed hold at BC by 74 ps, and ``commit_req_ready_o`` met setup at WC by
-only 5.8 ps. We stopped that run before detailed routing to free the machine for the other
-layouts, so whether the router reaches the pins of the 480 register files is still open. A
-register on ``init_done_i`` inside sme_seq would take both paths off the ports, which is a change
-to its RTL. Until then ``make pnr`` also lays out the commit queues of sme_seq on their own.
+sme_seq has not closed whole after three attempts. It is nearly all RAM tiles: 480 register
+files hold the check replica and the update pipeline's master copy, and 22 RAMs of 2,048 words
+hold the limits of sme_life. Its logic takes only about 13,000 um2, so the 502 tiles set the size
+of the die. At the 15% utilization of the other units the die came to 1,218 um on a side, and the
+clock tree to 16 levels and about 900 ps at WC. One virtual clock has to serve both corners, so
+the port delays are launched at the tree's earliest arrival at BC (527 ps) and captured at its
+latest at WC (897 ps). A path from an input straight to an output then needs about 320 ps at BC
+to meet hold and may take at most about 580 ps at WC to meet setup. In the first two attempts
+two such paths ran from ``init_done_i``, to ``sa_op_ready_o`` and to ``commit_req_ready_o``, and
+hold repair could not fit both bounds. After global routing ``sa_op_ready_o`` missed hold at BC
+by 141 ps on that die (the kernel then stopped the run for want of memory), and by 74 ps on a
+die of 944 um at 25%, where ``commit_req_ready_o`` met setup at WC by only 5.8 ps.
+
+sme_seq now ends the block's sweep in a flop of its own (see Initialization and errors), sends
+the SA credit from a flop and takes the wheel phase from a flop one step ahead of the port. A
+timing report of its synthesized gw4q netlist lists no path from an input to an output. The
+third attempt first placed the tiles in the 24 columns of ``macro_columns.tcl``. They fit the die
+of 944 um, but the global routes were still short of about 397,000 tracks after 30 iterations,
+and after the clock tree a path from ``phase_i`` missed setup at WC by 3.66 ps behind hold
+buffers, so we stopped that run. With the tiles left to the macro placer and the phase taken
+from a flop, timing met with room after global routing (WC setup +155.9 ps, BC hold +59.9 ps,
+repaired to 60 ps). The detailed router, however, left 98,046 violations after its first
+iteration, 55,365 after the third and 64,189 after the fifth, most of them metal spacing on M4
+(42,947). Of the 16,048 violations in its last report, 15,760 lie within 1 um of a register file
+tile, so we stopped the run there. The register file pins therefore
+stay out of the router's reach where the macro placer packs the tiles, and the columns that
+cure this at sme_act_counter leave too few tracks across a die of this size. A wider die with
+columns, or a layout in parts, is the next step.
+
+``PNR_PARTS_sme_seq`` now names every submodule of sme_seq: sme_seq_check, sme_seq_update,
+sme_life, sme_seq_commit and sme_ecc_report_merge. ``make synth-parts-gw46q-sme_seq`` (commit
+d0e6579) gives 84,377 cells: sme_seq_check 32,558, sme_seq_update 30,792, sme_life 10,124,
+sme_seq_commit 9,033, sme_ecc_report_merge 1,806, and 64 in sme_seq itself (the sweep, the
+sweep end and the phase flop). Those 64 belong to no part, so they would have to move into a
+submodule before the parts hold every cell. With the submodules kept whole, a path of
+sme_seq_update from ``forward_q`` through sme_seq_compute to ``write_row_q`` misses setup there
+by 81.5 ps at ideal clocks, before any repair. The check and update parts place their tiles in
+columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
+
+.. list-table:: Parts of sme_seq at 400 MHz on ASAP7
+   :header-rows: 1
+
+   * - Part
+     - Build
+     - Synthesized cells
+     - Placed cells
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Run time
+     - Result
+     - Make target
+     - Commit
+   * - sme_seq_commit
+     - gw4q, gw46q
+     - 9,270
+     - 13,322
+     - +745.7
+     - +17.2
+     - +811.4
+     - +9.9
+     - 1.0 and 0.9 min
+     - pass
+     - ``make pnr-gw4q-sme_seq_commit``, ``make pnr-gw46q-sme_seq_commit``
+     - 64e2b2b, 41e8ca3
+   * - sme_ecc_report_merge
+     - gw4q, gw46q
+     - 1,855
+     - 2,768
+     - +729.0
+     - +17.6
+     - +822.2
+     - +9.9
+     - 0.6 min each
+     - pass
+     - ``make pnr-gw4q-sme_ecc_report_merge``, ``make pnr-gw46q-sme_ecc_report_merge``
+     - 41e8ca3
+   * - sme_life
+     - gw4q, gw46q
+     - 9,560 and 22 RAMs
+     - 21,884
+     - -9.34
+     - +71.8
+     - +361.5
+     - -73.84
+     - 2.7 and 2.8 min
+     - missed setup and hold
+     - ``make pnr-gw4q-sme_life``, ``make pnr-gw46q-sme_life``
+     - 166306c
+   * - sme_seq_check
+     - gw4q
+     - 31,213 and 192 tiles
+     - not reached
+     - +59.0 after global routing
+     - 
+     - 
+     - +60.0 after global routing
+     - 8.9 min
+     - 376 DRC violations and unrouted nets
+     - ``make pnr-gw4q-sme_seq_check``
+     - 166306c
+   * - sme_seq_update
+     - gw4q
+     - 28,170 and 288 tiles
+     - not reached
+     - -660.21 after the clock tree
+     - 
+     - 
+     - not met after the clock tree
+     - 15 min, then stopped by a failed file copy after the clock tree
+     - missed setup
+     - ``make pnr-gw4q-sme_seq_update``
+     - 166306c
+
+The two builds give the same netlists for these parts, so their figures agree. Every net of
+sme_life routed with no DRC violation, but two of its ports miss. ``soft_reach_o`` is reached
+from ``seq_i`` through the limit compare and misses setup at WC by 9.34 ps, and ``hard_reach_o``
+is launched by ``limits_q`` and misses hold at BC by 73.84 ps. Both are paths between sme_life
+and sme_seq_update inside sme_seq, which the part times against the shared port budgets. In
+sme_seq_check the columns left the global routes short of only a few hundred tracks, but the
+detailed router stopped after five rounds with 376 violations and open nets, most of them at
+wires over the tiles of ``u_replica``. sme_seq_update ended its clock tree 660.21 ps short of
+setup at WC (TNS -156,953 ps), after hold repair had reached its buffer cap with hold still
+short, and the flow then stopped when a copy of its database failed (the log holds no cause). The
+parts of sme_seq_check and sme_seq_update at gw46q were not run.
 
 sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
 die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141
@@ -1680,8 +1798,7 @@ The parts of sme_sad also meet on both builds with the common hold margin of 10 
 block of sme_sad does not name them. They leave out the ping-pong RAM wrappers and the report
 merge, which only the whole layouts hold.
 
-Not yet laid out with these settings are sme_seq of gw46q and the parts of sme_seq. sme_seq of
-gw46q has the same paths from ``init_done_i``.
+sme_seq of gw46q was not laid out whole on the new RTL.
 
 RAM tile columns
 ----------------
@@ -2029,7 +2146,7 @@ cells. We have therefore not added such a build. Each unit needs a split instead
 The parts that stand alone today are laid out as their own tops from the same config and
 constraints as the units (``PNR_PARTS_unit`` in the Makefile): the parts of sme_tss, the
 maintenance and counter blocks of sme_act, the lookup, maintenance engine and scrubber of sme_sad, and the
-commit queues of sme_seq. A part's ports get the same budgets as a unit's. These layouts leave
+submodules of sme_seq (Layout results). A part's ports get the same budgets as a unit's. These layouts leave
 out the rest of their unit, such as the ping-pong RAM wrappers and the report merge of sme_sad
 (9,922 cells at gw4q). In gw46q the maintenance engine and the scrubber of sme_sad are over
 40,000 cells themselves, and they have not been laid out since ``make pnr`` stopped refusing
