@@ -76,6 +76,9 @@ Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the tabl
 line went when the report queues of sme_seq, sme_sad and sme_act moved into
 ``rtl/ecc/sme_ecc_report_merge.sv``.
 
+Row m002 of sme_tss (``bank_req_o[bank]  = mnt_bank_i[bank];``) has left the table, because its
+line went when each bank took over the write-back of its own rows from the control.
+
 Row m030 of sme_ins left the table together with its file, the move path stack, which the
 breadth-first search replaced.
 
@@ -138,14 +141,6 @@ Mutants
      - ``if (push && !read) begin``
      - ``if (push || !read) begin``
      - ``test-common``
-     - killed
-   * - m002
-     - tss
-     - ``rtl/tss/sme_tss_ctrl.sv:190``
-     - control
-     - ``bank_req_o[bank]  = mnt_bank_i[bank];``
-     - ``bank_req_o[bank-1]  = mnt_bank_i[bank];``
-     - ``test-tss``
      - killed
    * - m003
      - r2p
@@ -285,7 +280,7 @@ Mutants
      - killed
    * - m021
      - tss
-     - ``rtl/tss/sme_tss_update.sv:76``
+     - ``rtl/tss/sme_tss_update.sv:74``
      - data
      - ``entry.prio[old_epoch]  = source.entry.prio[new_epoch];``
      - ``entry.prio[old_epoch-1]  = source.entry.prio[new_epoch];``
@@ -317,15 +312,15 @@ Mutants
      - killed
    * - m026
      - tss
-     - ``rtl/tss/sme_tss_stash.sv:51``
+     - ``rtl/tss/sme_tss_stash.sv:83``
      - data
-     - ``word_o[slot].entry         <= data;``
-     - ``word_o[slot-1].entry         <= data;``
+     - ``word_q[slot].entry         <= data;``
+     - ``word_q[slot-1].entry         <= data;``
      - ``test-tss``
      - killed
    * - m027
      - tss
-     - ``rtl/tss/sme_tss_update.sv:109``
+     - ``rtl/tss/sme_tss_update.sv:107``
      - data
      - ``word_o[index] = code;``
      - ``word_o[index+1] = code;``

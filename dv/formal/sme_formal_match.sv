@@ -43,32 +43,29 @@ module sme_formal_match
   end
 
   logic        [NumCandidates-1:0] key_match    [2];
-  logic                            cand_valid   [2];
   cand_t       [NumCandidates-1:0] cand         [2];
-  lookup_ctx_t                     cand_ctx     [2];
 
-  sme_tss_match u_match (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_i      (slot_i),
-      .bank_word_i (bank_word_i),
-      .stash_word_i(stash_word_i),
-      .key_match_o (key_match[0]),
-      .cand_valid_o(cand_valid[0]),
-      .cand_o      (cand[0]),
-      .cand_ctx_o  (cand_ctx[0])
+  // One stage over all 128 words, as the banks and the stash each hold a part of it
+  sme_tss_match #(
+      .Entries(NumCandidates)
+  ) u_match (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_i     (slot_i),
+      .word_i     ({stash_word_i, bank_word_i}),
+      .key_match_o(key_match[0]),
+      .cand_o     (cand[0])
   );
 
-  sme_tss_match u_other (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_i      (slot_i),
-      .bank_word_i (bank_other),
-      .stash_word_i(stash_other),
-      .key_match_o (key_match[1]),
-      .cand_valid_o(cand_valid[1]),
-      .cand_o      (cand[1]),
-      .cand_ctx_o  (cand_ctx[1])
+  sme_tss_match #(
+      .Entries(NumCandidates)
+  ) u_other (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_i     (slot_i),
+      .word_i     ({stash_other, bank_other}),
+      .key_match_o(key_match[1]),
+      .cand_o     (cand[1])
   );
 
   // Reset in the first cycle only
@@ -82,7 +79,6 @@ module sme_formal_match
     if (u_match.lookup) begin
       assert (u_other.lookup);
       assert (u_match.cand == u_other.cand);
-      assert (u_match.ctx == u_other.ctx);
     end
   end
 

@@ -113,15 +113,17 @@ endmodule
 module sme_formal_match_sva
   import sme_pkg::*;
   import sme_tss_pkg::*;
-(
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           lookup,
-    input slot_t                          slot_i,
-    input word_t      [NumCandidates-1:0] word,
-    input logic       [NumCandidates-1:0] key_match_o,
-    input logic       [NumCandidates-1:0] uncorrectable,
-    input cand_t      [NumCandidates-1:0] cand_o
+#(
+    parameter int unsigned Entries = NumCandidates
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     lookup,
+    input slot_t                    slot_i,
+    input word_t      [Entries-1:0] word,
+    input logic       [Entries-1:0] key_match_o,
+    input logic       [Entries-1:0] uncorrectable,
+    input cand_t      [Entries-1:0] cand_o
 );
 
   // We register the expected fields here rather than take them with $past, because
@@ -133,7 +135,7 @@ module sme_formal_match_sva
     else lookup_q <= lookup;
   end
 
-  for (genvar index = 0; index < NumCandidates; index++) begin : g_entry
+  for (genvar index = 0; index < Entries; index++) begin : g_entry
     logic [PrioWidth-1:0] own_prio;
     logic                 own_hit;
     logic [PrioWidth-1:0] own_prio_q;
@@ -620,7 +622,9 @@ bind sme_fifo_ram sme_formal_fifo_sva #(
     .Depth(Depth)
 ) u_formal_fifo_sva (.*);
 
-bind sme_tss_match sme_formal_match_sva u_formal_match_sva (.*);
+bind sme_tss_match sme_formal_match_sva #(
+    .Entries(Entries)
+) u_formal_match_sva (.*);
 
 bind sme_seq_update sme_formal_seq_sva u_formal_seq_sva (.*);
 

@@ -2,10 +2,11 @@
 //
 // A lookup accepted in cycle c is hashed under all 8 tuples in c+1 and c+2, addresses all 16
 // banks in c+3, reads them in c+4, registers the rows in c+5, corrects them in c+6 and matches
-// every bank and stash entry in c+7, so its 128 candidates leave in c+8. Phase-3 slots carry the
-// maintenance operations of the inserter and the scrubber, which therefore never collide with a
-// lookup at any stage. After reset an init sweep writes every row of every bank empty before
-// init_done_o rises.
+// every bank and stash entry in c+7, so its 128 candidates leave in c+8. Every bank and the stash
+// match and write back their own entries, so the parts pass each other registered fields only.
+// Phase-3 slots carry the maintenance operations of the inserter and the scrubber, which
+// therefore never collide with a lookup at any stage. After reset an init sweep writes every row
+// of every bank empty before init_done_o rises.
 `include "sme_assert.svh"
 
 module sme_tss
@@ -63,47 +64,60 @@ module sme_tss
   end
 
   // control
-  logic                                           init_done;
-  logic     [              1:0]                   phase;
-  logic                                           accept;
-  logic                                           key_valid;
-  key_t                                           key;
-  slot_t                                          match_slot;
-  logic                                           mnt_address;
-  logic                                           mnt_match;
+  logic                                         init_done;
+  logic     [            1:0]                   phase;
+  logic                                         accept;
+  logic                                         key_valid;
+  key_t                                         key;
+  slot_t                                        match_slot;
+  logic                                         mnt_address;
+  logic                                         mnt_match;
 
   // hash
-  logic                                           hash_valid;
-  logic     [     NumBanks-1:0][BankRowWidth-1:0] hash_row;
-  key_t     [    NumTuples-1:0]                   masked_key;
-  tuple_t   [    NumTuples-1:0]                   tuples;
+  logic                                         hash_valid;
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] hash_row;
+  key_t     [  NumTuples-1:0]                   masked_key;
+  tuple_t   [  NumTuples-1:0]                   tuples;
 
   // banks and stash
-  logic     [     NumBanks-1:0]                   bank_req;
-  logic     [     NumBanks-1:0]                   bank_we;
-  logic     [     NumBanks-1:0][BankRowWidth-1:0] bank_addr;
-  logic                                           bank_clear;
-  word_t    [     NumBanks-1:0][ BucketSlots-1:0] bank_word;
-  logic     [     NumBanks-1:0][BankRowWidth-1:0] bank_row;
-  word_t    [   StashSlots-1:0]                   stash_word;
-  logic     [  BankEntries-1:0]                   bank_bad;
-  logic     [   StashSlots-1:0]                   stash_bad;
+  logic     [   NumBanks-1:0]                   bank_req;
+  logic     [   NumBanks-1:0]                   bank_we;
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] bank_addr;
+  logic                                         bank_clear;
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] bank_row;
+  logic     [BankEntries-1:0]                   bank_bad;
+  logic     [ StashSlots-1:0]                   stash_bad;
+  cand_t    [BankEntries-1:0]                   bank_cand;
+  cand_t    [ StashSlots-1:0]                   stash_cand;
+  entry_t   [   NumBanks-1:0][ BucketSlots-1:0] bank_read_entry;
+  logic     [   NumBanks-1:0][ BucketSlots-1:0] bank_read_uncorrectable;
+  logic     [   NumBanks-1:0]                   bank_refused;
+  entry_t                                       stash_read_entry;
+  logic                                         stash_read_uncorrectable;
+  logic                                         stash_refused;
+  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_occupied;
+  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_uncorrectable;
+  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_exact;
+  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_group;
+  logic     [ StashSlots-1:0]                   stash_occupied;
+  logic     [ StashSlots-1:0]                   stash_uncorrectable;
+  logic     [ StashSlots-1:0]                   stash_exact;
 
   // maintenance engine
-  logic                                           engine_valid;
-  logic                                           engine_ready;
-  mnt_req_t                                       engine_req;
-  logic                                           engine_scrub;
-  logic                                           inject;
-  mnt_req_t                                       op;
-  logic                                           scrub_op;
-  logic                                           scrub_done;
-  logic     [  BankEntries-1:0]                   scrub_find;
-  logic     [NumCandidates-1:0]                   key_match;
-  logic                                           mnt_write;
-  logic     [     NumBanks-1:0]                   mnt_bank;
-  code_t    [  BankEntries-1:0]                   mnt_word;
-  logic     [   StashSlots-1:0]                   stash_write;
+  logic                                         engine_valid;
+  logic                                         engine_ready;
+  mnt_req_t                                     engine_req;
+  logic                                         engine_scrub;
+  logic                                         inject;
+  mnt_req_t                                     op;
+  logic                                         scrub_op;
+  logic                                         scrub_done;
+  mnt_req_t                                     match_op;
+  logic                                         match_scrub;
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] rsp_probe_row;
+  entry_t   [BucketSlots-1:0]                   rsp_read_entry;
+  logic     [BucketSlots-1:0]                   rsp_read_uncorrectable;
+  logic                                         rsp_write_refused;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -142,9 +156,6 @@ module sme_tss
       .address_stage_o       (mnt_address),
       .match_stage_o         (mnt_match),
       .scrub_done_i          (scrub_done),
-      .scrub_find_i          (scrub_find),
-      .mnt_write_i           (mnt_write),
-      .mnt_bank_i            (mnt_bank),
       .bank_req_o            (bank_req),
       .bank_we_o             (bank_we),
       .bank_addr_o           (bank_addr),
@@ -153,6 +164,8 @@ module sme_tss
       .bank_bad_i            (bank_bad),
       .bank_row_i            (bank_row),
       .stash_bad_i           (stash_bad),
+      .cand_valid_o          (cand_valid_o),
+      .cand_ctx_o            (cand_ctx_o),
       .lookup_error_valid_o  (lookup_error_valid_o),
       .lookup_error_table_o  (lookup_error_table_o),
       .lookup_error_address_o(lookup_error_address_o),
@@ -191,15 +204,27 @@ module sme_tss
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     sme_tss_bank u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[bank]),
-        .we_i   (bank_we[bank]),
-        .clear_i(bank_clear),
-        .addr_i (bank_addr[bank]),
-        .wdata_i(mnt_word[bank*BucketSlots+:BucketSlots]),
-        .word_o (bank_word[bank]),
-        .row_o  (bank_row[bank])
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .bank_i               (BankWidth'(bank)),
+        .req_i                (bank_req[bank]),
+        .we_i                 (bank_we[bank]),
+        .clear_i              (bank_clear),
+        .addr_i               (bank_addr[bank]),
+        .slot_i               (match_slot),
+        .op_i                 (match_op),
+        .scrub_i              (match_scrub),
+        .tuple_lens_i         (tuples[bank/2].lens),
+        .bad_o                (bank_bad[bank*BucketSlots+:BucketSlots]),
+        .row_o                (bank_row[bank]),
+        .cand_o               (bank_cand[bank*BucketSlots+:BucketSlots]),
+        .probe_occupied_o     (probe_occupied[bank]),
+        .probe_uncorrectable_o(probe_uncorrectable[bank]),
+        .probe_exact_o        (probe_exact[bank]),
+        .probe_group_o        (probe_group[bank]),
+        .read_entry_o         (bank_read_entry[bank]),
+        .read_uncorrectable_o (bank_read_uncorrectable[bank]),
+        .refused_o            (bank_refused[bank])
     );
   end
 
@@ -207,74 +232,73 @@ module sme_tss
   // Stash
   // ---------------------------------------------------------------------------
 
-  // Stash writes land at the end of the match stage, so lookups see them two slots before they
-  // would see a bank write of the same operation. Operations enter in order and none enters in
-  // the slot after a write, so writes land in order, and a lookup that sees one operation's
-  // write still sees every earlier one.
   sme_tss_stash u_stash (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .write_i(stash_write),
-      .word_i (mnt_word),
-      .word_o (stash_word)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slot_i               (match_slot),
+      .op_i                 (match_op),
+      .scrub_i              (match_scrub),
+      .bad_o                (stash_bad),
+      .cand_o               (stash_cand),
+      .probe_occupied_o     (stash_occupied),
+      .probe_uncorrectable_o(stash_uncorrectable),
+      .probe_exact_o        (stash_exact),
+      .read_entry_o         (stash_read_entry),
+      .read_uncorrectable_o (stash_read_uncorrectable),
+      .refused_o            (stash_refused)
   );
 
-  // ---------------------------------------------------------------------------
-  // Match stage
-  // ---------------------------------------------------------------------------
-
-  sme_tss_match u_match (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_i      (match_slot),
-      .bank_word_i (bank_word),
-      .stash_word_i(stash_word),
-      .key_match_o (key_match),
-      .cand_valid_o(cand_valid_o),
-      .cand_o      (cand_o),
-      .cand_ctx_o  (cand_ctx_o)
-  );
-
-  for (genvar index = 0; index < BankEntries; index++) begin : g_bad
-    assign bank_bad[index] = bank_word[index/BucketSlots][index%BucketSlots].uncorrectable;
-  end
-
-  for (genvar slot = 0; slot < StashSlots; slot++) begin : g_stash_bad
-    assign stash_bad[slot] = stash_word[slot].uncorrectable;
-  end
+  assign cand_o = {stash_cand, bank_cand};
 
   // ---------------------------------------------------------------------------
   // Maintenance
   // ---------------------------------------------------------------------------
 
   sme_tss_mnt u_mnt (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done),
-      .mnt_req_valid_i(engine_valid),
-      .mnt_req_ready_o(engine_ready),
-      .mnt_req_i      (engine_req),
-      .mnt_scrub_i    (engine_scrub),
-      .mnt_rsp_valid_o(mnt_rsp_valid_o),
-      .mnt_rsp_o      (mnt_rsp_o),
-      .phase_i        (phase),
-      .inject_o       (inject),
-      .op_o           (op),
-      .scrub_o        (scrub_op),
-      .address_stage_i(mnt_address),
-      .row_i          (hash_row),
-      .match_stage_i  (mnt_match),
-      .bank_word_i    (bank_word),
-      .stash_word_i   (stash_word),
-      .key_match_i    (key_match),
-      .tuples_i       (tuples),
-      .bank_write_o   (mnt_write),
-      .bank_enable_o  (mnt_bank),
-      .word_o         (mnt_word),
-      .stash_write_o  (stash_write),
-      .scrub_done_o   (scrub_done),
-      .scrub_find_o   (scrub_find)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .init_done_i               (init_done),
+      .mnt_req_valid_i           (engine_valid),
+      .mnt_req_ready_o           (engine_ready),
+      .mnt_req_i                 (engine_req),
+      .mnt_scrub_i               (engine_scrub),
+      .mnt_rsp_valid_o           (mnt_rsp_valid_o),
+      .phase_i                   (phase),
+      .inject_o                  (inject),
+      .op_o                      (op),
+      .scrub_o                   (scrub_op),
+      .address_stage_i           (mnt_address),
+      .row_i                     (hash_row),
+      .match_stage_i             (mnt_match),
+      .match_op_o                (match_op),
+      .match_scrub_o             (match_scrub),
+      .bank_read_entry_i         (bank_read_entry),
+      .bank_read_uncorrectable_i (bank_read_uncorrectable),
+      .bank_refused_i            (bank_refused),
+      .stash_read_entry_i        (stash_read_entry),
+      .stash_read_uncorrectable_i(stash_read_uncorrectable),
+      .stash_refused_i           (stash_refused),
+      .rsp_probe_row_o           (rsp_probe_row),
+      .rsp_read_entry_o          (rsp_read_entry),
+      .rsp_read_uncorrectable_o  (rsp_read_uncorrectable),
+      .rsp_write_refused_o       (rsp_write_refused),
+      .scrub_done_o              (scrub_done)
   );
+
+  // The probe flags load in the banks and the stash, with the rest of the response.
+  assign mnt_rsp_o = '{
+          probe_row: rsp_probe_row,
+          probe_occupied: probe_occupied,
+          probe_uncorrectable: probe_uncorrectable,
+          probe_exact: probe_exact,
+          probe_group: probe_group,
+          stash_occupied: stash_occupied,
+          stash_uncorrectable: stash_uncorrectable,
+          stash_exact: stash_exact,
+          read_entry: rsp_read_entry,
+          read_uncorrectable: rsp_read_uncorrectable,
+          write_refused: rsp_write_refused
+      };
 
   // Masked keys are not needed: the match compares the full key under each entry's own lengths.
   logic unused_masked_key;
@@ -286,6 +310,7 @@ module sme_tss
 
   `SME_ASSERT(CandLatency, accept |-> ##TssLatency cand_valid_o)
   `SME_ASSERT(CandFromAccept, cand_valid_o |-> $past(accept, TssLatency))
+  `SME_ASSERT(CandKnown, cand_valid_o |-> !$isunknown({cand_o, cand_ctx_o}))
   `SME_ASSERT(ObReqHeld, ob_req_valid_i && !ob_req_ready_o |=> ob_req_valid_i)
   `SME_ASSERT(IbReqHeld, ib_req_valid_i && !ib_req_ready_o |=> ib_req_valid_i)
   `SME_ASSERT(ReadyAfterInit, ob_req_ready_o || ib_req_ready_o |-> init_done_i && init_done)

@@ -1,9 +1,10 @@
 // Control of the lookup pipeline: init sweep, wheel, slot stages, bank addressing and errors
 //
 // We accept lookups on the wheel and carry each slot's key and context down to the match
-// stage. In the address stage every bank's request, write and row come from the init sweep, the
-// maintenance write-back, a maintenance slot or a lookup, in that order. The maintenance
-// arbiter, the scrubber and the lookup error report sit here as well.
+// stage. In the address stage every bank's request, write and row come from the init sweep, a
+// maintenance slot or a lookup, in that order, and the banks add their own write-back. The
+// candidates' valid and context, the maintenance arbiter, the scrubber and the lookup error
+// report sit here as well.
 `include "sme_assert.svh"
 
 module sme_tss_ctrl
@@ -45,30 +46,29 @@ module sme_tss_ctrl
     output logic     engine_scrub_o,
 
     // maintenance slot
-    input  logic                       inject_i,
+    input  logic     inject_i,
     // only the fields that steer the slot and the bank addresses are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mnt_req_t                   op_i,
+    input  mnt_req_t op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       scrub_op_i,
-    output logic                       address_stage_o,
-    output logic                       match_stage_o,
-    input  logic                       scrub_done_i,
-    input  logic     [BankEntries-1:0] scrub_find_i,
+    input  logic     scrub_op_i,
+    output logic     address_stage_o,
+    output logic     match_stage_o,
+    input  logic     scrub_done_i,
 
     // bank address stage
-    input  logic                                  mnt_write_i,
-    input  logic [NumBanks-1:0]                   mnt_bank_i,
     output logic [NumBanks-1:0]                   bank_req_o,
     output logic [NumBanks-1:0]                   bank_we_o,
     output logic [NumBanks-1:0][BankRowWidth-1:0] bank_addr_o,
     output logic                                  bank_clear_o,
 
     // match stage
-    output slot_t                                     match_slot_o,
-    input  logic  [BankEntries-1:0]                   bank_bad_i,
-    input  logic  [   NumBanks-1:0][BankRowWidth-1:0] bank_row_i,
-    input  logic  [ StashSlots-1:0]                   stash_bad_i,
+    output slot_t                                           match_slot_o,
+    input  logic        [BankEntries-1:0]                   bank_bad_i,
+    input  logic        [   NumBanks-1:0][BankRowWidth-1:0] bank_row_i,
+    input  logic        [ StashSlots-1:0]                   stash_bad_i,
+    output logic                                            cand_valid_o,
+    output lookup_ctx_t                                     cand_ctx_o,
 
     // uncorrectable words read by lookups and found by the scrubber
     output logic           lookup_error_valid_o,
@@ -102,6 +102,11 @@ module sme_tss_ctrl
   logic                           scrub_grant;
   logic                           scrub_active;
   logic                           scrub_pass_done;
+  logic        [ BankEntries-1:0] scrub_find;
+
+  // match stage
+  logic                           lookup;
+  lookup_ctx_t                    lookup_ctx;
 
   // init sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,10 +191,6 @@ module sme_tss_ctrl
         bank_req_o[bank]  = 1'b1;
         bank_we_o[bank]   = 1'b1;
         bank_addr_o[bank] = sweep_row_q;
-      end else if (mnt_write_i) begin
-        bank_req_o[bank]  = mnt_bank_i[bank];
-        bank_we_o[bank]   = 1'b1;
-        bank_addr_o[bank] = op_i.row;
       end else if (mnt_address) begin
         if (op_i.op == MNT_PROBE) begin
           bank_req_o[bank] = 1'b1;
@@ -212,12 +213,34 @@ module sme_tss_ctrl
           key: key_q[MatchStage]
       };
   assign match_stage_o = valid_q[MatchStage] && maint_q[MatchStage];
+  assign lookup = valid_q[MatchStage] && !maint_q[MatchStage];
+
+  // Any uncorrectable word read discards the lookup, whatever else it hit.
+  always_comb begin
+    lookup_ctx           = ctx_q[MatchStage];
+    lookup_ctx.ecc_error = |{bank_bad_i, stash_bad_i};
+  end
+
+  // candidate valid and context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_o <= 1'b0;
+    end else begin
+      cand_valid_o <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup) begin
+      cand_ctx_o <= lookup_ctx;
+    end
+  end
 
   // lookup error reports
   sme_tss_report u_report (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .lookup_i        (valid_q[MatchStage] && !maint_q[MatchStage]),
+      .lookup_i        (lookup),
       .bank_bad_i      (bank_bad_i),
       .bank_row_i      (bank_row_i),
       .stash_bad_i     (stash_bad_i),
@@ -227,6 +250,9 @@ module sme_tss_ctrl
   );
 
   // scrubber and maintenance arbiter
+  // In the match stage of a scrub no operation has entered since, so op_i is still the scrub's.
+  assign scrub_find = op_i.stash ? stash_bad_i : bank_bad_i;
+
   sme_tss_scrub u_scrub (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -236,7 +262,7 @@ module sme_tss_ctrl
       .grant_i         (scrub_grant),
       .active_o        (scrub_active),
       .done_i          (scrub_done_i),
-      .find_i          (scrub_find_i),
+      .find_i          (scrub_find),
       .report_valid_o  (scrub_error_valid_o),
       .report_table_o  (scrub_error_table_o),
       .report_address_o(scrub_error_address_o),
@@ -270,6 +296,7 @@ module sme_tss_ctrl
   `SME_ASSERT(
       HashAligned,
       hash_valid_i == (valid_q[AddressStage] && (!maint_q[AddressStage] || op_i.op == MNT_PROBE)))
-  `SME_ASSERT(WriteInFreeSlot, mnt_write_i |-> !valid_q[AddressStage] && phase == 2'd2)
+  `SME_ASSERT(LookupWordsKnown, lookup |-> !$isunknown({bank_bad_i, stash_bad_i}))
+  `SME_ASSERT(ScrubOpKept, scrub_done_i |-> !inject_i)
 
 endmodule

@@ -3,8 +3,10 @@
 // An accepted operation waits in a request register for the next phase-3 slot and travels down
 // the lookup pipeline in it, so it reads the banks and the stash as a lookup would. Up to two
 // operations are in the pipeline and one is waiting, and each is answered 8 cycles after it
-// enters, in order. A write or retire builds its write-back in the match stage, and no operation
-// enters in the slot after it, which leaves that slot to the write-back.
+// enters, in order. The banks and the stash build a write or retire's write-back in the match
+// stage from the operation that we hand them there, and no operation enters in the slot after
+// it, which leaves that slot to the write-back. The probe flags of a response come from the
+// banks and the stash, and the rest of it from here.
 `include "sme_assert.svh"
 
 module sme_tss_mnt
@@ -21,7 +23,6 @@ module sme_tss_mnt
     input  mnt_req_t mnt_req_i,
     input  logic     mnt_scrub_i,
     output logic     mnt_rsp_valid_o,
-    output mnt_rsp_t mnt_rsp_o,
 
     // pipeline slot
     input  logic     [         1:0]                   phase_i,
@@ -32,44 +33,49 @@ module sme_tss_mnt
     input  logic     [NumBanks-1:0][BankRowWidth-1:0] row_i,
     input  logic                                      match_stage_i,
 
-    // match stage
-    input word_t [BankEntries-1:0] bank_word_i,
-    input word_t [StashSlots-1:0] stash_word_i,
-    input logic [NumCandidates-1:0] key_match_i,
-    input tuple_t [NumTuples-1:0] tuples_i,
+    // operation in the match stage
+    output mnt_req_t match_op_o,
+    output logic     match_scrub_o,
 
-    // write-back
-    output logic                    bank_write_o,
-    output logic  [   NumBanks-1:0] bank_enable_o,
-    output code_t [BankEntries-1:0] word_o,
-    output logic  [ StashSlots-1:0] stash_write_o,
+    // read words and refusals of the banks and the stash in the match stage
+    input entry_t [NumBanks-1:0][BucketSlots-1:0] bank_read_entry_i,
+    input logic   [NumBanks-1:0][BucketSlots-1:0] bank_read_uncorrectable_i,
+    input logic   [NumBanks-1:0]                  bank_refused_i,
+    input entry_t                                 stash_read_entry_i,
+    input logic                                   stash_read_uncorrectable_i,
+    input logic                                   stash_refused_i,
+
+    // response fields made here, the probe flags come from the banks and the stash
+    output logic   [   NumBanks-1:0][BankRowWidth-1:0] rsp_probe_row_o,
+    output entry_t [BucketSlots-1:0]                   rsp_read_entry_o,
+    output logic   [BucketSlots-1:0]                   rsp_read_uncorrectable_o,
+    output logic                                       rsp_write_refused_o,
 
     // scrub completion
-    output logic                   scrub_done_o,
-    output logic [BankEntries-1:0] scrub_find_o
+    output logic scrub_done_o
 );
 
   // waiting for a slot, in the address stages, from the address to the match stage
-  mnt_req_t                                    req_q;
-  logic                                        req_scrub_q;
-  logic                                        pending_q;
-  mnt_req_t                                    front_q;
-  logic                                        front_scrub_q;
-  mnt_req_t                                    op_q;
-  logic                                        scrub_q;
-  logic                                        block_q;
-  logic                                        scrub_flight_q;
-  logic     [           1:0]                   in_flight_q;
-  logic                                        accept;
-  logic                                        writes;
+  mnt_req_t                                     req_q;
+  logic                                         req_scrub_q;
+  logic                                         pending_q;
+  mnt_req_t                                     front_q;
+  logic                                         front_scrub_q;
+  mnt_req_t                                     op_q;
+  logic                                         scrub_q;
+  logic                                         block_q;
+  logic                                         scrub_flight_q;
+  logic     [            1:0]                   in_flight_q;
+  logic                                         accept;
+  logic                                         writes;
 
-  logic     [  NumBanks-1:0][BankRowWidth-1:0] probe_row_q;
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] probe_row_q;
 
-  logic                                        refused;
-  logic     [  NumBanks-1:0]                   update_bank;
-  logic     [StashSlots-1:0]                   update_stash;
-
-  mnt_rsp_t                                    rsp;
+  // response
+  logic     [   NumBanks-1:0][BankRowWidth-1:0] probe_row;
+  entry_t   [BucketSlots-1:0]                   read_entry;
+  logic     [BucketSlots-1:0]                   read_uncorrectable;
+  logic                                         refused;
 
   // handshake and slot request
   assign mnt_req_ready_o = init_done_i && !pending_q;
@@ -134,92 +140,27 @@ module sme_tss_mnt
     end
   end
 
-  // write-back
-  sme_tss_update u_update (
-      .op_i         (op_q),
-      .scrub_i      (scrub_q),
-      .bank_word_i  (bank_word_i),
-      .stash_word_i (stash_word_i),
-      .refused_o    (refused),
-      .word_o       (word_o),
-      .bank_write_o (update_bank),
-      .stash_write_o(update_stash)
-  );
-
-  assign bank_enable_o = update_bank;
-  assign bank_write_o  = match_stage_i && |update_bank;
-  assign stash_write_o = match_stage_i ? update_stash : '0;
+  assign match_op_o    = op_q;
+  assign match_scrub_o = scrub_q;
 
   // response
+  // Only the addressed bank or the stash gives a read word, and the others give zero.
   always_comb begin
-    rsp = '0;
-    unique case (op_q.op)
-      MNT_PROBE: begin
-        rsp.probe_row = probe_row_q;
-        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
-            int unsigned index;
-            logic        uncorrectable;
-            lens_t       tuple_lens;
-            logic        live;
-            logic        same_entry;
-            logic        same_group;
-
-            index = bank * BucketSlots + slot;
-            uncorrectable = bank_word_i[index].uncorrectable;
-            tuple_lens = tuples_i[bank/2].lens;
-            live = !uncorrectable && |bank_word_i[index].entry.valid;
-            same_entry    = key_match_i[index] &&
-                            bank_word_i[index].entry.lens == op_q.entry.lens &&
-                            bank_word_i[index].entry.policy_id == op_q.entry.policy_id;
-            same_group = mask_key(bank_word_i[index].entry.key, tuple_lens) ==
-                mask_key(op_q.entry.key, tuple_lens);
-
-            rsp.probe_occupied[bank][slot] = live || uncorrectable;
-            rsp.probe_uncorrectable[bank][slot] = uncorrectable;
-            rsp.probe_exact[bank][slot] = live && same_entry;
-            rsp.probe_group[bank][slot] = live && same_group;
-          end
-        end
-        for (int unsigned slot = 0; slot < StashSlots; slot++) begin
-          logic uncorrectable;
-          logic live;
-          logic same_entry;
-
-          uncorrectable = stash_word_i[slot].uncorrectable;
-          live = !uncorrectable && |stash_word_i[slot].entry.valid;
-          same_entry    = key_match_i[BankEntries+slot] &&
-                          stash_word_i[slot].entry.lens == op_q.entry.lens &&
-                          stash_word_i[slot].entry.policy_id == op_q.entry.policy_id;
-
-          rsp.stash_occupied[slot] = live || uncorrectable;
-          rsp.stash_uncorrectable[slot] = uncorrectable;
-          rsp.stash_exact[slot] = live && same_entry;
-        end
-      end
-      MNT_READ: begin
-        if (op_q.stash) begin
-          rsp.read_entry[0]         = stash_word_i[op_q.slot].entry;
-          rsp.read_uncorrectable[0] = stash_word_i[op_q.slot].uncorrectable;
-        end else begin
-          for (int unsigned slot = 0; slot < BucketSlots; slot++) begin
-            rsp.read_entry[slot] = bank_word_i[op_q.bank*BucketSlots+slot].entry;
-            rsp.read_uncorrectable[slot] = bank_word_i[op_q.bank*BucketSlots+slot].uncorrectable;
-          end
-        end
-      end
-      MNT_WRITE: rsp.write_refused = refused;
-      default:   ;
-    endcase
+    read_entry         = '0;
+    read_uncorrectable = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      read_entry |= bank_read_entry_i[bank];
+      read_uncorrectable |= bank_read_uncorrectable_i[bank];
+    end
+    read_entry[0] |= stash_read_entry_i;
+    read_uncorrectable[0] |= stash_read_uncorrectable_i;
   end
 
-  // scrub finds
+  assign probe_row = op_q.op == MNT_PROBE ? probe_row_q : '0;
+  assign refused = op_q.op == MNT_WRITE && (|bank_refused_i || stash_refused_i);
+
+  // scrub completion
   assign scrub_done_o = match_stage_i && scrub_q;
-
-  for (genvar index = 0; index < BankEntries; index++) begin : g_find
-    assign scrub_find_o[index] = op_q.stash ? stash_word_i[index].uncorrectable :
-                                              bank_word_i[index].uncorrectable;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,7 +172,10 @@ module sme_tss_mnt
 
   always_ff @(posedge clk_i) begin
     if (match_stage_i && !scrub_q) begin
-      mnt_rsp_o <= rsp;
+      rsp_probe_row_o          <= probe_row;
+      rsp_read_entry_o         <= read_entry;
+      rsp_read_uncorrectable_o <= read_uncorrectable;
+      rsp_write_refused_o      <= refused;
     end
   end
 
@@ -250,11 +194,12 @@ module sme_tss_mnt
   `SME_ASSERT(MatchInFlight, match_stage_i |-> in_flight_q != '0)
   `SME_ASSERT(AddressInFlight, address_stage_i |-> in_flight_q != '0)
   `SME_ASSERT(InFlightBound, accept |-> in_flight_q != 2'd3)
-  `SME_ASSERT(WriteBackSlotFree, bank_write_o |-> !address_stage_i)
   `SME_ASSERT(ScrubOneInFlight, inject_o && req_scrub_q |-> !scrub_flight_q)
   `SME_ASSERT(RspOnePulse, mnt_rsp_valid_o |=> !mnt_rsp_valid_o)
   `SME_ASSERT(RspAfterMatch, mnt_rsp_valid_o |-> $past(match_stage_i))
   `SME_ASSERT(ScrubIsRowRead, accept && mnt_scrub_i |-> mnt_req_i.op == MNT_RETIRE)
-  `SME_ASSERT_KNOWN(RspKnown, mnt_rsp_valid_o ? mnt_rsp_o : '0)
+  `SME_ASSERT_KNOWN(
+      RspKnown,
+      mnt_rsp_valid_o ? {rsp_probe_row_o, rsp_read_entry_o, rsp_read_uncorrectable_o, rsp_write_refused_o} : '0)
 
 endmodule

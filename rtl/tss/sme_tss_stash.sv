@@ -1,8 +1,10 @@
-// Stash: 64 SECDED-coded entries in flops, decoded every cycle
+// Stash: 64 SECDED-coded entries in flops, with their decoders, match and write-back
 //
-// Every entry is decoded in every cycle into word_o, which plays the part of a bank's ECC stage
-// register, so lookups and maintenance reads see the stash one cycle after the flops. Reset
-// leaves every entry empty and correctly encoded.
+// Every entry is decoded in every cycle into a word register that plays the part of a bank's
+// ECC stage register, so lookups and maintenance reads see the stash one cycle after the flops.
+// The match stage makes a candidate and probe flags per entry, and a write, retire or scrub
+// writes its entries at the end of that stage. Reset leaves every entry empty and correctly
+// encoded.
 `include "sme_assert.svh"
 
 module sme_tss_stash
@@ -12,16 +14,46 @@ module sme_tss_stash
     input logic clk_i,
     input logic rst_ni,
 
-    // write at the end of the cycle
-    input logic  [StashSlots-1:0] write_i,
-    input code_t [StashSlots-1:0] word_i,
+    // match stage
+    input slot_t    slot_i,
+    input mnt_req_t op_i,
+    input logic     scrub_i,
 
-    // decoded entries
-    output word_t [StashSlots-1:0] word_o
+    // words in the match stage
+    output logic [StashSlots-1:0] bad_o,
+
+    // one cycle after the match stage
+    output cand_t [StashSlots-1:0] cand_o,
+    output logic  [StashSlots-1:0] probe_occupied_o,
+    output logic  [StashSlots-1:0] probe_uncorrectable_o,
+    output logic  [StashSlots-1:0] probe_exact_o,
+
+    // maintenance read and refusal in the match stage
+    output entry_t read_entry_o,
+    output logic   read_uncorrectable_o,
+    output logic   refused_o
 );
 
   code_t [StashSlots-1:0] stash_q;
+  word_t [StashSlots-1:0] word_q;
 
+  // match stage
+  logic                   match_stage;
+  logic                   probe;
+  logic  [StashSlots-1:0] key_match;
+  logic  [StashSlots-1:0] target;
+  code_t [StashSlots-1:0] new_word;
+  logic                   row_write;
+  logic  [StashSlots-1:0] entry_write;
+  logic  [StashSlots-1:0] write;
+  logic  [StashSlots-1:0] occupied;
+  logic  [StashSlots-1:0] exact;
+  logic                   read;
+
+  // Stash writes land at the end of the match stage, so lookups see them two slots before they
+  // would see a bank write of the same operation. Operations enter in order and none enters in
+  // the slot after a write, so writes land in order, and a lookup that sees one operation's
+  // write still sees every earlier one.
   for (genvar slot = 0; slot < StashSlots; slot++) begin : g_slot
     entry_t data;
     logic   single;
@@ -30,8 +62,8 @@ module sme_tss_stash
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stash_q[slot] <= EmptyWord;
-      end else if (write_i[slot]) begin
-        stash_q[slot] <= word_i[slot];
+      end else if (write[slot]) begin
+        stash_q[slot] <= new_word[slot];
       end
     end
 
@@ -45,14 +77,86 @@ module sme_tss_stash
     );
 
     always_ff @(posedge clk_i) begin
-      word_o[slot].corrected     <= single;
-      word_o[slot].uncorrectable <= double;
-      word_o[slot].check         <= stash_q[slot][CodeWidth-1:EntryWidth];
-      word_o[slot].entry         <= data;
+      word_q[slot].corrected     <= single;
+      word_q[slot].uncorrectable <= double;
+      word_q[slot].check         <= stash_q[slot][CodeWidth-1:EntryWidth];
+      word_q[slot].entry         <= data;
     end
 
-    `SME_ASSERT_KNOWN(WriteKnown, write_i[slot])
-    `SME_ASSERT_KNOWN(WordKnown, write_i[slot] ? word_i[slot] : '0)
+    assign bad_o[slot] = word_q[slot].uncorrectable;
+  end
+
+  // match
+  sme_tss_match #(
+      .Entries(StashSlots)
+  ) u_match (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .slot_i     (slot_i),
+      .word_i     (word_q),
+      .key_match_o(key_match),
+      .cand_o     (cand_o)
+  );
+
+  // write-back
+  assign match_stage = slot_i.valid && slot_i.maint;
+
+  for (genvar slot = 0; slot < StashSlots; slot++) begin : g_target
+    assign target[slot] = match_stage && op_i.op == MNT_WRITE && op_i.stash &&
+                          op_i.slot == StashSlotWidth'(slot);
+  end
+
+  sme_tss_update #(
+      .Entries(StashSlots)
+  ) u_update (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .op_i         (op_i),
+      .scrub_i      (scrub_i),
+      .target_i     (target),
+      .word_i       (word_q),
+      .refused_o    (refused_o),
+      .word_o       (new_word),
+      .row_write_o  (row_write),
+      .entry_write_o(entry_write)
+  );
+
+  assign write = (match_stage && op_i.stash) ? entry_write : '0;
+
+  // Stash entries are written one by one, so the row enable serves the banks only.
+  logic unused_row_write;
+  assign unused_row_write = row_write;
+
+  // probe flags
+  assign probe = op_i.op == MNT_PROBE;
+
+  for (genvar slot = 0; slot < StashSlots; slot++) begin : g_probe
+    logic live;
+
+    assign live = !word_q[slot].uncorrectable && |word_q[slot].entry.valid;
+    assign occupied[slot] = live || word_q[slot].uncorrectable;
+    assign exact[slot] = live && key_match[slot] &&
+                         word_q[slot].entry.lens == op_i.entry.lens &&
+                         word_q[slot].entry.policy_id == op_i.entry.policy_id;
+  end
+
+  // Probe flags load with the engine's response, and only a probe sets them.
+  always_ff @(posedge clk_i) begin
+    if (match_stage && !scrub_i) begin
+      probe_occupied_o      <= probe ? occupied : '0;
+      probe_uncorrectable_o <= probe ? bad_o : '0;
+      probe_exact_o         <= probe ? exact : '0;
+    end
+  end
+
+  // maintenance read
+  assign read = op_i.op == MNT_READ && op_i.stash;
+  assign read_entry_o = read ? word_q[op_i.slot].entry : '0;
+  assign read_uncorrectable_o = read && word_q[op_i.slot].uncorrectable;
+
+  for (genvar slot = 0; slot < StashSlots; slot++) begin : g_check
+    `SME_ASSERT_KNOWN(WriteKnown, write[slot])
+    `SME_ASSERT_KNOWN(WordKnown, write[slot] ? new_word[slot] : '0)
   end
 
 endmodule
