@@ -111,7 +111,7 @@ PNR_UNITS := sme_rst_sync sme_csr sme_ins sme_r2p sme_tss sme_pri sme_act sme_sa
   sme_seq_cmd sme_ecc_log sme_ecc_evt_merge
 # Parts of the units that are laid out as parts as well, each part as its own top. A unit is
 # still laid out whole beside its parts.
-PNR_PARTS_sme_tss := sme_tss_bank sme_tss_ctrl sme_hash sme_tss_stash sme_tss_match sme_tss_mnt
+PNR_PARTS_sme_tss := sme_tss_bank sme_tss_ctrl sme_hash sme_tss_stash sme_tss_mnt
 PNR_PARTS_sme_act := sme_act_maint sme_act_counter
 PNR_PARTS_sme_sad := sme_sad_lookup sme_sad_mnt sme_sad_scrub
 PNR_PARTS_sme_seq := sme_seq_commit

@@ -71,16 +71,12 @@ ifeq ($(PNR_TOP),sme_tss)
 export CORE_UTILIZATION = 40
 endif
 
-# The stash, the match stage and the maintenance engine of sme_tss each take all 128 words of
-# the banks and the stash as ports (27,000 to 83,000 of them). Their pins go on every track of
-# the edge instead of every second one, and their dies are sized for the pins (about 0.055 um
-# of edge each) rather than for their cells.
-PNR_DIE_gw4q-sme_tss_stash = 380
-PNR_DIE_gw4q-sme_tss_match = 450
-PNR_DIE_gw4q-sme_tss_mnt = 610
-PNR_DIE_gw46q-sme_tss_stash = 720
-PNR_DIE_gw46q-sme_tss_match = 800
-PNR_DIE_gw46q-sme_tss_mnt = 1140
+# The maintenance engine of sme_tss takes the read words of all 16 banks and the stash as ports
+# (about 14,000 at gw4q and 27,000 at gw46q), and has few cells besides. Its pins go on every
+# track of the edge instead of every second one, and its die is sized for the pins (about
+# 0.055 um of edge each) rather than for its cells.
+PNR_DIE_gw4q-sme_tss_mnt = 230
+PNR_DIE_gw46q-sme_tss_mnt = 420
 ifneq ($(PNR_DIE_$(PNR_NAME)),)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 $(PNR_DIE_$(PNR_NAME)) $(PNR_DIE_$(PNR_NAME))
