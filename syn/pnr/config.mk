@@ -71,6 +71,12 @@ ifeq ($(PNR_TOP),sme_tss)
 export CORE_UTILIZATION = 40
 endif
 
+# The banks of sme_tss repair hold to 40 ps, because routing took 12.7 ps of hold slack at BC
+# from the gw46q bank, which then missed by 2.65 ps with a margin of 10 ps.
+ifeq ($(PNR_TOP),sme_tss_bank)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # The maintenance engine of sme_tss takes the read words of all 16 banks and the stash as ports
 # (about 14,000 at gw4q and 27,000 at gw46q), and has few cells besides. Its pins go on every
 # track of the edge instead of every second one, and its die is sized for the pins (about
