@@ -312,7 +312,7 @@ Mutants
      - killed
    * - m026
      - tss
-     - ``rtl/tss/sme_tss_stash.sv:83``
+     - ``rtl/tss/sme_tss_stash.sv:85``
      - data
      - ``word_q[slot].entry         <= data;``
      - ``word_q[slot-1].entry         <= data;``

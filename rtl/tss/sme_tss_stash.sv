@@ -48,7 +48,9 @@ module sme_tss_stash
   logic  [StashSlots-1:0] write;
   logic  [StashSlots-1:0] occupied;
   logic  [StashSlots-1:0] exact;
-  logic                   read;
+  logic  [StashSlots-1:0] read_select_q;
+  logic  [StashSlots-1:0] refuse_select_q;
+  logic                   update_refused;
 
   // Stash writes land at the end of the match stage, so lookups see them two slots before they
   // would see a bank write of the same operation. Operations enter in order and none enters in
@@ -115,7 +117,7 @@ module sme_tss_stash
       .scrub_i      (scrub_i),
       .target_i     (target),
       .word_i       (word_q),
-      .refused_o    (refused_o),
+      .refused_o    (update_refused),
       .word_o       (new_word),
       .row_write_o  (row_write),
       .entry_write_o(entry_write)
@@ -149,10 +151,43 @@ module sme_tss_stash
     end
   end
 
-  // maintenance read
-  assign read = op_i.op == MNT_READ && op_i.stash;
-  assign read_entry_o = read ? word_q[op_i.slot].entry : '0;
-  assign read_uncorrectable_o = read && word_q[op_i.slot].uncorrectable;
+  // maintenance read and refusal
+  // The operation stays from its address stage to its match stage, so we decode its slot a
+  // cycle ahead and keep the 64-way selects off the paths from op_i to the outputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_select_q   <= '0;
+      refuse_select_q <= '0;
+    end else begin
+      read_select_q   <= '0;
+      refuse_select_q <= '0;
+      if (op_i.op == MNT_READ && op_i.stash) begin
+        read_select_q <= StashSlots'(1) << op_i.slot;
+      end
+      if (op_i.op == MNT_WRITE && op_i.stash &&
+          (op_i.write_mode == WRITE_FULL || op_i.write_mode == WRITE_EPOCH)) begin
+        refuse_select_q <= StashSlots'(1) << op_i.slot;
+      end
+    end
+  end
+
+  assign refused_o = |(refuse_select_q & bad_o);
+
+  always_comb begin
+    read_entry_o         = '0;
+    read_uncorrectable_o = 1'b0;
+    for (int unsigned slot = 0; slot < StashSlots; slot++) begin
+      if (read_select_q[slot]) begin
+        read_entry_o |= word_q[slot].entry;
+        read_uncorrectable_o |= word_q[slot].uncorrectable;
+      end
+    end
+  end
+
+  `SME_ASSERT(RefusalKept, match_stage |-> refused_o == update_refused)
+  `SME_ASSERT(
+      ReadSelectKept,
+      match_stage && op_i.op == MNT_READ && op_i.stash |-> read_select_q == StashSlots'(1) << op_i.slot)
 
   for (genvar slot = 0; slot < StashSlots; slot++) begin : g_check
     `SME_ASSERT_KNOWN(WriteKnown, write[slot])
