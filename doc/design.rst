@@ -1755,10 +1755,9 @@ the cells go. The figures below are from that target on the RTL of this release.
      - gw46q cells
      - Largest parts (gw4q)
    * - sme_tss
-     - 543,393
-     - 1,098,820
-     - stash 114,384, maintenance 113,182 (71,037 of them in the write-back encoders), match
-       stage 58,303, hash 53,480, and each of the 16 banks about 11,500
+     - 619,494 (commit 894f895)
+     - not counted since the split
+     - stash 236,307, hash 52,741, and each of the 16 banks 19,728
    * - sme_ins
      - 117,722
      - 119,235
@@ -1778,9 +1777,9 @@ the cells go. The figures below are from that target on the RTL of this release.
      - the two result queues, 14,526 and 14,420
 
 sme_r2p of gw46q is 15,988 cells since the field walkers replaced the prefix lists, so it is
-laid out whole again. In gw46q the stash, the maintenance logic, the hash and the match stage of
-sme_tss are each over 130,000 cells and a bank is 21,980, because bank slots and stash entries
-are 409 bits wide against 212 in gw4q.
+laid out whole again. In gw46q the stash of sme_tss synthesizes alone to 402,661 cells, the
+hash to 133,799 and a bank to 34,261 (``make pnr-gw46q-PART``), because bank slots and stash
+entries are 409 bits wide against 212 in gw4q.
 
 Smaller tables would not bring any of these units under the limit. The sizes that a build
 configuration sets (``BankRows``, ``NumPolicies``, ``NumSas``, ``SadRows``) are the depths of
@@ -1790,7 +1789,8 @@ across their rows, and little else. What fills the units is sized by the constan
 
 * sme_tss decodes 128 words in every lookup, the 64 bank slots in the banks and the 64 stash
   entries in the stash, and compares all 128 in the match stage. The stash holds its 64 entries
-  of 212 bits in flops with a decoded copy of each, and the write-back logic has 64 encoders.
+  of 212 bits in flops with a decoded copy of each, and every bank slot and stash entry has
+  its own write-back encoder.
 * The search tree of sme_ins keeps 384 nodes in flops and compares every node against the rows
   of the current probe in every cycle. Only the row field of a node shrinks with ``BankRows``,
   which is why the tree is 10% smaller at gw46q.
@@ -1811,9 +1811,8 @@ cells. We have therefore not added such a build. Each unit needs a split instead
   with its own RAM tiles.
 * sme_ins: the tree in banks of at most about 96 nodes, each with its own compare, which is a
   change to the RTL. The rest of the inserter is 25,581 cells.
-* sme_tss: the banks fit alone, but the stash, the match stage, the hash and the encoders are
-  each over the limit, and the match stage takes 128 words of 214 bits as ports. The unit is
-  now laid out as the parts described below.
+* sme_tss: the banks with their match and write-back fit alone, but the stash and the hash are
+  over the limit. The unit is now laid out as the parts described below.
 
 The parts that stand alone today are laid out as their own tops from the same config and
 constraints as the units (``PNR_PARTS_unit`` in the Makefile): the parts of sme_tss, the
@@ -1837,8 +1836,14 @@ the 8,200 ports still fit), and it ended the same way after 4.5 minutes at 4.8 G
 other jobs held most of the 23 GB of the machine, and the router was the largest process. The
 gw46q unit (1,098,820 cells) needs about twice the memory, so it was not tried whole.
 
-sme_tss is therefore now wiring between parts that lay out alone, and every cell of the unit
-sits in one of them:
+sme_tss is therefore wiring between parts that lay out alone. Our first split cut the unit
+along its pipeline, and the match stage, the stash and the maintenance engine each took all 128
+words as ports (see the attempts below). Paths from port to port get only 40% of the period
+under the shared budgets, and every bit of those thousands of ports needed hold buffers, so
+neither the match stage nor the stash closed, and the engine never got a layout. We now keep
+the work on an entry next to the words it reads. Each bank and the stash match their own
+entries, make their own probe flags and build their own write-back, and the parts pass each
+other registered fields, with the few exceptions below.
 
 .. list-table:: Parts of sme_tss
    :header-rows: 1
@@ -1848,42 +1853,66 @@ sits in one of them:
      - Holds
    * - ``sme_tss_ctrl``
      - 1
-     - init sweep, wheel, slot stages, bank addressing, lookup error report, scrubber and
-       maintenance arbiter
+     - init sweep, wheel, slot stages, bank addressing, the valid and context of the
+       candidates, lookup error report, scrubber and maintenance arbiter
    * - ``sme_hash``
      - 1
      - tuple registers, masks and the 16 hash ways
    * - ``sme_tss_bank``
      - 16
-     - address register, RAM tiles, output register, the four ECC decoders, and the empty rows
-       of the init sweep
+     - address register, RAM tiles, output register, the four ECC decoders, and the match,
+       probe flags and write-back encoders of its four entries
    * - ``sme_tss_stash``
      - 1
-     - the 64 stash entries in flops with their decoders
-   * - ``sme_tss_match``
-     - 1
-     - the 128 compares and the candidate register
+     - the 64 stash entries in flops with their decoders, match, probe flags and write-back
+       encoders
    * - ``sme_tss_mnt``
      - 1
-     - the maintenance engine, its responses and the 64 write-back encoders
+     - the request, slot and operation registers of the maintenance engine, and the probe
+       rows, read words and refusal of its response
 
-The hierarchy that the testbenches reach into is unchanged (``g_bank[n].u_bank`` with its RAM,
-``u_stash.stash_q`` and ``u_mnt``), and so is every port of the unit. The finer split into a
-slice per bank with its compares and a stash in slices of eight was not made. The top-level
-error tests read and write the stash flops as one array in ``u_stash``, so that array has to
-stay in one module, and splitting the compares and the write-back encoders by bank means
-moving the probe flags, the read mux and the write enables of the maintenance engine into the
-slices.
+In the match stage, control hands every bank and the stash the slot (key, context, valid and
+maintenance bits) from its own stage register, and the engine hands them the operation of that
+stage from ``op_q``. The banks and the stash register their candidates and probe flags at the
+end of the stage, so ``cand_o`` and the probe fields of ``mnt_rsp_o`` come straight from those
+registers, and the uncorrectable flag of each word goes to control straight from the word
+register. Control builds the candidates' valid and context, with the ECC error, from those
+flags, and the scrubber takes its finds from them too. Only the read words and the refusal of a
+write leave through a few gates, because a read takes one bank or the stash. A bank gates its
+words with the operation, the stash with a select that it decodes a cycle ahead (see below),
+and the engine ORs them into its response register.
 
-The stash, the match stage and the maintenance engine each take all 128 words as ports, from
-27,330 ports (the stash of gw4q) to about 83,000 (the engine of gw46q). With the flow's default
-of a pin on every second track, such a die needs 0.1 um of edge per pin, which for the engine of
-gw46q is a die of about 2 mm. These three parts therefore place a pin on every track, and their
-dies are set in ``syn/pnr/config.mk`` from the port count.
+A write-back no longer crosses a part. A bank writes its new row through its own address
+register in the slot after the operation, which control leaves empty, so the bank needs no
+priority over control's requests there. The stash writes its entries at the end of the match
+stage as before. Each bank and the stash now have their own encoders, 128 in all against the
+64 that the banks and the stash used to share, and at gw4q each encoder is about 520 cells.
 
-Each layout below ended with every net routed and no DRC violation, and the equivalence check proved its
-routed netlist equal to its RTL. Slack is in ps, and the run time is that of
-``make pnr-BUILD-PART`` from synthesis to the proof, on a shared and heavily loaded machine.
+Behaviour, the lookup latency (``TssLatency``) and the timing of the maintenance port are
+unchanged, and so is the hierarchy that the testbenches reach into (``g_bank[n].u_bank`` with
+its RAM, ``u_stash.stash_q``, ``u_mnt`` and ``u_ctrl``). The stash stays one part with all 64
+entries, because the top-level error tests read and write its flops as one array in
+``u_stash``. That makes it the largest part.
+
+The engine still takes a read word from every bank and from the stash, 15,057 ports at gw4q,
+which all end in the OR in front of its response register. Its pins go on every track of the
+edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*`` in
+``syn/pnr/config.mk``, about 0.055 um of edge per pin).
+
+On commit 894f895, before the stash decoded its selects a cycle ahead,
+``make synth-parts-gw4q-sme_tss`` counted 619,494 cells for the unit at gw4q: the stash
+236,307, each bank 19,728, the hash 52,741, the engine 8,618 and control 5,921. The other 259
+cells sit in sme_tss itself, outside every part. They are 257 buffers that synthesis puts on
+the slot and the operation where these fan out to the 16 banks and the stash, and two tie
+cells for the bank numbers. The parts were not counted at gw46q, nor again on the final RTL.
+
+Every part is laid out as its own top with ``make pnr-BUILD-PART``. Slack is in ps, the cells
+are those of synthesis and those placed (buffers included, fill and tap cells not), and the
+run time is from synthesis to the proof on a machine shared with other jobs. A layout that
+met routed every net with no DRC violation and no negative slack at either corner, and the
+equivalence check proved its routed netlist equal to its RTL. The commit column names the RTL
+and settings that a layout ran with. Only ``sme_tss_stash`` changed after commit 894f895, so
+the other rows hold for the final RTL as well.
 
 .. list-table:: Layouts of the parts of sme_tss (``make pnr-BUILD-PART``)
    :header-rows: 1
@@ -1893,52 +1922,120 @@ routed netlist equal to its RTL. Slack is in ps, and the run time is that of
      - Synthesized / placed cells
      - WC setup / hold
      - BC setup / hold
+     - DRC, unrouted
      - Run time
+     - Result
+     - Commit
    * - ``sme_tss_ctrl``
      - gw4q
-     - 5,259 / 10,323
-     - +328.1 / +22.0
-     - +615.6 / +8.9
-     - 12 min
+     - 5,577 / 10,089
+     - +543.5 / +32.3
+     - +716.9 / +8.8
+     - 0, 0
+     - 1 min
+     - met, proved
+     - 05f44f8
+   * - ``sme_tss_ctrl``
+     - gw46q
+     - 9,856 / 21,971
+     - +488.9 / +38.1
+     - +682.2 / +9.1
+     - 0, 0
+     - 2 min
+     - met, proved
+     - 05f44f8
    * - ``sme_tss_bank``
      - gw4q
-     - 11,299 / 22,766 (4 tiles)
-     - +1,013.7 / +26.2
-     - +1,297.2 / +8.4
-     - 24 min
+     - 17,267 / 28,897 (4 tiles)
+     - +179.7 / +53.1
+     - +494.5 / +31.3
+     - 0, 0
+     - 3 min
+     - met, proved
+     - 810873d
+   * - ``sme_tss_bank``
+     - gw46q
+     - 34,261 / 61,782 (7 tiles)
+     - +42.7 / +47.1
+     - +401.5 / +10.5
+     - 0, 0
+     - 8 min
+     - met, proved
+     - 810873d
+   * - ``sme_tss_mnt``
+     - gw4q
+     - 8,805 / 41,443
+     - +229.0 / +30.8
+     - +512.1 / +8.8
+     - 0, 0
+     - 2 min
+     - met, proved
+     - 05f44f8
+   * - ``sme_tss_mnt``
+     - gw46q
+     - 16,166 / 90,540
+     - +47.5 / +28.6
+     - +415.3 / +9.1
+     - 0, 0
+     - 5 min
+     - met, proved
+     - 05f44f8
    * - ``sme_hash``
      - gw4q
      - 52,684 / 67,572
      - +636.7 / +14.1
      - +1,089.8 / +6.0
-     - 11 min
-   * - ``sme_tss_ctrl``
+     - 0, 0
+     - 4 min
+     - met, proved
+     - 810873d
+   * - ``sme_hash``
      - gw46q
-     - 9,685 / 19,589
-     - +349.7 / +20.2
-     - +620.2 / +9.1
-     - 7 min
-   * - ``sme_tss_bank``
+     - 133,799 / 179,255
+     - +498.2 / +16.4
+     - +978.4 / +5.7
+     - 0, 0
+     - 10 min
+     - met, proved
+     - 810873d
+   * - ``sme_tss_stash``
      - gw46q
-     - 21,641 / 55,122 (7 tiles)
-     - +618.2 / +38.4
-     - +1,101.6 / +6.7
-     - 3 min
+     - 402,661 / 534,754
+     - +63.5 / +3.2
+     - +582.6 / +6.0
+     - 0, 0
+     - 23 min
+     - met, proved
+     - 5e1d1db
 
-The match stage of gw4q (55,626 cells) did not close, and it was stopped after clock tree
-synthesis. Its key compare runs from the slot key at its inputs to ``key_match_o`` at its
-outputs, which the maintenance engine reads in the same cycle. Alone, that path gets only the
-40% of the period left between the two port budgets. After the clock tree, hold repair found
-9,684 endpoints short of hold and stopped at its cap of 21,884 buffers, and the worst setup slack
-was then -936.9 ps (``slot_i[14]`` to ``key_match_o[63]``). Global routing left -45.2 ps on
-``key_match_o[41]`` before the run was stopped. The write-back encoders of the maintenance engine have the same shape,
-from the words at its inputs to ``word_o``. These two parts need either their own port budgets
-for the paths that stay inside sme_tss, or a register on ``key_match_o`` and on the write-back
-words, which moves the probe flags and the write-back by a cycle.
+The first bank layouts, with the shared hold margin of 10 ps, met at gw4q (25,768 placed
+cells, WC +253.3 / +28.4, BC +529.5 / +9.0) and missed hold at BC by 2.65 ps at gw46q (54,010
+placed cells, WC +144.7 / +24.6, BC +444.0 / -2.65, 5 minutes). Routing had taken about 12.7 ps of
+hold slack there, so the banks now repair hold to 40 ps, and both builds were laid out again
+with that setting (the rows above). The engine places 4.7 times its synthesized cells at
+gw4q and 5.6 times at gw46q. Nearly all of the added cells are input buffers and hold buffers
+on the read words (17,302 hold buffers at gw4q).
 
-The stash of gw4q (127,839 cells, its 27,330 pins on a die of 380 um) was placed, but after the
-clock tree about 28,000 endpoints were short of hold, nearly all of them inputs into the stash
-flops. The stock repair stopped at its cap after 34,662 buffers, and the second repair of
-``syn/pnr/hold.tcl`` reached its own cap after 124,787 more and ended the run with an error.
-The hash of gw46q (133,799 cells) was stopped in global routing at the deadline. The stash, match stage and maintenance engine of gw46q have no layout yet, and
-neither has the maintenance engine of gw4q.
+The first stash layout of gw4q (205,064 cells after synthesis) was stopped in clock tree
+synthesis. Its read mux took the slot of a read straight from ``op_i``, so the path from
+``op_i`` to ``read_entry_o`` ran from port to port, and after the clock tree it missed setup by
+406.8 ps on 204 endpoints, still 173.5 ps after eight rounds of repair. The stash now decodes
+the slot of a read, and that of a write for its refusal, a cycle ahead into a register. The
+operation stays in ``op_q`` of the engine from its address stage to its match stage, so the
+register holds the same slot in the match stage, which the assertions ``ReadSelectKept`` and
+``RefusalKept`` check.
+
+The first split, in which the match stage, the stash and the engine took all 128 words as
+ports, was laid out once per part. The control part, the banks and the hash closed at gw4q and
+the control part and the banks at gw46q, on that RTL. The match stage of gw4q (55,626 cells)
+was stopped after clock tree synthesis. Its key compare ran from the slot key at its inputs to
+``key_match_o`` at its outputs, which the engine read in the same cycle, so that path had only
+the 40% of the period left between the two port budgets. Hold repair found 9,684 endpoints
+short and stopped at its cap of 21,884 buffers, and the worst setup slack was then -936.9 ps
+(``slot_i[14]`` to ``key_match_o[63]``). The stash of gw4q (127,839 cells, 27,330 pins on a die
+of 380 um) was placed, but after the clock tree about 28,000 endpoints were short of hold,
+nearly all of them inputs into the stash flops. The stock repair stopped at its cap after
+34,662 buffers, and the second repair of ``syn/pnr/hold.tcl`` reached its own cap after 124,787
+more and ended the run with an error. The hash of gw46q (133,799 cells) was stopped in global
+routing at the deadline, and the engine had no layout on either build. The layouts in the table
+above replace the figures of that split.

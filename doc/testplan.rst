@@ -2555,8 +2555,8 @@ Proofs
      - k-induction, smtbmc with yices, depth 16, unbounded
    * - ``match``
      - ``sme_tss_match``, two copies
-     - On every lookup, the candidates and context that enter the output register are the
-       same when the other epoch's valid bit and priority hold any values in all 128 words.
+     - On every lookup, the candidates that enter the output register are the same when
+       the other epoch's valid bit and priority hold any values in all 128 words.
      - smtbmc with yices, depth 1, complete because the compare is combinational
    * - ``group``
      - ``sme_pri_group``
@@ -2755,8 +2755,10 @@ number space, and the wrap checks of ``seqfwd`` have no planted fault of their o
 checks on one compute stage fail on ``seq_wrap32`` in the ``seq`` proof.
 
 The match proof checks the candidates as they enter the output register of
-``sme_tss_match``, which loads them and the context on every lookup and holds nothing else, so
-one time frame holds the whole proof.
+``sme_tss_match``, which loads them on every lookup and holds nothing else, so one time frame
+holds the whole proof. Each bank holds a copy for its 4 entries and the stash one for its 64,
+and the proof takes one copy over all 128 words, whose entries are built alike. The context
+with its ECC error is registered in ``sme_tss_ctrl`` and does not read the epoch fields.
 
 The FIFOs are proved at Depth 3 and 4, and the product's queues are deeper: the result
 queues of ``sme_act`` and ``sme_seq_check`` are ``sme_fifo`` with 32 entries, and the command
