@@ -1999,6 +1999,15 @@ the other rows hold for the final RTL as well.
      - met, proved
      - 810873d
    * - ``sme_tss_stash``
+     - gw4q
+     - 202,537 / 255,827
+     - +236.7 / +15.3
+     - +793.8 / +5.3
+     - 0, 0
+     - 9 min
+     - met, proved
+     - 5e1d1db
+   * - ``sme_tss_stash``
      - gw46q
      - 402,661 / 534,754
      - +63.5 / +3.2
