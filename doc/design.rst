@@ -1755,9 +1755,9 @@ the cells go. The figures below are from that target on the RTL of this release.
      - gw46q cells
      - Largest parts (gw4q)
    * - sme_tss
-     - 619,494 (commit 894f895)
+     - 624,185
      - not counted since the split
-     - stash 236,307, hash 52,741, and each of the 16 banks 19,728
+     - stash 239,028, hash 52,739, and each of the 16 banks 19,852
    * - sme_ins
      - 117,722
      - 119,235
@@ -1899,12 +1899,11 @@ which all end in the OR in front of its response register. Its pins go on every 
 edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*`` in
 ``syn/pnr/config.mk``, about 0.055 um of edge per pin).
 
-On commit 894f895, before the stash decoded its selects a cycle ahead,
-``make synth-parts-gw4q-sme_tss`` counted 619,494 cells for the unit at gw4q: the stash
-236,307, each bank 19,728, the hash 52,741, the engine 8,618 and control 5,921. The other 259
+``make synth-parts-gw4q-sme_tss`` counts 624,185 cells for the unit at gw4q: the stash
+239,028, each bank 19,852, the hash 52,739, the engine 8,617 and control 5,910. The other 259
 cells sit in sme_tss itself, outside every part. They are 257 buffers that synthesis puts on
 the slot and the operation where these fan out to the 16 banks and the stash, and two tie
-cells for the bank numbers. The parts were not counted at gw46q, nor again on the final RTL.
+cells for the bank numbers. The parts were not counted at gw46q.
 
 Every part is laid out as its own top with ``make pnr-BUILD-PART``. Slack is in ps, the cells
 are those of synthesis and those placed (buffers included, fill and tap cells not), and the
