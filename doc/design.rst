@@ -1964,7 +1964,7 @@ the other rows hold for the final RTL as well.
    * - ``sme_tss_mnt``
      - gw4q
      - 8,805 / 41,443
-     - +229.0 / +30.8
+     - +228.9 / +30.8
      - +512.1 / +8.8
      - 0, 0
      - 2 min
@@ -1982,7 +1982,7 @@ the other rows hold for the final RTL as well.
    * - ``sme_hash``
      - gw4q
      - 52,684 / 67,572
-     - +636.7 / +14.1
+     - +636.6 / +14.1
      - +1,089.8 / +6.0
      - 0, 0
      - 4 min
