@@ -1756,7 +1756,7 @@ the cells go. The figures below are from that target on the RTL of this release.
      - Largest parts (gw4q)
    * - sme_tss
      - 624,185
-     - not counted since the split
+     - 1,254,644
      - stash 239,028, hash 52,739, and each of the 16 banks 19,852
    * - sme_ins
      - 117,722
@@ -1903,7 +1903,9 @@ edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*
 239,028, each bank 19,852, the hash 52,739, the engine 8,617 and control 5,910. The other 259
 cells sit in sme_tss itself, outside every part. They are 257 buffers that synthesis puts on
 the slot and the operation where these fan out to the 16 banks and the stash, and two tie
-cells for the bank numbers. The parts were not counted at gw46q.
+cells for the bank numbers. At gw46q (``make synth-parts-gw46q-sme_tss``) the unit is 1,254,644
+cells: the stash 459,926, each bank 39,739, the hash 132,381, the engine 15,395, control
+10,514, and 604 cells in sme_tss itself, whose kinds we have not listed.
 
 Every part is laid out as its own top with ``make pnr-BUILD-PART``. Slack is in ps, the cells
 are those of synthesis and those placed (buffers included, fill and tap cells not), and the
