@@ -109,30 +109,51 @@ PNR_BUILDS := gw4q gw46q
 # the units of sme_top, in the order of its instances
 PNR_UNITS := sme_rst_sync sme_csr sme_ins sme_r2p sme_tss sme_pri sme_act sme_sad sme_seq \
   sme_seq_cmd sme_ecc_log sme_ecc_evt_merge
-# Parts of the units that are laid out as parts as well, each part as its own top. A unit is
-# still laid out whole beside its parts.
+# The parts of a unit, each laid out as its own top by make pnr-BUILD-PART
 PNR_PARTS_sme_tss := sme_tss_bank sme_tss_ctrl sme_hash sme_tss_stash sme_tss_mnt
 PNR_PARTS_sme_act := sme_act_maint sme_act_counter
 PNR_PARTS_sme_sad := sme_sad_lookup sme_sad_mnt sme_sad_scrub
 PNR_PARTS_sme_seq := sme_seq_check sme_seq_update sme_life sme_seq_commit sme_ecc_report_merge
 PNR_PARTS := $(foreach unit,$(PNR_UNITS),$(PNR_PARTS_$(unit)))
-PNR_UNITS_gw4q := $(PNR_UNITS) $(PNR_PARTS)
-PNR_UNITS_gw46q := $(PNR_UNITS) $(PNR_PARTS)
+# Units that make pnr lays out as parts instead of whole, because they did not close whole in
+# two attempts (design notes, Layout results). Their parts must hold every cell of the unit.
+PNR_SPLIT_gw4q := sme_tss sme_seq
+PNR_SPLIT_gw46q := sme_tss sme_seq
+PNR_UNITS_gw4q := $(filter-out $(PNR_SPLIT_gw4q),$(PNR_UNITS)) \
+  $(foreach unit,$(PNR_SPLIT_gw4q),$(PNR_PARTS_$(unit)))
+PNR_UNITS_gw46q := $(filter-out $(PNR_SPLIT_gw46q),$(PNR_UNITS)) \
+  $(foreach unit,$(PNR_SPLIT_gw46q),$(PNR_PARTS_$(unit)))
 # a unit whose instance in sme_top overrides its parameters
 PNR_PARAMETERS_sme_ecc_log := NumSources=5 Entries=16
 PNR_LAYOUTS := $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(PNR_UNITS_$(build))))
+PNR_SPLITS := $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(PNR_SPLIT_$(build))))
 
 pnr_build = $(firstword $(subst -, ,$(1)))
 pnr_unit = $(patsubst $(call pnr_build,$(1))-%,%,$(1))
 
-# Every layout runs even when one fails, and the summary lists each one with its figures.
+# Every layout runs even when one fails, PNR_JOBS at a time, and the summary lists each one
+# with its figures. A layout takes up to about 10 GB.
+PNR_JOBS ?= 1
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@failed=0; for layout in $(PNR_LAYOUTS); do \
-	  nice $(MAKE) --no-print-directory pnr-$$layout || { echo "pnr $$layout: failed"; failed=1; }; \
+	@failed=0; for unit in $(PNR_SPLITS); do \
+	  nice $(MAKE) --no-print-directory pnr-split-$$unit || { echo "pnr-split-$$unit: failed"; failed=1; }; \
 	done; \
+	nice $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_LAYOUTS)) || failed=1; \
 	syn/pnr/summary --parts '$(PNR_PARTS)' $(PNR_DIR) $(PNR_LAYOUTS) | tee $(PNR_DIR)/summary.txt; \
 	[ $$failed -eq 0 ] && grep -q '^pnr: \([0-9]*\) of \1 layouts passed$$' $(PNR_DIR)/summary.txt
+
+# pnr-split-BUILD-UNIT: a unit synthesized with its parts kept whole, which fails when any of
+# its cells lies outside them
+pnr-split-%: SYNTH_THREADS = $(PNR_THREADS)
+pnr-split-%: PNR_PART_KEEP = $(PNR_PARTS_$(call pnr_unit,$*))
+pnr-split-%:
+	@mkdir -p $(PNR_DIR)/split-$*
+	$(call PNR_PART_COUNT,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/split-$*,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
+	@$(call SYNTH_CHECK,$(PNR_DIR)/split-$*/$(call pnr_unit,$*))
+	syn/pnr/parts --parts '$(PNR_PARTS_$(call pnr_unit,$*))' $(PNR_DIR)/split-$*/$(call pnr_unit,$*).cells.rpt \
+	  $(PNR_DIR)/split-$*/$(call pnr_unit,$*).v $(call pnr_unit,$*) | tee $(PNR_DIR)/split-$*/parts.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # synth-units-BUILD: the build's top with every unit kept whole, for the cells of each unit
 synth-units-%: SYNTH_THREADS = $(PNR_THREADS)
