@@ -1275,7 +1275,9 @@ Layout
 OpenROAD-flow-scripts. The requirements let a design past 40,000 cells be laid out unit by unit,
 and both quarter builds are far past that, so we lay out each direct child of ``sme_top`` whole,
 synthesized as its own top with the parameters of its instance. A unit that does not close whole
-is laid out as parts as well, listed in ``PNR_PARTS_unit`` of the Makefile. All layouts share
+in two attempts is laid out as parts instead. Its parts are listed in ``PNR_PARTS_unit`` of the
+Makefile, and the unit in ``PNR_SPLIT_build``, which today names sme_tss and sme_seq on both
+builds. All layouts share
 ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``, and ``make pnr-BUILD-UNIT`` runs one of
 them. A unit that needs settings of its own gets them in a block of the config under its name.
 
@@ -1309,11 +1311,16 @@ and no slack is negative at either corner. Each routed netlist is then proved eq
 from a reset of two cycles, with the RAM tiles compared at their pins.
 
 Each layout starts from an empty folder and leaves ``synth.figures`` and ``layout.figures`` in
-it, and a file ``passed`` once the proof has passed. ``make pnr`` runs every layout of both
-builds even when one of them fails, and then ``syn/pnr/summary`` prints a line for each: whole or
-part, synthesized and placed cells, the worst setup and hold slack at WC and BC, DRC violations,
-unrouted nets, run time and the result. The target fails when any layout fails or lacks one of
-these figures.
+it, and a file ``passed`` once the proof has passed. ``make pnr`` first synthesizes each unit of ``PNR_SPLIT_build`` with its parts kept whole
+(``make pnr-split-BUILD-UNIT``), and ``syn/pnr/parts`` fails when a cell other than a buffer or
+a tie cell lies outside the parts. Buffers and tie cells are allowed there because they only
+drive the nets between parts, which the layout of the block above would place. It then runs
+every layout of both builds, ``PNR_JOBS`` at a time (one by default, since a large layout takes
+up to about 10 GB), even when one of them fails. ``syn/pnr/summary`` prints a line for each:
+whole or part, synthesized and placed cells, the worst setup and hold slack at WC and BC, DRC
+violations, unrouted nets, the final report's slew, capacitance and fanout violation counts,
+run time and the result. The target fails when a parts check or a layout fails or lacks one of
+these figures. The violation counts are printed but do not fail a layout.
 
 A layout that the kernel stops for want of memory can go on from its last finished step with
 ``make pnr-resume-BUILD-UNIT``. Its run time then counts the pause.
