@@ -2223,7 +2223,9 @@ removes or revives it.
        before the clear to one cycle after, and read by no lookup of A. When
        ``ECC_LOG_FULL`` then reads 1, A's event must have been granted at the merge in or
        after the cycle of the clear, and B must not have been logged at once: a second
-       lookup of B logs it once and ``ECC_LOG_FULL`` stays 1. When ``ECC_LOG_FULL`` reads
+       lookup of B logs it once and ``ECC_LOG_FULL`` stays 1. B's entry must be made more
+       than 8 cycles after the clear, or after it by the bank scrubber, whose visit of
+       B's word logs it too. When ``ECC_LOG_FULL`` reads
        0, B must be logged once, or not at all when its entry was made before the clear.
        The clear is watched where it leaves the register block, so an entry made in that
        cycle or the next may fall on either side, and a scrub visit that logs B during the

@@ -33,6 +33,10 @@ longint unsigned merge_sa_first_cycle;
 merge_lost_t merge_lost[$];
 int unsigned merge_made[logic [35:0]];
 longint unsigned merge_made_cycle[logic [35:0]];
+int unsigned merge_made_source[logic [35:0]];
+// the error log's sources, lookups first and the bank scrubber second
+localparam int unsigned MergeSources = 5;
+localparam int unsigned ScrubSource = 1;
 evt_t merge_log_events[$];
 longint unsigned merge_log_cycles[$];
 
@@ -58,6 +62,7 @@ function automatic void merge_reset();
   merge_log_cycles.delete();
   merge_made.delete();
   merge_made_cycle.delete();
+  merge_made_source.delete();
 endfunction
 
 // A lost limit event counts as raised again when the SA side next posts the same event of
@@ -121,6 +126,13 @@ always @(negedge clk) begin
         site = {4'(dut.u_ecc_log.fill_site[entry].table_id), dut.u_ecc_log.fill_site[entry].address};
         merge_made[site] = merge_made.exists(site) ? merge_made[site] + 1 : 1;
         merge_made_cycle[site] = cycle;
+      end
+    end
+    // the source of each entry made, by the log's priority order of sources
+    for (int source = 0; source < MergeSources; source++) begin
+      if (dut.u_ecc_log.allocated[source]) begin
+        merge_made_source[{4'(dut.u_ecc_log.cmp_site_q[source].table_id), dut.u_ecc_log.cmp_site_q[source].address}] =
+            source;
       end
     end
     if (dut.log_clear) begin

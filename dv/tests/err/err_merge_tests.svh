@@ -885,8 +885,12 @@ static task automatic test_merge_owed();
       log_entries_of(addresses[1], logged, level);
       check(logged == 1, $sformatf("trial %0d: the second address is logged %0d times after its second read",
                                    trial, logged));
+      // A scrub of the word after the clear logs it too, as the specification allows, so only
+      // an entry made by a lookup report so soon after the clear is the counted report itself.
       check(merge_made_cycle.exists({4'(TABLE_BANK), addresses[1]}) &&
-            merge_made_cycle[{4'(TABLE_BANK), addresses[1]}] > clear_cycle + 8, $sformatf(
+            (merge_made_cycle[{4'(TABLE_BANK), addresses[1]}] > clear_cycle + 8 ||
+             merge_made_cycle[{4'(TABLE_BANK), addresses[1]}] > clear_cycle &&
+             merge_made_source[{4'(TABLE_BANK), addresses[1]}] == ScrubSource), $sformatf(
             "trial %0d: the second address was counted in ECC_LOG_FULL and logged at once as well", trial));
       expect_register(ErrAddrLogFull, 1, $sformatf("trial %0d: ECC_LOG_FULL after the second read", trial));
     end else begin
@@ -915,7 +919,10 @@ static task automatic test_merge_owed();
     $display("trial %0d: entry of the first address made at +%0d, clear landed at +%0d, second address %s, ECC_LOG_LEVEL %0d",
              trial, merge_made_cycle.exists({4'(TABLE_BANK), addresses[0]}) ?
              longint'(merge_made_cycle[{4'(TABLE_BANK), addresses[0]}]) - longint'(start) : -1, clear_cycle - start,
-             full != 0 ? "counted in ECC_LOG_FULL, then logged on its second read" : "logged at once", level);
+             full == 0 ? "logged at once" : merge_made_source.exists({4'(TABLE_BANK), addresses[1]}) &&
+             merge_made_source[{4'(TABLE_BANK), addresses[1]}] == ScrubSource ?
+             "counted in ECC_LOG_FULL, then logged by a scrub of its word" :
+             "counted in ECC_LOG_FULL, then logged on its second read", level);
 
     entries.delete();
     take_queue(entries);
