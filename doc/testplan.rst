@@ -3653,3 +3653,13 @@ m042 42, m043 16, m044 1, m045 24, m047 1, m048 1, m049 9, m050 9, m051 20, m052
 m053 26, m054 18, m055 28, m056 26, m057 12, m058 26, m059 26, m060 11, m061 27, m062 12,
 m063 15, m064 10, m065 16 and m066 14. In seconds of wall clock, with two proofs at a time, the proofs took fifo_flop3 0, fifo_flop4 1, fifo_ram3 1, fifo_ram4 1, epoch 1, match 88, tree 13, group 1, seq 9, seqwin 5, secded_state 30, secded_window 7, seqfwd 85, seqfwd_bmc 56, seqfwd_cover 18, act_order 5, act_result 61, cmdq 56, codec_cmdq 0, codec_cmdq_flip 1, evq 16, evq_wait 16, codec_evq 0, report_merge 38.
 
+A clean ``.ci/run`` on all eight cores, on the final RTL of this release after the sme_tss
+slices, the sweep-end flop of sme_seq and the new top-level tests, took 52 min 12 s. It was
+not timed by part, and it shared the machine with ``make synth``, ``make gate-sim``,
+``make synth-gw46``, the parts checks of ``make pnr`` and a second Verilator build. Every step
+passed but ``err_merge_owed`` on gw46, which stopped ``make ci`` before the coverage report,
+because that test's check did not allow a scrub of the second word to log it after the clear.
+With the check mended the test passes on both builds, and the coverage report over the run's
+data passes (98.76% of lines, 99.28% of branches, 146 of 146 cover points). The 61 mutant rows
+took 5 min 42 s with four jobs, and the 24 proofs passed.
+
