@@ -2340,9 +2340,11 @@ it 847 cycles later. ``SA_HARD_LIMIT`` came at most 125 cycles after ``SA_SOFT_L
 the first eight operations, and the error log event waited at most one cycle. No limit event
 gave way with no other operation waiting, so the 37-cycle bound itself, without the allowance
 for waiting operations, is not reached. In ``err_merge_owed`` the second address was counted
-in ``ECC_LOG_FULL`` and logged on its second read in 3 of 36 trials on gw4 and 6 on gw46, and
+in ``ECC_LOG_FULL`` in 3 of 36 trials on gw4 and 6 on gw46, and
 logged at once in the rest. The first address's event was queued once for each entry made for
-it in every trial.
+it in every trial. On the final RTL in Verilator, seed 1, 3 trials of 36 were counted on each
+build, and in trial 5 of gw46 the bank scrubber logged the second word 7 cycles after the
+clear, before its second read (``make test-top46-vl-err_merge_owed.1``).
 
 The stash errors are now forced and released. ``err_single_bank``, ``err_single_other``,
 ``err_double_stash``, ``err_load`` (seeds 1 and 2), ``err_hot_slot`` and ``err_counter_hot``,
