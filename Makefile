@@ -39,13 +39,12 @@ include tools/tools.mk
 .PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
 all: ci
 
-# The two top-level Verilator builds, and the unit build that compiles longest, run alone
-# first. make -j defers a run whose build is still going and starts every later job that can
-# run, so with the builds going beside the rest, the long top-level runs would start last.
-# Once the builds are done, make test lists the long runs first.
+# make ci runs two makes, which share one run list and between them run what make test,
+# make mutants, make elab, make lint, make formal and make coverage run (ci-first and ci-last
+# below).
 ci:
-	$(MAKE) ci-builds
-	$(MAKE) test mutants elab lint formal coverage
+	$(MAKE) RUN_LIST=$(RUN_LIST) ci-first
+	$(MAKE) RUN_LIST=$(RUN_LIST) ci-last
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt,
@@ -238,7 +237,7 @@ list_sources = $(call list_files,$(1)) $(shell sed -n '/^[^-+/ ]/p' $(call list_
 # the gate-level netlist is made again whenever the RTL it comes from changes
 $(GATE_NETLIST): $(call list_sources,$(FILELIST_gw4q)) $(wildcard rtl/*/*.svh) syn/sme_top.sdc
 
-# Verilator builds that make ci runs ahead of everything else, added to by the fragments
+# Verilator builds that make ci starts ahead of everything else, added to by the fragments
 CI_BUILDS :=
 
 TEST_TARGETS :=
@@ -252,12 +251,36 @@ include model/model.mk
 # The top-level tests go first, because their Verilator builds and fills take longest.
 # Only the runs of this make are judged, so logs left by earlier runs or by targets outside
 # make test count for nothing, and a run that wrote no log fails.
+TEST_SUMMARY = @status=0; dv/summarize --runs $(RUN_LIST) $(LOG_DIR) || status=$$?; rm -f $(RUN_LIST); \
+  exit $$status
 test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
-	@status=0; dv/summarize --runs $(RUN_LIST) $(LOG_DIR) || status=$$?; rm -f $(RUN_LIST); exit $$status
+	$(TEST_SUMMARY)
+
+# make ci in two makes. make -j starts its jobs in the order of the prerequisites, and when a
+# job waits for a build that is still going, make starts the later jobs that can run and
+# comes back to it only after them. The first make starts the gw46 build, the longest, and
+# the gw4 build, and beside them the work that needs neither: the mutant rows and the proofs
+# (longest first), the unit tests, the simulator runs of the top level, lint and the
+# elaboration check. The long top-level runs of both builds and the other gw4 runs come last
+# in its list, so on two cores they start once that work is done (by then both builds are),
+# and on more cores as soon as their build is done. The second make runs the other gw46 runs,
+# judges every run of both makes, and writes the coverage report. A gw46 long run that finds
+# its build still going when its turn comes starts at the latest once the other gw4 runs
+# have started, and the short gw46 runs come after it in the second make.
+CI_FIRST = $(TOP46_VL_DIR)/Vtb_top $(TOP_VL_DIR)/Vtb_top $(CI_BUILDS) mutants formal \
+  $(filter-out test-top,$(TEST_TARGETS)) test-top-sim-ci lint elab test-top-ci-first
+
+.PHONY: ci-first ci-last
+ci-first: $(CI_FIRST)
+
+ci-last: test-top-ci-last
+	$(TEST_SUMMARY)
+	$(COVERAGE_REPORT)
 
 clean:
 	rm -rf $(BUILD_DIR)
 
+# the Verilator builds alone
 .PHONY: ci-builds
 ci-builds: $(CI_BUILDS)
 

@@ -59,8 +59,8 @@ top_first = $(filter $(top_vl_runs),$(top_long))
 CI_BUILDS += $(TOP_VL_DIR)/Vtb_top $(TOP46_VL_DIR)/Vtb_top
 
 .PHONY: test-top test-top-sim test-top-vl test-top46 test-top46-sim test-top46-vl
-test-top: $$(top_first) $$(filter-out $$(top_long),$$(top_vl_runs)) \
-  $$(addprefix test-top-sim-,$$(TOP_SIM_RUNS)) $$(addprefix test-top46-sim-,$$(TOP46_SIM_RUNS))
+test-top: $$(top_first) $$(filter-out $$(top_long),$$(top_vl_runs)) test-top-sim-ci
+test-top-sim-ci: $$(addprefix test-top-sim-,$$(TOP_SIM_RUNS)) $$(addprefix test-top46-sim-,$$(TOP46_SIM_RUNS))
 test-top-vl: $$(addprefix test-top-vl-,$$(TOP_RUNS))
 test-top46-vl: $$(addprefix test-top46-vl-,$$(TOP46_RUNS))
 test-top-sim: $$(addprefix test-top-sim-,$$(TOP_RUNS))
@@ -68,5 +68,11 @@ test-top46-sim: $$(addprefix test-top46-sim-,$$(TOP46_RUNS))
 test-top46: test-top46-vl
 
 TEST_TARGETS += test-top
+
+# make ci (Makefile) runs the Verilator runs of test-top in two parts: the long runs of both
+# builds and the other gw4 runs, then the other gw46 runs
+.PHONY: test-top-sim-ci test-top-ci-first test-top-ci-last
+test-top-ci-first: $$(top_first) $$(filter-out $$(top_long),$$(addprefix test-top-vl-,$$(TOP_RUNS)))
+test-top-ci-last: $$(filter-out $$(top_long),$$(addprefix test-top46-vl-,$$(TOP46_RUNS)))
 
 include dv/model/model.mk
