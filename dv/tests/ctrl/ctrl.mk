@@ -15,8 +15,13 @@ CTRL_RUNS := $(addsuffix .1,$(CTRL_DIRECTED)) reset_traffic.2 reset_traffic.3 \
 # The control tests are short, so their watchdog fires earlier.
 $(foreach test,$(CTRL_DIRECTED) random,$(eval TOP_ARGS_$(test) := +max_cycles=2000000))
 
+# reg_strobe and reg_unmapped run on gw4 only: they check the register file and its AXI
+# port, which take no build parameter (the ID and CONFIG values, the only difference, are
+# checked on both builds by reg_reset, reg_access and id_config).
+CTRL_GW4_ONLY := reg_strobe.1 reg_unmapped.1
+
 TOP_RUNS += $(CTRL_RUNS)
-TOP46_RUNS += $(CTRL_RUNS)
+TOP46_RUNS += $(filter-out $(CTRL_GW4_ONLY),$(CTRL_RUNS))
 
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
 TOP_SIM_RUNS += reg_reset.1 reset_traffic.1 random.1 init_ready_cycle.1 init_reset_traffic.1
