@@ -3665,3 +3665,73 @@ With the check mended the test passes on both builds, and the coverage report ov
 data passes (98.76% of lines, 99.28% of branches, 146 of 146 cover points). The 61 mutant rows
 took 5 min 42 s with four jobs, and the 24 proofs passed.
 
+
+Schedule and cuts of this release
+---------------------------------
+
+A two-core ``.ci/run`` of the previous code took 195 minutes, against 62 min 21 s on eight
+cores. Its three Verilator builds took 38 minutes, for about 15 of which one core sat idle
+while the gw46 build ran alone, because ``make ci`` built every testbench before it started
+anything else. The figures below were measured for the changes of this release. The build
+and run times at ``-Os`` on two cores come from a two-core run of the previous code, pinned
+to two cores with every recipe line timed (one job per build, CPU time with its children);
+the others from single builds (three compile jobs) and single runs on other cores of the same
+machine while other jobs loaded it, so their wall times are long and only their CPU times
+are compared. The whole ``make ci`` was not run on this code; its totals are in the results
+table once measured.
+
+* **Schedule.** ``make ci`` now runs two makes that share one run list. The first starts the
+  gw46 build and the gw4 build and, beside them, everything that needs neither: the mutant
+  rows, the proofs, the unit tests, the simulator runs of the top level, lint and the
+  elaboration check. After these come the long top-level runs of both builds and the other gw4
+  runs. make starts a job in the order of its list and comes back to a job that waited for its
+  build only after the later ones have started, so on two cores the top-level runs start once
+  the work beside the builds is done, with both builds done by then, and on more cores as soon
+  as their build is done. The second make runs the other gw46 runs, judges every run of both
+  makes (as ``make test`` does) and writes the coverage report. No run, row or proof was
+  dropped: ``make -n`` of the two makes lists the same 403 run logs as ``make test``, and the
+  same mutant, proof, lint and elaboration commands. In the two-core run of the previous code
+  the gw4 build took 687 s and the gw46 build 1,200 s of wall time, one job each, so one core
+  was idle for about 8.5 minutes there, and it is now busy with the work beside the builds.
+* **Optimization of the top-level builds.** The C++ optimization stays at Verilator's
+  default (``-Os``), the level that gave the least CPU time for the runs ``make ci`` makes.
+  The gw4 testbench, CPU seconds:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Level
+       - Build
+       - ``err_scrub_measure``
+       - How measured
+     * - ``-Os`` (default)
+       - 683
+       - 124.5 (540,687 cycles)
+       - build: two-core run, one job; run: single run
+     * - ``-O1``
+       - 970
+       - 126.0
+       - single build and run
+     * - ``-O0``
+       - 517
+       - stopped at 270 s of CPU, about 100,000 cycles in
+       - single build and run
+
+  ``-O1`` builds 287 s longer and runs no faster. ``-O0`` saves 166 s of build, but its run
+  had reached about 100,000 cycles after 270 s of CPU, where the ``-Os`` run took 124.5 s for
+  all 540,687, and ``make ci`` makes about 150 top-level runs on each build. Other runs at ``-Os``, CPU seconds: ``cls_fill_range`` 558
+  (572 in the two-core run), ``cls_renumber`` 161, ``err_move`` 40, ``cls_random`` 23,
+  ``sa_keys.1`` 21, ``err_load`` 18, ``sa_random`` 12, ``random`` 7.7. The gw46 build took
+  1,195 s at ``-Os``; it was not built at the other levels. clang was not tried, because it
+  is not in the image and was not measured here.
+* **One build only.** gw4 and gw46 differ in the address width (and so the tuple, the entry,
+  the command checks and the SA key), the bank depth of the classifier tables and the
+  dual-stack flag. Nearly every top-level test sends commands with addresses or traffic
+  through the classifier and the SA lookup, so it runs on both builds. ``reg_strobe`` and
+  ``reg_unmapped`` run on gw4 only: they check the register file and its AXI port, whose only
+  difference between the builds is the value of the ID and CONFIG registers, which
+  ``reg_reset``, ``reg_access`` and ``id_config`` check on both builds. Their gw4 runs took
+  3.4 and 5.1 s of CPU. The coverage they add comes from the register file, whose lines and
+  branches their gw4 runs hit as well, and the gw46 runs of the other control tests read ID
+  and CONFIG, so no cover point depends on these two runs on gw46; this was reasoned from the
+  test code, not checked with ``make coverage``.
