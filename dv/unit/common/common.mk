@@ -4,7 +4,9 @@ COMMON_DIR := dv/unit/common
 COMMON_VL_DIR := $(BUILD_DIR)/common
 COMMON_SEED := 1
 COMMON_TESTS := ram ram_macro pingpong pingpong_macro fifo fifo_macro rr_arb rst_sync secded
-COMMON_VL_FLAGS := --binary --timing --assert -Wall -j $(VL_JOBS) --output-groups 0 rtl/lint.vlt $(COVERAGE_FLAGS)
+# Their Verilator runs take under a second, so they compile unoptimized (test plan, CI time).
+COMMON_VL_FLAGS := --binary --timing --assert -Wall -j $(VL_JOBS) --output-groups 0 rtl/lint.vlt $(COVERAGE_FLAGS) \
+  -CFLAGS -O0
 
 # Testbench top of each test; a _macro test reruns its base with the ASAP7 macro models
 common_top_ram := tb_sme_ram

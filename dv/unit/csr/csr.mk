@@ -4,6 +4,9 @@ CSR_FILES := dv/unit/csr/csr.f
 CSR_FILES_GW4Q := dv/unit/csr/csr_gw4q.f
 CSR_VL_DIR := $(BUILD_DIR)/csr/verilator
 
+# Its Verilator runs take seconds, so it compiles unoptimized (test plan, CI time).
+test-csr: VERILATOR_TB_FLAGS += -CFLAGS -O0
+
 CSR_SIM_CELLS := test-csr-sim-1 test-csr-sim-gw4q test-csr-sim-2
 MUTANT_CELLS_test-csr := $(CSR_SIM_CELLS)
 

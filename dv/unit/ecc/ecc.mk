@@ -3,6 +3,9 @@
 ECC_FILES := dv/unit/ecc/ecc.f
 ECC_VL_DIR := $(BUILD_DIR)/ecc/verilator
 
+# Its Verilator runs take seconds, so it compiles unoptimized (test plan, CI time).
+test-ecc: VERILATOR_TB_FLAGS += -CFLAGS -O0
+
 TEST_TARGETS += test-ecc
 
 ECC_SIM_CELLS := $(addprefix test-ecc-sim-,1 2)

@@ -3,6 +3,9 @@
 HASH_FILES := dv/unit/hash/hash.f
 HASH_SEED := 1
 
+# Its Verilator runs take seconds, so it compiles unoptimized (test plan, CI time).
+test-hash: VERILATOR_TB_FLAGS += -CFLAGS -O0
+
 TEST_TARGETS += test-hash
 
 .PHONY: test-hash

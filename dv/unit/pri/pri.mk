@@ -3,6 +3,9 @@
 PRI_FILES := dv/unit/pri/pri.f
 PRI_VL_DIR := $(BUILD_DIR)/pri/verilator-pri
 
+# Its Verilator runs take seconds, so it compiles unoptimized (test plan, CI time).
+test-pri: VERILATOR_TB_FLAGS += -CFLAGS -O0
+
 PRI_SIM_CELLS := $(addprefix test-pri-sim-,1 2)
 MUTANT_CELLS_test-pri := $(PRI_SIM_CELLS)
 

@@ -4,6 +4,9 @@ R2P_FILES := dv/unit/r2p/r2p.f
 R2P46_FILES := dv/unit/r2p/r2p46.f
 R2P_SEED := 1
 
+# Its Verilator runs take seconds, so it compiles unoptimized (test plan, CI time).
+test-r2p: VERILATOR_TB_FLAGS += -CFLAGS -O0
+
 TEST_TARGETS += test-r2p
 
 .PHONY: test-r2p
