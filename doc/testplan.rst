@@ -3735,3 +3735,67 @@ table once measured.
   branches their gw4 runs hit as well, and the gw46 runs of the other control tests read ID
   and CONFIG, so no cover point depends on these two runs on gw46; this was reasoned from the
   test code, not checked with ``make coverage``.
+* **Unit testbenches.** The common, csr, ecc, hash, pri and r2p testbenches now compile
+  unoptimized, as those of act, seq and tss already did, because their Verilator runs take
+  seconds. ins and sad stay optimized, because their runs take longer than their builds.
+  CPU seconds of each build plus its Verilator runs, each unit built alone with three compile
+  jobs and run on the other cores while other jobs loaded the machine:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Testbench
+       - ``-Os`` build + runs
+       - ``-O0`` build + runs
+     * - common, nine builds
+       - 291.2 + 0.9
+       - 203.5 + 3.4
+     * - csr
+       - 80.4 + 0.7
+       - 58.5 + 6.8
+     * - ecc
+       - 32.1 + 0.2
+       - 22.6 + 1.3
+     * - hash
+       - 32.9 + 0.9
+       - 26.3 + 6.5
+     * - pri
+       - 28.6 + 0.2
+       - 22.8 + 1.3
+     * - r2p, gw4 and gw46 widths
+       - 264.4 + 0.5
+       - 101.0 + 3.5
+     * - ins (stays ``-Os``)
+       - 103.3 + 24.5
+       - 59.7 + 193.5
+     * - sad (stays ``-Os``)
+       - not measured
+       - 64.0 + 317.0
+
+  The units switched took 732.9 s at ``-Os`` and 457.5 s at ``-O0``. hash comes out even
+  (33.8 against 32.8 s). No unit testbench shares a build with another: each has its own top
+  and file list, the ``_macro`` variants of the common tests build other RAM models and r2p
+  builds both widths, and Verilator builds one top per binary; a shared top that selects its
+  test by plusarg was not tried.
+* **Shorter runs.** No run was shortened. The longest runs of the two-core run of the previous
+  code, in CPU seconds, were ``cls_fill_range`` (572), ``cls_fill_v6`` on gw46 (457),
+  ``err_scrub_measure`` (208 on gw46, 140 on gw4), ``cls_renumber`` (168 on gw4, 118 on gw46),
+  ``cls_churn`` (84) and ``model_path_revisit`` (56). The fills measure the fill target to
+  their end, ``err_scrub_measure`` times two laps of the scrub over the last row of each of
+  seven tables under traffic whose every packet it checks (474,411 on gw4), and
+  ``cls_renumber`` runs to 40 % in Verilator already, then renumbers under full lookup load,
+  all of which its checks read. ``cls_churn`` and ``model_path_revisit`` were not read for
+  this. The other top-level runs took 13.2 s of CPU on average on gw4 (87 runs).
+
+An estimate of ``make ci`` on two cores, from the parts above and the older table: the
+top-level Verilator runs about 110 CPU minutes (gw4 long runs 918 s, gw46 long runs 847 s,
+157 other gw4 runs at 13.2 s, and 137 other gw46 runs at about 20 s, a guess from the gw46 to
+gw4 ratios of the long runs, 0.7 to 1.7), the three builds of the first list 32, the unit
+tests about 28 (the older table's 33 less the cut above), the mutant rows 15, the proofs 7, lint 4 and the
+simulator runs of the top level 4: about 200 CPU minutes, so about 100 minutes of wall time
+with both cores busy. This is far from the 195 minutes of the measured two-core run of the
+previous code, which the parts do not explain, so the final run decides. The cuts of this
+release save about 5 CPU minutes (unit builds) and the idle core during the gw46 build (8.5
+to 15 minutes of one core); the total CPU time stays well above the aim of under about 170
+CPU minutes, and the main part of it, the top-level Verilator runs at about 110 CPU minutes,
+is unchanged.
