@@ -3769,7 +3769,7 @@ table once measured.
        - 103.3 + 24.5
        - 59.7 + 193.5
      * - sad (stays ``-Os``)
-       - not measured
+       - 123.2 + 32.4
        - 64.0 + 317.0
 
   The units switched took 732.9 s at ``-Os`` and 457.5 s at ``-O0``. hash comes out even
