@@ -276,6 +276,10 @@ localparam logic [11:0] ErrAddrLogFull = 12'h104;
 localparam logic [11:0] ErrAddrLogClear = 12'h108;
 localparam logic [11:0] ErrAddrLogInfo0 = 12'h180;
 
+// Each new entry can cost two more reads of the log before two reads agree, one that
+// tears across it and one that holds it whole.
+localparam int unsigned ErrLogReads = 2 * 16 + 8;
+
 // one scrub pass of the largest table at one row in 16 cycles, with margin
 localparam int unsigned ErrScrubPass = NumSas * UpdateSlots;
 localparam int unsigned ErrScrubWait = ErrScrubPass + ErrScrubPass / 4;

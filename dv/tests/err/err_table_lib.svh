@@ -164,15 +164,59 @@ static task automatic read_log(output int unsigned level, output logic [31:0] in
   end
 endtask
 
+// Two reads of the log agree when they hold the same entries in the same places.
+// Repeat counts may differ, because lookups and scrub passes go on counting.
+static function automatic bit same_log(input int unsigned level, input logic [31:0] info[16],
+                                       input logic [31:0] address[16], input int unsigned level_again,
+                                       input logic [31:0] info_again[16],
+                                       input logic [31:0] address_again[16]);
+  if (level != level_again) return 1'b0;
+  for (int unsigned entry = 0; entry < 16; entry++) begin
+    if (info[entry][31] != info_again[entry][31] || info[entry][19:16] != info_again[entry][19:16] ||
+        address[entry] != address_again[entry]) begin
+      return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
 // The log must hold what the model expects, and every entry exactly one event with
 // its table and address. Events of earlier log contents are forgotten by a clear.
+//
+// The scrubber can log a word at any time, so one read may hold an entry whose event
+// has not been collected yet, or an entry made between the read of ECC_LOG_LEVEL and
+// the read of the entry itself. We therefore read again after the next NOP until two
+// reads agree, and compare only that read. Its entries were all there a full read
+// earlier, so their events are in, and any event collected belongs to one of them.
 static task automatic check_error_log(input string what, output int unsigned level,
                                       output logic [31:0] info[16], output logic [31:0] address[16]);
   string message;
   int unsigned events;
+  int unsigned reads = 1;
+  int unsigned level_before;
+  logic [31:0] info_before[16];
+  logic [31:0] address_before[16];
+
   repeat (64) @(posedge clk);
   collect_events();
-  read_log(level, info, address);
+  read_log(level_before, info_before, address_before);
+  forever begin
+    repeat (64) @(posedge clk);
+    collect_events();
+    read_log(level, info, address);
+    reads++;
+    if (same_log(level_before, info_before, address_before, level, info, address)) break;
+    if (reads >= ErrLogReads) begin
+      note_error($sformatf("%s: the error log still changed between reads %0d and %0d", what,
+                           reads - 1, reads));
+      break;
+    end
+    level_before = level;
+    info_before = info;
+    address_before = address;
+  end
+  if (reads > 2) $display("%s: error log read %0d times before two reads agreed", what, reads);
+
   for (int unsigned entry = 0; entry < level && entry < 16; entry++) begin
     $display("%s: log entry %0d table %0d address 0x%08x count %0d", what, entry,
              info[entry][19:16], address[entry], info[entry][15:0]);
