@@ -35,6 +35,12 @@ longint unsigned init_first_done_ar = NoCycle;
 longint unsigned init_first_done_r = NoCycle;
 longint unsigned init_first_ar = NoCycle;
 
+// The release and the sweep measured apart: the first cycle each request channel shows
+// ready, and a read taken before the block left reset.
+longint unsigned init_sa_ready_at = NoCycle;
+longint unsigned init_commit_ready_at = NoCycle;
+longint unsigned init_early_ar = NoCycle;
+
 // Requests accepted before these cycles were accepted before the command that could change
 // their answer was pushed, so they must see empty tables and no ENGINE_SYNC.
 longint unsigned init_clean_sel_until = NoCycle;
@@ -128,6 +134,7 @@ end
 
 always @(negedge rst_n) begin
   init_released = 1'b0;
+  init_early_ar = NoCycle;
   init_ready_at = NoCycle;
   init_ob_wait.delete();
   init_ib_wait.delete();
@@ -153,6 +160,8 @@ always @(posedge clk) begin
     init_first_done_ar = NoCycle;
     init_first_done_r = NoCycle;
     init_first_ar = NoCycle;
+    init_sa_ready_at = NoCycle;
+    init_commit_ready_at = NoCycle;
     init_clean_sel_until = NoCycle;
     init_clean_sa_until = NoCycle;
     init_clean_commit_until = NoCycle;
@@ -300,6 +309,15 @@ always @(negedge clk) begin
       end
     end
     if (arvalid && arready === 1'b1 && init_first_ar == NoCycle) init_first_ar = cycle;
+    if (!init_released && arvalid && arready === 1'b1 && init_early_ar == NoCycle) begin
+      init_early_ar = cycle;
+    end
+    if (init_released && sa_req_ready === 1'b1 && init_sa_ready_at == NoCycle) begin
+      init_sa_ready_at = cycle;
+    end
+    if (init_released && commit_req_ready === 1'b1 && init_commit_ready_at == NoCycle) begin
+      init_commit_ready_at = cycle;
+    end
 
     if (arvalid && arready === 1'b1) begin
       init_ar_addr.push_back(araddr);

@@ -136,6 +136,31 @@ static task automatic init_round_end(input int unsigned round, input string what
         init_first_ar,
         init_high_edge + 1
         ));
+
+  // The release and the sweep each on their own. The read port gives the cycle the block
+  // left reset, and the sweep is measured from there to the first cycle the SA and commit
+  // channels show ready, so a late release cannot hide behind a short sweep.
+  check(init_early_ar == NoCycle, $sformatf(
+        "round %0d (%s): read taken in cycle %0d, before the second rising edge that sees rst_ni high",
+        round, what, init_early_ar));
+  if (init_first_ar == NoCycle) begin
+    note_error($sformatf("round %0d (%s): no read taken after the release, so the sweep is not measured",
+                         round, what));
+  end else begin
+    check(init_sa_ready_at == init_first_ar + SweepRows, $sformatf(
+          "round %0d (%s): sa_req_ready_o first high %0d cycles after the block left reset, the sweep takes %0d",
+          round, what, longint'(init_sa_ready_at) - longint'(init_first_ar), SweepRows));
+    check(init_commit_ready_at == init_first_ar + SweepRows, $sformatf(
+          "round %0d (%s): commit_req_ready_o first high %0d cycles after the block left reset, the sweep takes %0d",
+          round, what, longint'(init_commit_ready_at) - longint'(init_first_ar), SweepRows));
+    check(init_last_clear_ar == NoCycle || init_last_clear_ar < init_first_ar + SweepRows, $sformatf(
+          "round %0d (%s): STATUS read taken %0d cycles after the block left reset shows INIT_DONE clear, the sweep takes %0d",
+          round, what, init_last_clear_ar - init_first_ar, SweepRows));
+    check(init_first_done_r != NoCycle && init_first_done_r >= init_first_ar + SweepRows, $sformatf(
+          "round %0d (%s): STATUS read answered %0d cycles after the block left reset shows INIT_DONE, the sweep takes %0d",
+          round, what, longint'(init_first_done_r) - longint'(init_first_ar), SweepRows));
+  end
+
   $display(
       "round %0d (%s): sweep ends before cycle %0d, %0d cycles after the first edge that saw rst_ni high; first read taken %0d cycles after that edge; first transfers at +%0d (SA), +%0d (commit), +%0d (outbound), +%0d (inbound), maintenance at phase %0d; last STATUS read with INIT_DONE clear taken at %0d, first with it set taken at %0d and answered at %0d",
       round, what, init_ready_at, init_ready_at - init_high_edge, init_first_ar - init_high_edge,
