@@ -56,6 +56,7 @@ if (1) begin : sa_area
   `SA_TEST("sa_event_queueing", sa_tests::test_event_queueing())
   `SA_TEST("sa_event_dropped", sa_tests::test_event_dropped())
   `SA_TEST("sa_inbound_stall", sa_tests::test_inbound_stall())
+  `SA_TEST("sa_result_stall", sa_tests::test_result_stall())
 
 `undef SA_TEST
 end

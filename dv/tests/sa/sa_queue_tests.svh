@@ -285,3 +285,158 @@ static task automatic test_inbound_stall();
         "%0d inbound results checked, expected %0d", checked[ChannelIn], StallLookups));
   sa_finish();
 endtask
+
+// SA result queue held full by sa_res_ready_i, then released
+localparam int unsigned StallRounds = 3;
+localparam int unsigned StallHold = 200;
+localparam int unsigned StallSteady = 100;
+localparam int unsigned StallRandom = 300;
+localparam logic [31:0] StallSpi = 32'h500;
+localparam longint unsigned StallNone = '1;
+
+// A full stream of checks, one in four for a key that no SA holds
+static task automatic feed_stall_checks();
+  logic [31:0] number = 1;
+  while (stall_feeding) begin
+    if (sa_driver.backlog() < 4) begin
+      void'(send_check(check_request(number % 4 == 3 ? StallSpi + 1 : StallSpi, number)));
+      number++;
+      stall_sent++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+// One cycle of the SA channel against its credit. A check must be taken in every cycle
+// that starts with fewer than 32 checks unanswered, and never in one that starts with 32
+// unless a result leaves in that same cycle. Results must answer the checks in order.
+static function automatic void stall_sample(input string what);
+  bit fire = sa_req_valid && sa_req_ready === 1'b1;
+  bit taken = sa_res_valid === 1'b1 && sa_res_ready;
+
+  if (sa_req_valid && sa_req_ready !== 1'b1 && stall_outstanding < ResultFifoDepth) begin
+    stall_rule_errors++;
+    note_error($sformatf("%s: check refused in cycle %0d with %0d unanswered, the queue holds %0d",
+                         what, cycle, stall_outstanding, ResultFifoDepth));
+  end
+  if (fire && stall_outstanding >= ResultFifoDepth && !taken) begin
+    stall_rule_errors++;
+    note_error($sformatf("%s: check taken in cycle %0d with %0d unanswered and no result leaving",
+                         what, cycle, stall_outstanding));
+  end
+
+  if (taken) begin
+    stall_taken++;
+    if (stall_tags.size() == 0) begin
+      stall_rule_errors++;
+      note_error($sformatf("%s: SA result tag 0x%04x in cycle %0d with no check unanswered", what,
+                           sa_res.tag, cycle));
+    end else begin
+      if (sa_res.tag !== stall_tags[0]) begin
+        stall_rule_errors++;
+        note_error($sformatf("%s: SA result tag 0x%04x in cycle %0d, the oldest check is 0x%04x",
+                             what, sa_res.tag, cycle, stall_tags[0]));
+      end
+      void'(stall_tags.pop_front());
+      stall_outstanding--;
+    end
+  end
+  if (fire) begin
+    stall_accepted++;
+    stall_tags.push_back(sa_req.tag);
+    stall_outstanding++;
+  end
+endfunction
+
+static task automatic stall_watch(input int unsigned cycles, input string what);
+  repeat (cycles) begin
+    @(negedge clk);
+    stall_sample(what);
+  end
+endtask
+
+// With sa_res_ready_i low under a check in every cycle, exactly 32 checks are taken. When
+// ready rises, the channel takes checks again from the cycle the first result leaves or
+// the one after, and from then on in every cycle that starts with room. Every result
+// answers its check, in order, with the verdict the model expects.
+static task automatic test_result_stall();
+  sa_handle_t inbound;
+  longint unsigned release_at;
+  longint unsigned resumed_at;
+  longint unsigned accepted_before;
+  longint unsigned deadline;
+  string what;
+
+  start_block();
+  add_sa(sa_args(4, 1, 1, StallSpi, 0, Owner), inbound, "inbound SA");
+  crypto.auto_hold = 1'b0;
+  sa_driver.valid_percent = 100;
+  drain("before the stall");
+
+  stall_outstanding = 0;
+  stall_tags.delete();
+  crypto.sa_ready_percent = 0;
+  repeat (2) @(posedge clk);
+  stall_feeding = 1'b1;
+  fork
+    feed_stall_checks();
+  join_none
+
+  for (int unsigned round = 0; round < StallRounds; round++) begin
+    what = $sformatf("round %0d", round);
+
+    // fill and hold
+    crypto.sa_ready_percent = 0;
+    accepted_before = stall_accepted;
+    stall_watch(StallHold, {what, ", held"});
+    check(stall_outstanding == ResultFifoDepth && sa_res_valid === 1'b1 && sa_res_ready === 1'b0,
+          $sformatf("%s: %0d checks unanswered after %0d cycles with sa_res_ready_i low, expected %0d",
+                    what, stall_outstanding, StallHold, ResultFifoDepth));
+
+    // release and the first check taken after it
+    crypto.sa_ready_percent = 100;
+    release_at = StallNone;
+    resumed_at = StallNone;
+    deadline = cycle + 16;
+    while (resumed_at == StallNone && cycle < deadline) begin
+      @(negedge clk);
+      if (release_at == StallNone && sa_res_valid === 1'b1 && sa_res_ready) release_at = cycle;
+      if (release_at != StallNone && sa_req_valid && sa_req_ready === 1'b1) resumed_at = cycle;
+      stall_sample({what, ", released"});
+    end
+    if (release_at == StallNone || resumed_at == StallNone) begin
+      note_error($sformatf("%s: no result left or no check taken within 16 cycles of the release",
+                           what));
+    end else begin
+      check(resumed_at - release_at <= 1, $sformatf(
+            "%s: first result left in cycle %0d, next check taken in cycle %0d", what, release_at,
+            resumed_at));
+      figure($sformatf("sa_stall_resume_%0d", round), $sformatf("%0d", resumed_at - release_at));
+    end
+
+    // flow, steady and then with random backpressure
+    stall_watch(StallSteady, {what, ", ready high"});
+    crypto.sa_ready_percent = 50;
+    stall_watch(StallRandom, {what, ", backpressure"});
+    $display("%s: %0d checks taken since the hold began, %0d unanswered", what,
+             stall_accepted - accepted_before, stall_outstanding);
+  end
+
+  // the stream stops and every check taken is answered
+  stall_feeding = 1'b0;
+  crypto.sa_ready_percent = 100;
+  deadline = cycle + ResultTimeout;
+  while ((sa_driver.backlog() != 0 || stall_outstanding != 0) && cycle < deadline) begin
+    stall_watch(1, "drain");
+  end
+  check(stall_outstanding == 0 && stall_tags.size() == 0, $sformatf(
+        "%0d checks without a result at the end", stall_outstanding));
+  check(stall_accepted == stall_sent && stall_taken == stall_accepted, $sformatf(
+        "%0d checks sent, %0d taken, %0d results", stall_sent, stall_accepted, stall_taken));
+  check(stall_rule_errors == 0, $sformatf("%0d cycles broke the queue's credit or order",
+                                          stall_rule_errors));
+  figure("sa_stall_checks", $sformatf("%0d", stall_accepted));
+  crypto.auto_hold = 1'b1;
+  sa_finish();
+endtask

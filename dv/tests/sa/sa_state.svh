@@ -42,6 +42,15 @@ bit keys_checking = 1'b0;
 bit feed_stop = 1'b0;
 logic [63:0] stream_next[int unsigned];
 
+// sa_result_stall: the checks taken and not yet answered, as the channel shows them
+bit stall_feeding = 1'b0;
+int unsigned stall_outstanding = 0;
+logic [TagWidth-1:0] stall_tags[$];
+longint unsigned stall_sent = 0;
+longint unsigned stall_accepted = 0;
+longint unsigned stall_taken = 0;
+int unsigned stall_rule_errors = 0;
+
 // -----------------------------------------------------------------------------
 // Selector lookups
 // -----------------------------------------------------------------------------
