@@ -341,7 +341,12 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        empty tables (``NO_MATCH`` and ``NO_SA``), and every commit is answered ``STALE``. A
        STATUS read taken from E on shows INIT_DONE, and one answered before E does not. A
        STATUS read on offer as the reset releases is taken in the first cycle out of reset,
-       the one after the second rising edge that sees ``rst_ni`` high.
+       the one after the second rising edge that sees ``rst_ni`` high, and no read is taken
+       before it. The sweep is then measured from the cycle of that read, R, and not from
+       ``rst_ni``: ``sa_req_ready_o`` and ``commit_req_ready_o`` first rise in R + 16,384, a
+       STATUS read taken from then on shows INIT_DONE, and one answered before does not. A
+       release one cycle late with a sweep one cycle short therefore fails both the release
+       check and the sweep check, although E stays where it was.
      - Reset and initialization, Latency and throughput, SA lookups and commits
      - passes on gw4 and gw46 in Verilator and in the simulator
    * - ``init_reset_traffic``
@@ -393,7 +398,10 @@ These checks are weaker than the specification, or absent, for the reasons given
 * Lookups after the sweep are checked against the STATUS read that shows INIT_DONE, not
   against the cycle the sweep ends, which is not visible at the ports.
 * ``init_ready_cycle`` and ``init_reset_traffic`` take the sweep length from the
-  specification as the rows of the deepest table. That is the SA state, check replica and
+  specification as the rows of the deepest table. The release is seen only at the AXI4-Lite
+  port, the one port that answers from the first cycle out of reset, so a design whose
+  register block left reset on time while the rest of the block did not would show only as
+  a sweep of the wrong length. That is the SA state, check replica and
   limits, read as one row per SA, so 16,384 cycles in both builds. The read latency of
   STATUS is not specified, so INIT_DONE is checked only against the cycles of the read's
   address and data transfers. On the present RTL the last read showing INIT_DONE clear is
@@ -1295,6 +1303,18 @@ Tests
        and the SA channel takes every check offered. Released at 50 % ready, all 48 results
        leave in request order with the reason and action expected of each.
      - Latency and throughput, Selector result
+   * - ``sa_result_stall``
+     - An inbound SA and a check offered in every cycle, one in four for a key that no SA
+       holds. With ``sa_res_ready_i`` held low for 200 cycles, exactly 32 checks are taken.
+       Then ready rises, for 100 cycles and then at 50 % for 300, three rounds in all. Every
+       cycle is checked against the credit of the 32-entry result queue: a check on offer
+       must be taken in every cycle that starts with fewer than 32 checks unanswered, and none
+       may be taken in one that starts with 32 unless a result leaves in the same cycle.
+       After each release the first check must be taken in the cycle the first result
+       leaves or the one after. Every result answers the oldest unanswered check, every check
+       sent is taken and answered, and the model judges every verdict. It reaches
+       ``CoverSaResultsFull``.
+     - SA lookups and commits, Latency and throughput
 
 Figures
 -------
@@ -1376,9 +1396,26 @@ and ``sa_inbound_stall`` pass on gw46 in the simulator (``make test-top46-sim-TE
 without passing them. The Verilator runs of these tests after the change were not made,
 because both Verilator builds of the testbench were stopped before they finished.
 
+``sa_result_stall`` fails on gw4 and gw46, on seeds 1 to 3 in the simulator
+(``make test-top-sim-sa_result_stall.1``), and is a known failure. Filling the queue works:
+exactly 32 checks are taken while ``sa_res_ready_i`` is low, and nothing is lost,
+duplicated or reordered in any round. But the SA channel takes its first check two cycles
+after the cycle in which the first result leaves, in every round. In the cycle between,
+31 checks are unanswered and a check is on offer, yet ``sa_req_ready_o`` is low. Under
+backpressure the same happens after every result that leaves a full queue. For example, in
+round 0 of seed 1 the first result leaves in cycle 16,747, the channel refuses the check in
+cycle 16,748 and takes it in cycle 16,749.
+
 Limits
 ------
 
+* The specification does not give the cycle in which a stalled SA result channel takes
+  checks again. It says that the channel takes one check every cycle while its result queue
+  has room, and that a check is taken only while the queue has room for its result.
+  ``sa_result_stall`` reads room as fewer than 32 checks unanswered at the start of a cycle,
+  so the latest cycle is the one after the first result leaves. It also lets a check be
+  taken in the cycle a result leaves a full queue, since the queue then never holds more
+  than 32.
 * The SA tests inject no errors, so they do not reach the ``ERROR`` verdict and status,
   ``SA_ERROR``, ``ECC_ERROR`` of the SA commands or the error events of the SA tables.
   The error tests (``err_sa_hash``, ``err_sa_state`` and the ``err_table`` tests of the SA
@@ -1894,6 +1931,19 @@ optional, which means the log may or may not hold it yet. The log read back must
 every other word, may hold the optional ones, and holds nothing else, each word once and
 with exactly one event of the same table and address.
 
+The scrubber can log a word at any moment, so one read of the log may hold an entry whose
+event the testbench has not collected yet, or an entry made between the read of
+``ECC_LOG_LEVEL`` and the read of the entry. The check therefore waits 64 cycles, collects
+the events with a NOP and reads the log, and does this again until two reads in a row hold
+the same entries in the same places (repeat counts may differ). Only the last read is
+compared. Its entries were already there a whole read earlier, so their events are in, and
+every event collected belongs to one of them. The check fails when the log still changes
+after 40 reads. Every comparison of the log with the model goes through this check: the
+``err_table`` tests, ``err_hot_slot``, ``err_counter_hot``, ``err_scrub_race``, the
+``err_repair`` tests, ``err_scrub_repair``, and ``err_first_report`` after its scrub pass and
+after its clears. The read of ``err_first_report`` right after its lookups keeps its own
+check.
+
 After the single errors the log must be empty and no event posted. The specification has
 lookups and checks report the words they read, but says nothing of commands, commits or
 allocations. So right after the double error, the action row (read by a lookup) and the
@@ -2395,6 +2445,11 @@ passed on gw4 seed 3 and on gw46 seed 1 (``err_first_report`` on seed 2 there,
 scrubber logged the bank double error after 3,174 cycles. In ``err_first_report`` the first
 word's repeat count was 23 or 24 after the 24 lookups in every round, and the other words
 were logged by the scrubber with counts of 0.
+
+With the log check that waits for two reads to agree, the 22 tests that use it passed in
+the simulator on seed 1 of gw4 and gw46 and on seeds 2 and 3 of gw4
+(``make test-top-sim-TEST.SEED``, ``make test-top46-sim-TEST.1``). In none of these runs
+did the log change between the first two reads, so the repeated read was not exercised.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
