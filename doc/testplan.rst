@@ -348,7 +348,8 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        release one cycle late with a sweep one cycle short therefore fails both the release
        check and the sweep check, although E stays where it was.
      - Reset and initialization, Latency and throughput, SA lookups and commits
-     - passes on gw4 and gw46 in Verilator and in the simulator
+     - passes on seeds 1 to 3 of gw4 and gw46 in the simulator and on seed 1 of gw4 in
+       Verilator. With the release and sweep checks apart, gw46 was not run in Verilator
    * - ``init_reset_traffic``
      - The streams of ``init_ready_cycle`` run while ENGINE_SYNC, an inbound SA, a discard
        policy and a COMMIT are added, until lookups have matched, checks have passed and
@@ -1397,7 +1398,9 @@ without passing them. The Verilator runs of these tests after the change were no
 because both Verilator builds of the testbench were stopped before they finished.
 
 ``sa_result_stall`` fails on gw4 and gw46, on seeds 1 to 3 in the simulator
-(``make test-top-sim-sa_result_stall.1``), and is a known failure. Filling the queue works:
+(``make test-top-sim-sa_result_stall.1``) and on seed 1 of gw4 in Verilator
+(``make test-top-vl-sa_result_stall.1``), and is a known failure. gw46 was not run in
+Verilator. Filling the queue works:
 exactly 32 checks are taken while ``sa_res_ready_i`` is low, and nothing is lost,
 duplicated or reordered in any round. But the SA channel takes its first check two cycles
 after the cycle in which the first result leaves, in every round. In the cycle between,
@@ -2448,8 +2451,9 @@ were logged by the scrubber with counts of 0.
 
 With the log check that waits for two reads to agree, the 22 tests that use it passed in
 the simulator on seed 1 of gw4 and gw46 and on seeds 2 and 3 of gw4
-(``make test-top-sim-TEST.SEED``, ``make test-top46-sim-TEST.1``). In none of these runs
-did the log change between the first two reads, so the repeated read was not exercised.
+(``make test-top-sim-TEST.SEED``, ``make test-top46-sim-TEST.1``), and on seed 1 of gw4 in
+Verilator (``make test-top-vl-TEST.1``). In none of these runs did the log change between
+the first two reads, so the repeated read was not exercised.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
