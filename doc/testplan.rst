@@ -360,8 +360,8 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        misses, every check is ``NO_SA`` and every commit ``STALE``, both queues are empty, and
        STATUS reads 0x1, so the epoch is back at 0.
      - Reset and initialization, Where requests meet, SA commands after a reset
-     - passes on seeds 1 to 3 of gw4 and gw46 in Verilator and of gw4 in the simulator,
-       and on seed 1 of gw46 in the simulator
+     - passes on seeds 1 to 3 of gw4 and gw46 in the simulator and of gw4 in Verilator.
+       With the release and sweep checks apart, gw46 was not run in Verilator
    * - ``random``
      - 3,000 random operations with AXI delays of up to 6 cycles and random
        ``awprot`` and ``arprot``: writes with random
