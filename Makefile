@@ -108,7 +108,7 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_BUILDS := gw4q gw46q
 # the units of sme_top, in the order of its instances
 PNR_UNITS := sme_rst_sync sme_csr sme_ins sme_r2p sme_tss sme_pri sme_act sme_sad sme_seq \
-  sme_seq_cmd sme_ecc_log sme_ecc_evt_merge
+  sme_seq_cmd sme_ecc_log
 # The parts of a unit, each laid out as its own top by make pnr-BUILD-PART
 PNR_PARTS_sme_tss := sme_tss_bank sme_tss_ctrl sme_hash sme_tss_stash sme_tss_mnt
 PNR_PARTS_sme_act := sme_act_maint sme_act_counter

@@ -288,7 +288,7 @@ Mutants
      - killed
    * - m022
      - csr
-     - ``rtl/csr/sme_csr_evq.sv:156``
+     - ``rtl/csr/sme_csr_evq.sv:185``
      - data
      - ``error_entry.is_event = 1'b1;``
      - ``error_entry.is_event = 1'b0;``
@@ -408,7 +408,7 @@ Mutants
      - killed
    * - m039
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:134``
+     - ``rtl/ecc/sme_ecc_log.sv:136``
      - control
      - ``for (genvar entry = 0; entry < Entries; entry++) begin : g_used``
      - ``for (genvar entry = 0; entry <= Entries; entry++) begin : g_used``
@@ -416,7 +416,7 @@ Mutants
      - equivalent: dv/mutants/proofs/m039.eqy
    * - m040
      - log
-     - ``rtl/ecc/sme_ecc_log.sv:121``
+     - ``rtl/ecc/sme_ecc_log.sv:123``
      - data
      - ``address: report_address_i[source]``
      - ``address: report_address_i[source+1]``
@@ -464,7 +464,7 @@ Mutants
      - killed
    * - m047
      - life
-     - ``rtl/life/sme_life.sv:146``
+     - ``rtl/life/sme_life.sv:144``
      - control
      - ``bank_we[bank]    = command_write;``
      - ``bank_we[bank-1]    = command_write;``
@@ -472,7 +472,7 @@ Mutants
      - killed
    * - m048
      - life
-     - ``rtl/life/sme_life.sv:289``
+     - ``rtl/life/sme_life.sv:287``
      - control
      - ``return limit != '0 && !sum[65];``
      - ``return limit != '0 || !sum[65];``
@@ -480,7 +480,7 @@ Mutants
      - killed
    * - m049
      - life
-     - ``rtl/life/sme_life.sv:148``
+     - ``rtl/life/sme_life.sv:146``
      - data
      - ``bank_wcode[bank] = command_code;``
      - ``bank_wcode[bank+1] = command_code;``
@@ -488,7 +488,7 @@ Mutants
      - killed
    * - m050
      - life
-     - ``rtl/life/sme_life.sv:361``
+     - ``rtl/life/sme_life.sv:359``
      - data
      - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
      - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``

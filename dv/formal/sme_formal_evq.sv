@@ -25,6 +25,7 @@ module sme_formal_evq
   localparam int unsigned CodeWidth = EntryWidth + secded_parity_width(EntryWidth);
 
   logic                        cpl_taken;
+  logic                        evt_ready;
   logic                        evt_taken;
   logic                        evt_dropped;
   logic                        head_valid;
@@ -40,7 +41,7 @@ module sme_formal_evq
       .cpl_taken_o  (cpl_taken),
       .evt_valid_i  (evt_valid_i),
       .evt_i        (evt_i),
-      .evt_taken_o  (evt_taken),
+      .evt_ready_o  (evt_ready),
       .evt_dropped_o(evt_dropped),
       .head_valid_o (head_valid),
       .head_o       (head),
@@ -49,11 +50,16 @@ module sme_formal_evq
   );
 
   assign pop = head_valid && pop_i;
+  assign evt_taken = rst_ni && evt_valid_i && evt_ready;
 
-  // Reset in the first cycle only
+  // Reset in the first cycle only. The event sources are reset with the queue, so none offers an
+  // event in the first cycle after it.
   logic started_q = 1'b0;
+  logic settled_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_ff @(posedge clk_i) settled_q <= started_q;
   always_comb assume (rst_ni == started_q);
+  always_comb assume (settled_q || !evt_valid_i);
 
   // Entries taken and not yet popped, and those of them not yet counted in count_o. The
   // stage passes its oldest entry on in every cycle that it holds one.
@@ -151,8 +157,11 @@ module sme_formal_evq
     if (rst_ni) begin
       // an offered event is taken or dropped, never both. It is taken exactly when the
       // entries held, with this cycle's completion, leave it room below EvqDatapathLimit, and
-      // the stage is not full with a completion taken in the same cycle.
+      // the stage is not full with a completion taken in the same cycle. The ready that the
+      // sources see is the same whether or not an event is offered.
       assert (2'(evt_taken) + 2'(evt_dropped) == 2'(evt_valid_i));
+      assert (!settled_q || evt_ready == (32'(room_used) < EvqDatapathLimit &&
+                                          !(cpl_taken && staged == CountWidth'(2))));
       assert (!evt_valid_i || evt_taken == (32'(room_used) < EvqDatapathLimit &&
                                             !(cpl_taken && staged == CountWidth'(2))));
       // a completion is taken only with room, and the task with WaitBound checks its wait
@@ -207,6 +216,9 @@ module sme_formal_evq
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (CountWidth'(u_evq.stage_count_q) == staged);
+      assert (!settled_q || u_evq.room_alone_q == (32'(held_q) < EvqDatapathLimit));
+      assert (!settled_q || u_evq.room_with_cpl_q == (32'(held_q) + 1 < EvqDatapathLimit &&
+                                                      staged < CountWidth'(2)));
       assert (u_evq.u_fifo.count_q == stored + CountWidth'(fifo_head));
       assert (u_evq.u_fifo.full_q == (32'(count) == Depth));
       assert (u_evq.u_fifo.write_ptr_q == write_row);

@@ -17,9 +17,11 @@ module sme_formal_seqfwd
     input logic                           limits_bad_i,
     input logic                           soft_reach_i,
     input logic                           hard_reach_i,
-    input event_set_t                     reported_i,
-    input logic                           again_i,
+    input event_set_t                     post_i,
+    input logic                           more_i,
     input logic          [SaRowWidth-1:0] again_row_i,
+    input logic                           evt_ready_i,
+    input logic                           evt_yield_i,
     input logic          [SaRowWidth-1:0] pick_row_i,
     input logic          [  SeqWidth-1:0] pick_seq_i
 );
@@ -127,9 +129,11 @@ module sme_formal_seqfwd
       .owed_o              (owed),
       .owed_index_o        (owed_index),
       .owed_gen_o          (owed_gen),
-      .reported_i          (reported_i),
-      .again_i             (again_i),
+      .post_i              (post_i),
+      .more_i              (more_i),
       .again_row_i         (again_row_i),
+      .evt_ready_i         (evt_ready_i),
+      .evt_yield_i         (evt_yield_i),
       .report_valid_o      (report_valid),
       .report_row_o        (report_row)
   );
@@ -138,8 +142,9 @@ module sme_formal_seqfwd
   // channel may open early, which lets a command wait for the first command slot.
   always_comb assume (!alloc_valid_i || (phase_q != 2'd0 && !init_busy_q));
 
-  // The event port of sme_life takes one bit of what the op in the write stage owes, so the
+  // The event port of sme_life offers one bit of what the op in the write stage owes, so the
   // reported bit is never one the row already holds and the linear code update stays exact.
+  // The queue's ready and the log's turn are never high together.
   logic       owed_valid_q;
   event_set_t owed_q;
 
@@ -152,8 +157,9 @@ module sme_formal_seqfwd
     if (compute_valid) owed_q <= owed;
   end
 
-  always_comb assume ((reported_i & (reported_i - 1'b1)) == '0 && (reported_i & ~owed_q) == '0 &&
-                      (owed_valid_q || reported_i == '0));
+  always_comb assume ((post_i & (post_i - 1'b1)) == '0 && (post_i & ~owed_q) == '0 &&
+                      (owed_valid_q || post_i == '0));
+  always_comb assume (!(evt_ready_i && evt_yield_i));
 
   // Pipeline as the proof reads it
   upd_op_t        compute_op;

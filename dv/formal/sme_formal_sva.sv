@@ -685,7 +685,7 @@ bind sme_csr_evq sme_formal_evq_sva #(
     .cpl_taken_o  (cpl_taken_o),
     .evt_valid_i  (evt_valid_i),
     .event_entry  (event_entry),
-    .evt_taken_o  (evt_taken_o),
+    .evt_taken_o  (evt_taken),
     .evt_dropped_o(evt_dropped_o),
     .head_valid_o (head_valid_o),
     .head_o       (head_o),

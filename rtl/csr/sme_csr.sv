@@ -3,8 +3,9 @@
 // Software stages a command in the argument words and pushes it into the command queue. The
 // sequencer runs one command at a time, answers bad commands itself, hands policy commands to
 // sme_ins and SA commands to sme_seq_cmd, and posts one completion per command into the
-// completion and event queue, which datapath events share. The error log stays outside, and its
-// entries are read through an index that the register block drives from the read address.
+// completion and event queue, which datapath events share. Limit events and error log events meet
+// in the event merge in front of the queue. The error log stays outside, and its entries are read
+// through an index that the register block drives from the read address.
 `include "sme_assert.svh"
 
 module sme_csr
@@ -53,10 +54,15 @@ module sme_csr
     input  logic sa_cpl_valid_i,
     input  cpl_t sa_cpl_i,
 
-    // datapath events
-    input  logic evt_valid_i,
-    input  evt_t evt_i,
-    output logic evt_taken_o,
+    // limit events from sme_seq
+    input  logic limit_evt_valid_i,
+    input  evt_t limit_evt_i,
+    output logic limit_evt_ready_o,
+
+    // error log events
+    input  logic log_evt_valid_i,
+    input  evt_t log_evt_i,
+    output logic log_evt_turn_o,
 
     // error log
     output logic                                             log_clear_o,
@@ -110,6 +116,9 @@ module sme_csr
   evq_entry_t                     evq_head;
   logic                           evq_pop;
   logic       [EvqCountWidth-1:0] evq_count;
+  logic                           evt_valid;
+  evt_t                           evt;
+  logic                           evt_ready;
   logic                           evt_dropped;
 
   logic                           seq_active;
@@ -227,15 +236,29 @@ module sme_csr
       .active_o                (seq_active)
   );
 
+  sme_ecc_evt_merge u_evt_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .limit_valid_i(limit_evt_valid_i),
+      .limit_evt_i  (limit_evt_i),
+      .limit_ready_o(limit_evt_ready_o),
+      .log_valid_i  (log_evt_valid_i),
+      .log_evt_i    (log_evt_i),
+      .log_turn_o   (log_evt_turn_o),
+      .evt_valid_o  (evt_valid),
+      .evt_o        (evt),
+      .room_i       (evt_ready)
+  );
+
   sme_csr_evq u_evq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cpl_valid_i  (post_valid),
       .cpl_i        (post),
       .cpl_taken_o  (post_taken),
-      .evt_valid_i  (evt_valid_i),
-      .evt_i        (evt_i),
-      .evt_taken_o  (evt_taken_o),
+      .evt_valid_i  (evt_valid),
+      .evt_i        (evt),
+      .evt_ready_o  (evt_ready),
       .evt_dropped_o(evt_dropped),
       .head_valid_o (evq_head_valid),
       .head_o       (evq_head),
@@ -245,7 +268,7 @@ module sme_csr
 
   `SME_ASSERT_KNOWN(CmdValidKnown, {cmd_valid_o, sa_cmd_valid_o})
   `SME_ASSERT_KNOWN(StageRefusedKnown, stage_refused_o)
-  `SME_ASSERT_KNOWN(EvtTakenKnown, evt_taken_o)
+  `SME_ASSERT_KNOWN(EvtAnswersKnown, {limit_evt_ready_o, log_evt_turn_o})
   `SME_ASSERT_KNOWN(LogClearKnown, log_clear_o)
   `SME_ASSERT_KNOWN(AxiValidsKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o,
                                      s_axi_arready_o, s_axi_rvalid_o})

@@ -3,8 +3,8 @@
 // Completions and datapath events share one SECDED coded RAM FIFO behind a two-entry input stage,
 // which takes them in order, a completion ahead of an event of the same cycle, and passes its
 // oldest entry on in every cycle. A completion is taken in the cycle it is offered whenever the
-// queue has room. An event is dropped when the stage has no slot left after the completion, or
-// when events would hold more than EvqDatapathLimit entries.
+// queue has room. The event's room comes from two flags worked out a cycle ahead, one for a
+// cycle with a completion and one without, so evt_ready_o does not depend on evt_valid_i.
 `include "sme_assert.svh"
 
 module sme_csr_evq
@@ -24,7 +24,7 @@ module sme_csr_evq
     // datapath events
     input  logic evt_valid_i,
     input  evt_t evt_i,
-    output logic evt_taken_o,
+    output logic evt_ready_o,
     output logic evt_dropped_o,
 
     // oldest entry
@@ -43,6 +43,12 @@ module sme_csr_evq
   logic [CountWidth-1:0] fifo_count;
   logic [OccupancyWidth-1:0] occupancy;
   logic [OccupancyWidth-1:0] occupancy_after_cpl;
+  logic [OccupancyWidth-1:0] occupancy_next;
+  logic [StageCountWidth-1:0] stage_count_next;
+  logic popped;
+  logic evt_taken;
+  logic room_alone_q;
+  logic room_with_cpl_q;
   logic stage_empty;
   logic stage_push;
   logic cpl_direct;
@@ -79,9 +85,32 @@ module sme_csr_evq
   assign cpl_staged = cpl_taken_o && !stage_empty;
   assign stage_base = stage_count_q - StageCountWidth'(stage_push);
   assign event_slot = stage_base + StageCountWidth'(cpl_staged);
-  assign evt_taken_o = rst_ni && evt_valid_i && event_slot < StageCountWidth'(StageDepth) &&
-                       occupancy_after_cpl < OccupancyWidth'(EvqDatapathLimit);
-  assign evt_dropped_o = rst_ni && evt_valid_i && !evt_taken_o;
+
+  // Event room
+  // The event's ready goes to other units in the cycle it is used, so it comes from flops and a
+  // mux on the sequencer's completion valid, which is a decode of its state register. Without a
+  // completion the stage always has a slot, and with one it has a slot while it holds at most one.
+  // The flags are reset to 0, so no event is taken in reset, and they are set at the first edge
+  // after it. No source can offer an event before that edge, because every source is reset too.
+  assign evt_ready_o = cpl_valid_i ? room_with_cpl_q : room_alone_q;
+  assign evt_taken = rst_ni && evt_valid_i && evt_ready_o;
+  assign evt_dropped_o = rst_ni && evt_valid_i && !evt_ready_o;
+
+  assign popped = head_valid_o && pop_i;
+  assign stage_count_next = event_slot + StageCountWidth'(evt_taken);
+  assign occupancy_next = occupancy_after_cpl + OccupancyWidth'(evt_taken) -
+                          OccupancyWidth'(popped);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_alone_q    <= 1'b0;
+      room_with_cpl_q <= 1'b0;
+    end else begin
+      room_alone_q <= occupancy_next < OccupancyWidth'(EvqDatapathLimit);
+      room_with_cpl_q <= occupancy_next < OccupancyWidth'(EvqDatapathLimit - 1) &&
+                         stage_count_next < StageCountWidth'(StageDepth);
+    end
+  end
 
   always_comb begin
     event_entry          = '0;
@@ -95,7 +124,7 @@ module sme_csr_evq
     if (!rst_ni) begin
       stage_count_q <= '0;
     end else begin
-      stage_count_q <= event_slot + StageCountWidth'(evt_taken_o);
+      stage_count_q <= stage_count_next;
     end
   end
 
@@ -106,7 +135,7 @@ module sme_csr_evq
     if (cpl_staged) begin
       stage_q[stage_base[0]] <= cpl_i;
     end
-    if (evt_taken_o) begin
+    if (evt_taken) begin
       stage_q[event_slot[0]] <= event_entry;
     end
   end
@@ -173,6 +202,7 @@ module sme_csr_evq
   `SME_ASSERT(CplTakenWithRoom, cpl_valid_i && 32'(occupancy) < EvqDepth |-> cpl_taken_o)
   `SME_ASSERT(StageNeverOverrun, 32'(stage_count_q) <= StageDepth)
   `SME_ASSERT(QueueNeverOver, 32'(occupancy) <= EvqDepth)
+  `SME_ASSERT(NoEventRightAfterReset, !$past(rst_ni) |-> !evt_valid_i)
 
 `ifndef SYNTHESIS
   // Shadow of the entry kinds in queue order, to count the events held at any time
@@ -198,7 +228,7 @@ module sme_csr_evq
       if (cpl_staged) begin
         stage_kind_q[stage_base[0]] <= 1'b0;
       end
-      if (evt_taken_o) begin
+      if (evt_taken) begin
         stage_kind_q[event_slot[0]] <= 1'b1;
       end
     end
@@ -206,7 +236,7 @@ module sme_csr_evq
 
   always_comb begin
     events_d = events_q;
-    if (evt_taken_o) begin
+    if (evt_taken) begin
       events_d = events_d + 1'b1;
     end
     if (head_valid_o && pop_i && head_is_event) begin
@@ -232,6 +262,12 @@ module sme_csr_evq
     end
   end
 
+  // the room rule of the specification, which the flags must give in every cycle
+  logic room_rule;
+  assign room_rule = event_slot < StageCountWidth'(StageDepth) &&
+                     occupancy_after_cpl < OccupancyWidth'(EvqDatapathLimit);
+
+  `SME_ASSERT(EventRoomExact, $past(rst_ni) |-> evt_ready_o == room_rule)
   `SME_ASSERT(EventsKeepLastEntry, 32'(events_q) <= EvqDatapathLimit)
   `SME_ASSERT(HeadKindMatches,
               head_valid_o && !pop_double |-> stored_entry.is_event == head_is_event)

@@ -1,79 +1,61 @@
-// Event merge: several event sources share the one event input of sme_csr
+// Event merge: limit events and error log events share the event input of the queue
 //
-// The lowest valid source wins and its event passes straight through, so the queue's taken answer
-// reaches it in the same cycle. Source 0 is the SA side, which cannot hold an event, and the
-// others hold theirs until granted. A holding source that lost a round wins the next one, and
-// source 0's event of that cycle gives way and is reported on src_lost_o.
+// The SA side cannot hold a limit event, so it has the cycle by default, and the log takes any
+// cycle without one. A log event that loses a round gets the next cycle, and the limit event of
+// that cycle gives way. The turn is chosen a cycle ahead, so the answers to both sources come
+// from flops here and in the queue, never from the offers of the same cycle.
 `include "sme_assert.svh"
 
 module sme_ecc_evt_merge
   import sme_pkg::*;
-#(
-    parameter int unsigned NumSources = 2
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
-    // sources
-    input  logic [NumSources-1:0] src_valid_i,
-    input  evt_t [NumSources-1:0] src_evt_i,
-    output logic [NumSources-1:0] src_grant_o,
-    output logic [NumSources-1:0] src_taken_o,
-    output logic [NumSources-1:0] src_lost_o,
+    // limit events from sme_seq
+    input  logic limit_valid_i,
+    input  evt_t limit_evt_i,
+    output logic limit_ready_o,
+
+    // error log events, held until they go
+    input  logic log_valid_i,
+    input  evt_t log_evt_i,
+    output logic log_turn_o,
 
     // to the completion and event queue
     output logic evt_valid_o,
     output evt_t evt_o,
-    input  logic evt_taken_i
+    input  logic room_i
 );
 
-  if (NumSources < 2) begin : g_param_check
-    $error("sme_ecc_evt_merge: needs NumSources >= 2");
-  end
+  logic log_goes;
+  logic log_waits;
+  logic limit_lost;
+  logic log_turn_q;
 
-  logic [NumSources-1:0] grant;
-  logic [NumSources-1:0] lost;
-  logic                  held_turn_q;
-
-  // held sources first on their turn, then the lowest valid source
-  always_comb begin
-    grant = '0;
-    evt_o = '0;
-    if (held_turn_q) begin
-      for (int unsigned source = 1; source < NumSources; source++) begin
-        if (src_valid_i[source] && grant == '0) begin
-          grant[source] = 1'b1;
-          evt_o         = src_evt_i[source];
-        end
-      end
-    end
-    for (int unsigned source = 0; source < NumSources; source++) begin
-      if (src_valid_i[source] && grant == '0) begin
-        grant[source] = 1'b1;
-        evt_o         = src_evt_i[source];
-      end
-    end
-  end
-
-  assign lost = src_valid_i & ~grant;
+  // The log works out log_goes for itself from log_turn_o and the limit offer, because a grant
+  // from here would pass from one input port to an output port.
+  assign log_goes   = log_valid_i && (log_turn_q || !limit_valid_i);
+  assign log_waits  = log_valid_i && !log_goes;
+  assign limit_lost = limit_valid_i && log_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_turn_q <= 1'b0;
+      log_turn_q <= 1'b0;
     end else begin
-      held_turn_q <= |lost[NumSources-1:1];
+      log_turn_q <= log_waits;
     end
   end
 
-  assign evt_valid_o = |grant;
-  assign src_grant_o = grant;
-  assign src_taken_o = evt_taken_i ? grant : '0;
-  assign src_lost_o  = lost;
+  assign evt_valid_o   = limit_valid_i || log_valid_i;
+  assign evt_o         = log_goes ? log_evt_i : limit_evt_i;
+  assign limit_ready_o = room_i && !log_turn_q;
+  assign log_turn_o    = log_turn_q;
 
-  `SME_ASSERT_KNOWN(ValidKnown, src_valid_i)
-  `SME_ASSERT(TakenOnlyWhenValid, evt_taken_i |-> evt_valid_o)
-  `SME_ASSERT(OneGrant, $onehot0(grant))
-  `SME_ASSERT(FirstSourceLosesOnlyOnTurn, lost[0] |-> held_turn_q && |src_valid_i[NumSources-1:1])
-  `SME_ASSERT(SecondSourceWaitsOneRound, lost[1] |=> !src_valid_i[1] || grant[1])
+  `SME_ASSERT_KNOWN(ValidKnown, {limit_valid_i, log_valid_i})
+  `SME_ASSERT(TurnOnlyWithLogEvent, log_turn_q |-> log_valid_i)
+  `SME_ASSERT(LogWaitsOneRound, log_waits |=> log_goes)
+  `SME_ASSERT(LimitLosesOnlyOnTurn, limit_lost |-> log_goes && !limit_ready_o)
+  `SME_ASSERT(OneSourceGoes, evt_valid_o |-> log_goes != (limit_valid_i && !limit_lost))
 
 endmodule

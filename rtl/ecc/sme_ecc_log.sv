@@ -26,10 +26,11 @@ module sme_ecc_log
     input table_e [NumSources-1:0]                   report_table_i,
     input logic   [NumSources-1:0][AddressWidth-1:0] report_address_i,
 
-    // ECC_UNCORRECTABLE events, held until evt_ready_i
+    // ECC_UNCORRECTABLE events, held until they go at the event merge
     output logic evt_valid_o,
     output evt_t evt_o,
-    input  logic evt_ready_i,
+    input  logic evt_turn_i,
+    input  logic evt_contend_i,
 
     // register block
     input  logic                      clear_i,
@@ -99,6 +100,7 @@ module sme_ecc_log
   logic  [         Entries-1:0]                       used;
   logic  [         Entries-1:0]                       emptied;
   logic  [      IndexWidth-1:0]                       evt_index;
+  logic                                               evt_goes;
   logic  [         Entries-1:0]                       evt_done;
 
   // ---------------------------------------------------------------------------
@@ -278,7 +280,10 @@ module sme_ecc_log
 
   assign emptied   = pending_q & ~used;
   assign evt_index = first_pending(emptied != '0 ? emptied : pending_q);
-  assign evt_done  = evt_valid_o && evt_ready_i ? Entries'(1) << evt_index : '0;
+  // The event goes on its turn at the merge or in a cycle without a limit event (evt_contend_i),
+  // whether the queue takes it or drops it. The merge decides the same from the same signals.
+  assign evt_goes  = evt_valid_o && (evt_turn_i || !evt_contend_i);
+  assign evt_done  = evt_goes ? Entries'(1) << evt_index : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,10 +362,10 @@ module sme_ecc_log
   // ---------------------------------------------------------------------------
 
   `SME_ASSERT_KNOWN(ReportValidKnown, report_valid_i)
-  `SME_ASSERT_KNOWN(ControlKnown, {clear_i, evt_ready_i})
+  `SME_ASSERT_KNOWN(ControlKnown, {clear_i, evt_turn_i, evt_contend_i})
   `SME_ASSERT(LevelInRange, 32'(level_q) <= Entries)
-  `SME_ASSERT(ReadyOnlyWhenValid, evt_ready_i |-> evt_valid_o)
-  `SME_ASSERT(EvtHeld, evt_valid_o && !evt_ready_i && !clear_i |=> evt_valid_o && $stable(evt_o))
+  `SME_ASSERT(TurnOnlyWhenValid, evt_turn_i |-> evt_valid_o)
+  `SME_ASSERT(EvtHeld, evt_valid_o && !evt_goes && !clear_i |=> evt_valid_o && $stable(evt_o))
 
   for (genvar source = 0; source < NumSources; source++) begin : g_check_input
     `SME_ASSERT(ReportKnown, in_valid_q[source] |-> !$isunknown(in_site_q[source]))

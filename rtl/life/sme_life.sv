@@ -2,8 +2,8 @@
 //
 // Ops read their SA's limits in the read stage, where SA_OP_ADD and SA_OP_LIMITS write them
 // instead, and the compute stage compares the counts the op would leave against them. The write
-// stage posts the op's first owed event and hands the row back for an event op when more is owed
-// or the event gave way at the event merge.
+// stage offers the op's first owed event, and sme_seq_update applies the queue's answer to the
+// row and queues the row for an event op when more is owed or the event gave way.
 `include "sme_assert.svh"
 
 module sme_life
@@ -42,10 +42,8 @@ module sme_life
     input  logic       [SaGenWidth-1:0] owed_gen_i,
     output logic                        evt_valid_o,
     output evt_t                        evt_o,
-    input  logic                        evt_taken_i,
-    input  logic                        evt_lost_i,
-    output event_set_t                  reported_o,
-    output logic                        again_o,
+    output event_set_t                  post_o,
+    output logic                        more_o,
     output logic       [SaRowWidth-1:0] again_row_o,
 
     // uncorrectable limits words read by ops
@@ -362,13 +360,11 @@ module sme_life
     evt_o.data[0] = 32'({SaIndexWidth'(owed_index_q), owed_gen_q});
   end
 
+  // The answer of the queue reaches sme_seq_update directly, which marks the event reported and
+  // queues the row again, so no port of this part depends on that answer.
   assign evt_valid_o = |post;
-  assign reported_o  = evt_taken_i ? post : '0;
-
-  // A taken event asks for the next one, and an event that gave way to an error log event asks
-  // for itself again, because it was neither queued nor dropped. After a refusal the rest waits
-  // for the row's next op or scrub visit, so a full queue is not asked again every few cycles.
-  assign again_o     = (evt_taken_i && |(owed_q & ~post)) || evt_lost_i;
+  assign post_o      = post;
+  assign more_o      = |post && |(owed_q & ~post);
   assign again_row_o = owed_index_q;
 
   // ---------------------------------------------------------------------------
@@ -376,10 +372,8 @@ module sme_life
   // ---------------------------------------------------------------------------
 
   `SME_ASSERT_KNOWN(EvtValidKnown, evt_valid_o)
-  `SME_ASSERT(EvtKnown, evt_valid_o |-> !$isunknown({evt_o, evt_taken_i}))
+  `SME_ASSERT(EvtKnown, evt_valid_o |-> !$isunknown({evt_o, more_o}))
   `SME_ASSERT(OneEventPosted, $onehot0(post))
-  `SME_ASSERT(TakenOnlyWhenPosted, evt_taken_i |-> evt_valid_o)
-  `SME_ASSERT(LostOnlyWhenPosted, evt_lost_i |-> evt_valid_o && !evt_taken_i)
   `SME_ASSERT(NoOpDuringInit, init_write_i |-> !read_op_i.valid)
   `SME_ASSERT(WritebackBeforeNextScrub, scrub_read && pending_q |-> writeback)
   `SME_ASSERT(NoWritebackDuringInit, init_write_i |-> !writeback)

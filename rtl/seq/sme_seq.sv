@@ -45,11 +45,11 @@ module sme_seq
     output logic       sa_op_rsp_valid_o,
     output sa_op_rsp_t sa_op_rsp_o,
 
-    // lifetime events
+    // lifetime events, answered from the flops of the queue and the event merge
     output logic evt_valid_o,
     output evt_t evt_o,
-    input  logic evt_taken_i,
-    input  logic evt_lost_i,
+    input  logic evt_ready_i,
+    input  logic evt_yield_i,
 
     // uncorrectable words found, for the error log
     output logic        err_valid_o,
@@ -183,8 +183,8 @@ module sme_seq
   event_set_t                   owed;
   logic       [ SaRowWidth-1:0] owed_index;
   logic       [ SaGenWidth-1:0] owed_gen;
-  event_set_t                   reported;
-  logic                         again;
+  event_set_t                   post;
+  logic                         more;
   logic       [ SaRowWidth-1:0] again_row;
   logic                         master_report;
   logic       [ SaRowWidth-1:0] master_report_row;
@@ -233,9 +233,11 @@ module sme_seq
       .owed_o              (owed),
       .owed_index_o        (owed_index),
       .owed_gen_o          (owed_gen),
-      .reported_i          (reported),
-      .again_i             (again),
+      .post_i              (post),
+      .more_i              (more),
       .again_row_i         (again_row),
+      .evt_ready_i         (evt_ready_i),
+      .evt_yield_i         (evt_yield_i),
       .report_valid_o      (master_report),
       .report_row_o        (master_report_row)
   );
@@ -263,10 +265,8 @@ module sme_seq
       .owed_gen_i         (owed_gen),
       .evt_valid_o        (evt_valid_o),
       .evt_o              (evt_o),
-      .evt_taken_i        (evt_taken_i),
-      .evt_lost_i         (evt_lost_i),
-      .reported_o         (reported),
-      .again_o            (again),
+      .post_o             (post),
+      .more_o             (more),
       .again_row_o        (again_row),
       .report_valid_o     (limits_report),
       .report_row_o       (limits_report_row)

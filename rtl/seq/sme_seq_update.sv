@@ -64,9 +64,11 @@ module sme_seq_update
     output event_set_t                   owed_o,
     output logic       [ SaRowWidth-1:0] owed_index_o,
     output logic       [ SaGenWidth-1:0] owed_gen_o,
-    input  event_set_t                   reported_i,
-    input  logic                         again_i,
+    input  event_set_t                   post_i,
+    input  logic                         more_i,
     input  logic       [ SaRowWidth-1:0] again_row_i,
+    input  logic                         evt_ready_i,
+    input  logic                         evt_yield_i,
 
     // uncorrectable master rows met by ops
     output logic                  report_valid_o,
@@ -210,6 +212,17 @@ module sme_seq_update
   // is harmless.
   localparam int unsigned EventRows = 8;
 
+  // The queue's answer comes from its flops and the merge's turn flop, so the event offered by
+  // sme_life is marked reported in the cycle it is taken. A taken event asks for the next one.
+  // One that gave way asks for itself again, because it was neither queued nor dropped. After a
+  // drop the rest waits for the row's next op or scrub visit, so a full queue is not asked again
+  // every few cycles.
+  event_set_t reported;
+  logic       again;
+
+  assign reported = evt_ready_i ? post_i : '0;
+  assign again    = (evt_ready_i && more_i) || (evt_yield_i && post_i != '0);
+
   logic                           unused_event_room;
   logic [$clog2(EventRows+1)-1:0] unused_event_count;
 
@@ -219,7 +232,7 @@ module sme_seq_update
   ) u_event_rows (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(again_i),
+      .push_valid_i(again),
       .push_ready_o(unused_event_room),
       .push_data_i (again_row_i),
       .pop_valid_o (event_waiting),
@@ -409,7 +422,7 @@ module sme_seq_update
   // the write stage's row as it lands, with the event taken this cycle
   always_comb begin
     written_row                = write_row_q;
-    written_row.state.reported = write_row_q.state.reported | reported_i;
+    written_row.state.reported = write_row_q.state.reported | reported;
   end
 
   assign source_row[0] = written_row;
@@ -519,7 +532,7 @@ module sme_seq_update
 
   always_comb begin
     reported_delta          = '0;
-    reported_delta.reported = reported_i;
+    reported_delta.reported = reported;
   end
 
   sme_secded_enc #(
@@ -647,5 +660,7 @@ module sme_seq_update
   `SME_ASSERT(CommitKnown, commit_pop_o |-> !$isunknown(commit_i))
   `SME_ASSERT(OpIndexKnown, read_q.valid |-> !$isunknown(read_q.index))
   `SME_ASSERT(AnswersKnown, write_q.valid |-> !$isunknown({alloc_status_q, commit_status_q}))
+  `SME_ASSERT(EventAnswersKnown, post_i != '0 |-> !$isunknown({evt_ready_i, evt_yield_i}))
+  `SME_ASSERT(ReadyOrYield, !(evt_ready_i && evt_yield_i))
 
 endmodule

@@ -90,16 +90,9 @@ module sme_top
   cpl_t sa_cpl;
 
   // datapath events
-  logic       evt_valid;
-  evt_t       evt;
-  logic       evt_taken;
-  logic       seq_evt_valid;
-  evt_t       seq_evt;
-  logic       seq_evt_taken;
-  logic       seq_evt_lost;
-  logic [1:0] merge_grant;
-  logic [1:0] merge_taken;
-  logic [1:0] merge_lost;
+  logic seq_evt_valid;
+  evt_t seq_evt;
+  logic seq_evt_ready;
 
   // error reports and log
   logic                       lookup_error_valid;
@@ -122,7 +115,7 @@ module sme_top
   logic   [   LogSources-1:0][31:0] report_address;
   logic                       log_evt_valid;
   evt_t                       log_evt;
-  logic                       log_evt_ready;
+  logic                       log_evt_turn;
   logic                       log_clear;
   logic   [LogIndexWidth-1:0] log_read_index;
   logic                       log_read_valid;
@@ -268,9 +261,12 @@ module sme_top
       .sa_cmd_o          (sa_cmd),
       .sa_cpl_valid_i    (sa_cpl_valid),
       .sa_cpl_i          (sa_cpl),
-      .evt_valid_i       (evt_valid),
-      .evt_i             (evt),
-      .evt_taken_o       (evt_taken),
+      .limit_evt_valid_i (seq_evt_valid),
+      .limit_evt_i       (seq_evt),
+      .limit_evt_ready_o (seq_evt_ready),
+      .log_evt_valid_i   (log_evt_valid),
+      .log_evt_i         (log_evt),
+      .log_evt_turn_o    (log_evt_turn),
       .log_clear_o       (log_clear),
       .log_read_index_o  (log_read_index),
       .log_read_valid_i  (log_read_valid),
@@ -488,8 +484,8 @@ module sme_top
       .sa_op_rsp_o       (sa_op_rsp),
       .evt_valid_o       (seq_evt_valid),
       .evt_o             (seq_evt),
-      .evt_taken_i       (seq_evt_taken),
-      .evt_lost_i        (seq_evt_lost),
+      .evt_ready_i       (seq_evt_ready),
+      .evt_yield_i       (log_evt_turn),
       .err_valid_o       (seq_error_valid),
       .err_table_o       (seq_error_table),
       .err_address_o     (seq_error_address),
@@ -547,7 +543,8 @@ module sme_top
       .report_address_i(report_address),
       .evt_valid_o     (log_evt_valid),
       .evt_o           (log_evt),
-      .evt_ready_i     (log_evt_ready),
+      .evt_turn_i      (log_evt_turn),
+      .evt_contend_i   (seq_evt_valid),
       .clear_i         (log_clear),
       .read_index_i    (log_read_index),
       .read_valid_o    (log_read_valid),
@@ -557,31 +554,6 @@ module sme_top
       .level_o         (log_level),
       .full_count_o    (log_full)
   );
-
-  // source 0 sme_seq, source 1 the log
-  sme_ecc_evt_merge #(
-      .NumSources(2)
-  ) u_evt_merge (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_sync_n),
-      .src_valid_i({log_evt_valid, seq_evt_valid}),
-      .src_evt_i  ({log_evt, seq_evt}),
-      .src_grant_o(merge_grant),
-      .src_taken_o(merge_taken),
-      .src_lost_o (merge_lost),
-      .evt_valid_o(evt_valid),
-      .evt_o      (evt),
-      .evt_taken_i(evt_taken)
-  );
-
-  // The log lets its event go on the grant, queued or dropped, while sme_seq raises a dropped
-  // event again and so needs taken, and an event that gave way to the log's needs lost.
-  assign seq_evt_taken = merge_taken[0];
-  assign seq_evt_lost  = merge_lost[0];
-  assign log_evt_ready = merge_grant[1];
-
-  logic unused_merge;
-  assign unused_merge = ^{merge_grant[0], merge_taken[1], merge_lost[1]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -15,7 +15,7 @@ always @(negedge clk) begin
     automatic bit cpl_valid = dut.u_csr.u_evq.cpl_valid_i;
     automatic bit cpl_taken = dut.u_csr.u_evq.cpl_taken_o;
     automatic bit evt_valid = dut.u_csr.u_evq.evt_valid_i;
-    automatic bit evt_taken = dut.u_csr.u_evq.evt_taken_o;
+    automatic bit evt_taken = dut.u_csr.u_evq.evt_taken;
     automatic bit evt_dropped = dut.u_csr.u_evq.evt_dropped_o;
     automatic bit popped = dut.u_csr.u_evq.pop_i && dut.u_csr.u_evq.head_valid_o;
 

@@ -76,11 +76,12 @@ always @(negedge clk) begin
     evt_t sa_event;
     longint unsigned delay;
     logic [35:0] site;
-    valid = dut.u_evt_merge.src_valid_i;
-    grant = dut.u_evt_merge.src_grant_o;
-    lost = dut.u_evt_merge.src_lost_o;
-    taken = dut.u_evt_merge.evt_taken_i;
-    sa_event = dut.u_evt_merge.src_evt_i[0];
+    valid = {dut.u_csr.u_evt_merge.log_valid_i, dut.u_csr.u_evt_merge.limit_valid_i};
+    grant = {dut.u_csr.u_evt_merge.log_goes,
+             dut.u_csr.u_evt_merge.limit_valid_i && !dut.u_csr.u_evt_merge.log_turn_q};
+    lost = valid & ~grant;
+    taken = dut.u_csr.u_evq.evt_taken;
+    sa_event = dut.u_csr.u_evt_merge.limit_evt_i;
 
     if (merge_trace && valid != '0) begin
       $display("cycle %0d: merge valid %b grant %b lost %b taken %b, limit event %s of 0x%08x", cycle, valid,
@@ -110,7 +111,7 @@ always @(negedge clk) begin
     if (grant[1]) begin
       merge_log_grants++;
       if (!taken) merge_log_drops++;
-      merge_log_events.push_back(dut.u_evt_merge.src_evt_i[1]);
+      merge_log_events.push_back(dut.u_csr.u_evt_merge.log_evt_i);
       merge_log_cycles.push_back(cycle);
       if (merge_log_wait > merge_log_wait_longest) merge_log_wait_longest = merge_log_wait;
       merge_log_wait = 0;
@@ -138,7 +139,7 @@ always @(negedge clk) begin
     if (dut.log_clear) begin
       merge_clears++;
       merge_clear_cycle = cycle;
-      if (dut.log_evt_valid && !dut.log_evt_ready) merge_clear_hazards++;
+      if (dut.log_evt_valid && !dut.u_csr.u_evt_merge.log_goes) merge_clear_hazards++;
     end
   end
 end
@@ -199,11 +200,12 @@ always @(negedge clk) begin
     evt_t sa_event;
     logic [31:0] handle;
     int unsigned waiting;
-    valid = dut.u_evt_merge.src_valid_i;
-    grant = dut.u_evt_merge.src_grant_o;
-    lost = dut.u_evt_merge.src_lost_o;
-    taken = dut.u_evt_merge.evt_taken_i;
-    sa_event = dut.u_evt_merge.src_evt_i[0];
+    valid = {dut.u_csr.u_evt_merge.log_valid_i, dut.u_csr.u_evt_merge.limit_valid_i};
+    grant = {dut.u_csr.u_evt_merge.log_goes,
+             dut.u_csr.u_evt_merge.limit_valid_i && !dut.u_csr.u_evt_merge.log_turn_q};
+    lost = valid & ~grant;
+    taken = dut.u_csr.u_evq.evt_taken;
+    sa_event = dut.u_csr.u_evt_merge.limit_evt_i;
     handle = sa_event.data[0];
 
     if (commit_req_valid !== 1'b1) raise_commit_gaps++;

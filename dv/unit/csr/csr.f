@@ -9,6 +9,7 @@ rtl/common/sme_fifo_ram.sv
 rtl/csr/sme_csr_axi.sv
 rtl/csr/sme_csr_regs.sv
 rtl/csr/sme_csr_cmdq.sv
+rtl/ecc/sme_ecc_evt_merge.sv
 rtl/csr/sme_csr_evq.sv
 rtl/csr/sme_csr_check.sv
 rtl/csr/sme_csr_seq.sv

@@ -98,7 +98,9 @@ module tb_csr;
   cpl_t          sa_cpl;
   logic          evt_valid;
   evt_t          evt;
+  logic          evt_ready;
   logic          evt_taken;
+  logic          log_turn;
   logic          init_done;
   logic          epoch;
   logic          batch_failed;
@@ -148,9 +150,12 @@ module tb_csr;
       .sa_cmd_o          (sa_cmd),
       .sa_cpl_valid_i    (sa_cpl_valid),
       .sa_cpl_i          (sa_cpl),
-      .evt_valid_i       (evt_valid),
-      .evt_i             (evt),
-      .evt_taken_o       (evt_taken),
+      .limit_evt_valid_i (evt_valid),
+      .limit_evt_i       (evt),
+      .limit_evt_ready_o (evt_ready),
+      .log_evt_valid_i   (1'b0),
+      .log_evt_i         ('0),
+      .log_evt_turn_o    (log_turn),
       .log_clear_o       (log_clear),
       .log_read_index_o  (log_read_index),
       .log_read_valid_i  (log_read_valid),
@@ -979,11 +984,23 @@ module tb_csr;
     return entry;
   endfunction
 
+  // The sources come out of the same reset and cannot offer in the first cycle after it
+  bit sources_started = 1'b0;
+  always @(posedge clk) sources_started <= rst_n;
+
   always @(negedge clk) begin
     if (!evt_manual) begin
-      evt_valid = below(100) < evt_percent;
+      evt_valid = sources_started && below(100) < evt_percent;
       evt = random_event();
     end
+  end
+
+  // With no error log event offered the merge never gives the log a turn, so the limit port's
+  // ready is the queue's room
+  assign evt_taken = evt_valid && evt_ready;
+
+  always @(posedge clk) begin
+    if (rst_n) check(!log_turn, "error log turn without an error log event");
   end
 
   // An event is either queued or dropped. A drop needs the queue at its event limit, or a
@@ -999,7 +1016,7 @@ module tb_csr;
   always @(posedge clk) begin
     automatic bit cpl_taken = u_dut.u_evq.cpl_taken_o;
     if (!rst_n) begin
-      check(!evt_taken, "event taken in reset");
+      check(!evt_taken && !u_dut.u_evq.evt_dropped_o, "event taken or dropped in reset");
       staged = 0;
     end else begin
       if (order_watch && cpl_taken) begin

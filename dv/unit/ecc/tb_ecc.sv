@@ -27,6 +27,11 @@ module tb_ecc;
   logic                       evt_valid;
   evt_t                       evt;
   logic                       evt_ready;
+  logic                       log_turn_in;
+  logic                       log_contend_in;
+  logic                       bench_turn;
+  logic                       bench_contend;
+  logic                       merge_wired;
   logic                       clear;
   logic   [        3:0]       read_index;
   logic                       read_valid;
@@ -47,7 +52,8 @@ module tb_ecc;
       .report_address_i(report_address),
       .evt_valid_o     (evt_valid),
       .evt_o           (evt),
-      .evt_ready_i     (evt_ready),
+      .evt_turn_i      (log_turn_in),
+      .evt_contend_i   (log_contend_in),
       .clear_i         (clear),
       .read_index_i    (read_index),
       .read_valid_o    (read_valid),
@@ -58,28 +64,31 @@ module tb_ecc;
       .full_count_o    (full_count)
   );
 
+  // The merge answers both sources from its turn flop and the queue's room. With merge_wired
+  // set the real log is its second source, as in sme_csr.
   logic [1:0] src_valid;
   evt_t [1:0] src_evt;
-  logic [1:0] src_grant;
-  logic [1:0] src_taken;
-  logic [1:0] src_lost;
+  logic       limit_ready;
+  logic       merge_log_turn;
   logic       merged_valid;
   evt_t       merged;
-  logic       queue_taken;
+  logic       room;
 
-  sme_ecc_evt_merge #(
-      .NumSources(2)
-  ) u_merge (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .src_valid_i(src_valid),
-      .src_evt_i  (src_evt),
-      .src_grant_o(src_grant),
-      .src_taken_o(src_taken),
-      .src_lost_o (src_lost),
-      .evt_valid_o(merged_valid),
-      .evt_o      (merged),
-      .evt_taken_i(queue_taken)
+  assign log_turn_in    = merge_wired ? merge_log_turn : bench_turn;
+  assign log_contend_in = merge_wired ? src_valid[0] : bench_contend;
+
+  sme_ecc_evt_merge u_merge (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .limit_valid_i(src_valid[0]),
+      .limit_evt_i  (src_evt[0]),
+      .limit_ready_o(limit_ready),
+      .log_valid_i  (merge_wired ? evt_valid : src_valid[1]),
+      .log_evt_i    (merge_wired ? evt : src_evt[1]),
+      .log_turn_o   (merge_log_turn),
+      .evt_valid_o  (merged_valid),
+      .evt_o        (merged),
+      .room_i       (room)
   );
 
   localparam int unsigned ReportSources = UnitReportSources;
@@ -348,7 +357,18 @@ module tb_ecc;
       report_table[source] = site.table_id;
       report_address[source] = site.address;
     end
+    // The log's event goes on its turn or when no limit event contends, and the bench picks one
+    // of those at random for an event it lets go.
     evt_ready = evt_valid && chance(ready_rate);
+    if (evt_ready) begin
+      case ($urandom_range(2))
+        0: {bench_turn, bench_contend} = 2'b10;
+        1: {bench_turn, bench_contend} = 2'b11;
+        default: {bench_turn, bench_contend} = 2'b00;
+      endcase
+    end else begin
+      {bench_turn, bench_contend} = 2'b01;
+    end
     clear     = log_checks_on && chance(clear_rate);
     if (!read_hold) read_index = 4'(pick(Entries));
   end
@@ -469,6 +489,7 @@ module tb_ecc;
     sa_lost     = 0;
     log_turn    = 1'b0;
     for (int unsigned step = 0; step < 4000; step++) begin
+      logic log_goes;
       @(negedge clk);
       src_valid[0]       = chance(step < 2000 ? 50 : 90);
       src_evt[0]         = '0;
@@ -483,45 +504,41 @@ module tb_ecc;
         log_offered++;
         wait_cycles = 0;
       end
+      room = chance(70);
       #1;
-      queue_taken = merged_valid && chance(70);
-      #1;
+      log_goes = src_valid[1] && (log_turn || !src_valid[0]);
       if (merged_valid !== |src_valid) fail("merged valid differs from the sources");
-      if (src_grant[0] !== (src_valid[0] && !(log_turn && src_valid[1]))) begin
-        fail($sformatf("SA grant %b for valid %b, log's turn %b", src_grant[0], src_valid, log_turn));
+      if (merge_log_turn !== log_turn) begin
+        fail($sformatf("log's turn %b, the bench expects %b", merge_log_turn, log_turn));
       end
-      if (src_grant[1] !== (src_valid[1] && (!src_valid[0] || log_turn))) begin
-        fail($sformatf("grant %b for valid %b, log's turn %b", src_grant, src_valid, log_turn));
+      if (limit_ready !== (room && !log_turn)) begin
+        fail($sformatf("limit ready %b with room %b and the log's turn %b", limit_ready, room,
+                       log_turn));
       end
-      if (src_lost !== (src_valid & ~src_grant)) fail("lost is not valid and not granted");
-      if (src_lost[0]) sa_lost++;
-      if (src_taken !== (queue_taken ? src_grant : 2'b00)) fail("taken not the granted source's");
-      for (int unsigned source = 0; source < 2; source++) begin
-        if (src_grant[source]) begin
-          grants[source]++;
-          if (merged !== src_evt[source]) fail("merged event is not the granted source's");
-        end
-      end
+      if (log_goes && merged !== src_evt[1]) fail("the log's event does not go");
+      if (!log_goes && src_valid[0] && merged !== src_evt[0]) fail("the limit event does not go");
+      if (src_valid[0] && log_turn) sa_lost++;
+      if (src_valid[0] && !log_turn) grants[0]++;
+      if (log_goes) grants[1]++;
       if (src_valid == 2'b11) both++;
-      if (src_valid[1] && !src_grant[1]) begin
+      if (src_valid[1] && !log_goes) begin
         wait_cycles++;
         if (wait_cycles == 1) log_waited++;
         if (wait_cycles > 1) fail($sformatf("the log's event waited %0d cycles", wait_cycles));
       end
-      log_turn = src_valid[1] && !src_grant[1];
+      log_turn = src_valid[1] && !log_goes;
       @(posedge clk);
-      if (src_grant[1]) src_valid[1] = 1'b0;
+      if (log_goes) src_valid[1] = 1'b0;
     end
 
     // the log's last event goes once the SA side is quiet
     @(negedge clk);
     src_valid[0] = 1'b0;
-    queue_taken  = 1'b0;
     #1;
-    if (src_valid[1] && !src_grant[1]) fail("the log's event waits with no SA event");
-    if (src_grant[1]) grants[1]++;
+    if (src_valid[1] && !(log_turn || !src_valid[0])) fail("the log's event waits with no SA event");
+    if (src_valid[1]) grants[1]++;
     @(posedge clk);
-    if (src_grant[1]) src_valid[1] = 1'b0;
+    src_valid[1] = 1'b0;
     @(negedge clk);
     if (src_valid != '0) fail("an event is still waiting");
     src_valid = '0;
@@ -541,11 +558,13 @@ module tb_ecc;
     // the bench's own stimulus stays quiet, and we drive just after it at each falling edge
     ready_rate  = 0;
     reset_dut();
-    queue_taken = 1'b0;
+    room        = 1'b1;
+    merge_wired = 1'b1;
 
-    // a new address into the log, whose event is held until the merge grants it
+    // a new address into the log, whose event is held until it goes at the merge
     @(negedge clk);
     #1;
+    src_valid         = '0;
     report_valid      = '0;
     report_valid[0]   = 1'b1;
     report_table[0]   = TABLE_SA_MASTER;
@@ -557,26 +576,20 @@ module tb_ecc;
     @(negedge clk);
     #1;
 
-    // the SA event arrives in a cycle where the log's event is offered
+    // the SA event arrives in the cycle the log's event is first offered
     for (int unsigned cycles = 0; cycles < 4; cycles++) begin
       src_valid[0]       = cycles == 0;
       src_evt[0]         = '0;
       src_evt[0].kind    = EVENT_SA_HARD_LIMIT;
       src_evt[0].data[0] = 32'h0000_0042;
-      src_valid[1]       = evt_valid;
-      src_evt[1]         = evt;
-      if (cycles == 0 && !(src_valid[0] && src_valid[1])) fail("the two events did not meet");
+      if (cycles == 0 && !(src_valid[0] && evt_valid)) fail("the two events did not meet");
       #1;
-      queue_taken = merged_valid;
-      evt_ready   = src_grant[1];
-      #1;
-      if (queue_taken) queued.push_back(merged);
+      if (merged_valid && room) queued.push_back(merged);
       @(negedge clk);
       #1;
-      evt_ready = 1'b0;
     end
     src_valid   = '0;
-    queue_taken = 1'b0;
+    merge_wired = 1'b0;
 
     if (queued.size() != 2) begin
       fail($sformatf("%0d events queued, not 2", queued.size()));
@@ -701,7 +714,10 @@ module tb_ecc;
     read_index     = '0;
     src_valid      = '0;
     src_evt        = '0;
-    queue_taken    = 1'b0;
+    room           = 1'b0;
+    merge_wired    = 1'b0;
+    bench_turn     = 1'b0;
+    bench_contend  = 1'b1;
     rm_valid       = '0;
     rm_table       = '{default: TABLE_BANK};
     rm_address     = '0;

@@ -61,10 +61,14 @@ module tb_seq;
   logic       [31:0] err_address;
 
   // The event queue takes a posted event when it has room. A chosen event can instead give way,
-  // as at the event merge when an error log event waited in the cycle before.
+  // as at the event merge when it is the error log's turn. The bench picks that turn from the
+  // event it expects, which the merge would have chosen a cycle ahead. The ready is low on the
+  // log's turn, whatever the room.
+  logic evt_ready;
   assign evt_lost  = evt_valid && evt_give_way && evt.kind == evt_lose_kind &&
                      evt.data[0][21:8] == evt_lose_index;
-  assign evt_taken = evt_valid && evt_room && !evt_lost;
+  assign evt_ready = evt_room && !evt_lost;
+  assign evt_taken = evt_valid && evt_ready;
 
   sme_seq u_dut (
       .clk_i             (clk),
@@ -95,8 +99,8 @@ module tb_seq;
       .sa_op_rsp_o       (op_rsp),
       .evt_valid_o       (evt_valid),
       .evt_o             (evt),
-      .evt_taken_i       (evt_taken),
-      .evt_lost_i        (evt_lost),
+      .evt_ready_i       (evt_ready),
+      .evt_yield_i       (evt_lost),
       .err_valid_o       (err_valid),
       .err_table_o       (err_table),
       .err_address_o     (err_address)
