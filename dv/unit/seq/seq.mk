@@ -19,6 +19,7 @@ SEQ_TESTS := \
   seq_events \
   seq_event_bound \
   seq_event_lost \
+  seq_event_yield_full \
   seq_sync \
   seq_delete \
   seq_reset \

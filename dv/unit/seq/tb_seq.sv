@@ -1746,6 +1746,7 @@ module tb_seq;
       "seq_events": test_events();
       "seq_event_bound": test_event_bound();
       "seq_event_lost": test_event_lost();
+      "seq_event_yield_full": test_event_yield_full();
       "seq_sync": test_sync();
       "seq_delete": test_delete();
       "seq_reset": test_reset();

@@ -1877,3 +1877,70 @@
     stop_random();
     finish_checks();
   endtask
+
+  // A soft-limit event offered in a cycle where the queue is at its event limit and the error
+  // log has its turn at the merge. It gave way rather than being dropped, so it stays owed,
+  // counts in no drop, and the event op raises it again. It must then be queued exactly once.
+  task automatic test_event_yield_full();
+    sa_handle_t      handle;
+    sa_limits_t      limits;
+    string           key;
+    int unsigned     waited;
+    longint unsigned drops_before;
+    start_test();
+    sync_engine();
+    alloc_pool.delete();
+    commit_pool.delete();
+    for (int index = 0; index < 4; index++) begin
+      add_sa(index, 1'b0, 1'b1, no_limits(), handle);
+      alloc_pool.push_back(handle);
+    end
+    for (int index = 4; index < 6; index++) begin
+      add_sa(index, 1'b1, 1'b1, no_limits(), handle);
+      commit_pool.push_back(handle);
+    end
+    random_alloc_rate = 100;
+    random_commit_depth = 6;
+    commit_rate = 100;
+    commit_ready_rate = 100;
+    result_ready_rate = 100;
+    step(200);
+
+    limits = '0;
+    limits.soft_packets = 2;
+    add_sa(700, 1'b0, 1'b0, limits, handle);
+    key = event_key(700, EVENT_SA_SOFT_LIMIT);
+    drops_before = count_dropped_events;
+
+    // no room in the queue, and the log's turn for this event
+    evt_room_left = 0;
+    lose_next(700, EVENT_SA_SOFT_LIMIT);
+    alloc_burst(handle, 2);
+    waited = 0;
+    while (!event_last_lost.exists(key) && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    if (!event_last_lost.exists(key)) note_error("the soft event never met the log's turn");
+    evt_room_left = -1;
+    if (count_dropped_events != drops_before) begin
+      note_error($sformatf("%0d events counted as dropped while the soft event gave way",
+                           count_dropped_events - drops_before));
+    end
+
+    expect_raised_again(700, EVENT_SA_SOFT_LIMIT, "soft event at the event limit");
+    step(4 * FurtherEventBound);
+    if (takes_of(700, EVENT_SA_SOFT_LIMIT) != 1) begin
+      note_error($sformatf("the soft event was queued %0d times, not once (taken \"%s\")",
+                           takes_of(700, EVENT_SA_SOFT_LIMIT), taken_text(700)));
+    end
+    if (posts_of(700, EVENT_SA_SOFT_LIMIT) != 2) begin
+      note_error($sformatf("the soft event was offered %0d times, once to give way and once to be taken expected",
+                           posts_of(700, EVENT_SA_SOFT_LIMIT)));
+    end
+    $display("seq_event_yield_full: soft event offered %0d times, taken %0d times",
+             posts_of(700, EVENT_SA_SOFT_LIMIT), takes_of(700, EVENT_SA_SOFT_LIMIT));
+
+    stop_random();
+    finish_checks();
+  endtask
