@@ -494,17 +494,28 @@ Lifetimes and events
 Packets and bytes are counted at an outbound allocation and at an accepted inbound commit.
 sme_life compares the counts and the sequence number against the SA's limits. A soft limit
 posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``. Events
-go to the event input of sme_csr. The row records an event as reported only in the cycle the
-completion and event queue takes it, so an event that the queue drops is raised again by
+go to the limit event input of sme_csr. The row records an event as reported only in the cycle
+the completion and event queue takes it, so an event that the queue drops is raised again by
 the next operation on the row or by the scrubber's next visit.
 
 The write stage can post one event a cycle, and its row is written in that same cycle. When
 an op owes more than one event, we post the first (soft before hard before exhausted) and,
-if the queue takes it, sme_life hands the row to an 8-entry FIFO in the update pipeline. The
+if the queue takes it, the row goes to an 8-entry FIFO in the update pipeline. The
 pipeline then issues an event op (``UPD_EVENT``) on that row. It reads the row like any other
 op, forwarding included, and owes whatever is still crossed and not reported, so it posts the
 next event and records it in its own write. An op that still owes more after that queues its
 row again.
+
+The take has to be known in the offer cycle. Suppose op A offers ``SA_SOFT_LIMIT`` in its write
+stage in cycle t while op B on the same SA forwards A's row. Were the take known only in
+t + 1, A would either have written the event as reported before knowing that it was dropped,
+so that no rekey event is ever raised, or not, so that B offers it again and it is queued
+twice. sme_life therefore only offers: it drives the event (``evt_o``), the one-hot choice
+(``post_o``) and whether more stays owed (``more_o``), all from its write-stage flops.
+sme_seq_update applies the answer of sme_csr, which comes from flops there (see Control path).
+It ORs ``post_o`` into the written row's reported flags when ``evt_ready_i`` is high, and pushes
+the row into the FIFO when the event was taken with more owed or when ``evt_yield_i`` says that
+it gave way.
 
 Event ops take any cycle that no allocation, command, scrub or commit wants, and they also
 take the command slot. We give them that slot when no command waits, and every other one when
@@ -530,11 +541,12 @@ would count every attempt. Those events wait for the row's next op or scrub visi
 
 An event can also give way to an error log event at the event merge (see Control path). It
 was then neither queued nor dropped, so nothing counts it, and we treat it like a taken event
-that leaves more owed. sme_life pushes the row into the same FIFO on ``evt_lost_i``, beside
-its push for a taken event that leaves more owed, and the next event op raises it again
-within 37 cycles. The row was never marked, so the event op
-finds the event still owed. This costs the event at most one more trip through the FIFO,
-because the merge lets an error log event win only once per event.
+that leaves more owed. sme_seq_update pushes the row into the same FIFO on ``evt_yield_i``,
+whatever the queue's room in that cycle, and the next event op raises it again within 37
+cycles. The row was never marked, so the event op finds the event still owed. This costs the
+event at most one more trip through the FIFO, because the merge lets an error log event win
+only once per event. ``seq_event_yield_full`` in ``make test-seq`` offers a soft-limit event in
+a cycle with no room and the log's turn, and checks that it is raised again and queued once.
 
 Initialization and errors
 -------------------------
@@ -971,24 +983,67 @@ because an event in every cycle plus the completions is more than one write port
 
 The event sources already cope with a drop. ``sme_seq`` marks a limit event as reported only
 in the cycle the queue takes it, so a dropped one stays owed and the row's next operation or
-scrub visit raises it again. The error log lets its event go on the grant and keeps its log
-entry, so the drop costs only the event, and ``EVENT_DROPS`` counts it as it counts a drop for
+scrub visit raises it again. The error log lets its event go when it has the cycle and keeps
+its log entry, so the drop costs only the event, and ``EVENT_DROPS`` counts it as it counts a drop for
 a full queue. A drop for a full stage needs an event in every cycle from one completion to
 the next. ``evq_event_stream`` in ``make test-top`` drives that case.
 
-For timing, ``cpl_taken_o`` depends on the occupancy compare alone, not on ``evt_valid_i``,
-and the write mux is selected by a decode of the stage count. ``evt_taken_o`` goes through the
-occupancy adder and compare and through ``cpl_taken_o``.
+The answer to an event source must not depend on the offers of the same cycle, because it
+crosses into sme_seq, whose write stage uses it at once (see Lifetimes and events). The queue
+therefore works out the event's room a cycle ahead into two flags, ``room_alone_q`` for a
+cycle without a completion and ``room_with_cpl_q`` for a cycle with one, from the occupancy and
+stage count that the cycle will leave:
+
+.. list-table:: Event room flags
+   :header-rows: 1
+
+   * - Flag
+     - Set when the next cycle's entries held number
+     - and its stage count is
+   * - ``room_alone_q``
+     - fewer than 63
+     - any
+   * - ``room_with_cpl_q``
+     - fewer than 62
+     - below 2
+
+``evt_ready_o`` picks one of them with the sequencer's completion valid, which is a decode of
+its state register, so it equals the rule of the specification in every cycle (assertion
+``EventRoomExact`` and the ``evq`` proof). The flags are reset to 0 and set at the first edge
+after reset. No source can offer before then, since every source comes out of the same reset.
+``cpl_taken_o`` depends on the occupancy compare alone, and the write mux is selected by a
+decode of the stage count.
 
 Limit events from sme_seq and ``ECC_UNCORRECTABLE`` events from the error log meet in
-sme_ecc_evt_merge in front of the event input. sme_seq writes a limit event's reported flag
-in the cycle it posts the event, so it cannot hold one for a grant. The merge gives sme_seq
+sme_ecc_evt_merge, which sits in sme_csr in front of the queue. sme_seq writes a limit event's
+reported flag in the cycle it posts the event, so it cannot hold one. The merge gives sme_seq
 the cycle by default, and the error log, which holds its event anyway, takes any cycle
-without a limit event. When the log's event has lost a round, one flop (``held_turn_q``)
-lets it win the next one, so it waits at most one cycle and the log posts at least one event
-every two cycles. The limit event of that cycle gives way and is reported back as lost
-(``src_lost_o``), which sme_seq turns into an event op as described under Lifetimes and
-events.
+without a limit event. When the log's event has lost a round, the flop ``log_turn_q`` gives
+it the next one, so it waits at most one cycle and the log posts at least one event every
+two cycles. The limit event of that cycle gives way, which sme_seq learns from ``evt_yield_i``,
+and it is raised again as described under Lifetimes and events.
+
+The turn is chosen a cycle ahead, so both answers come from flops:
+
+.. list-table:: Event answers of sme_csr
+   :header-rows: 1
+
+   * - Port
+     - Receiver
+     - Logic
+   * - ``limit_evt_ready_o``
+     - sme_seq (``evt_ready_i``)
+     - ``evt_ready_o`` of the queue AND NOT ``log_turn_q``
+   * - ``log_evt_turn_o``
+     - the error log (``evt_turn_i``) and sme_seq (``evt_yield_i``)
+     - ``log_turn_q``
+
+The log's event goes on its turn or in a cycle without a limit event, queued or dropped.
+The merge cannot tell the log so, because that grant would pass from its limit input to an
+output. The log instead takes the limit offer itself (``evt_contend_i``) and clears the owed
+flag when ``evt_turn_i`` is high or ``evt_contend_i`` is low, the same condition the merge uses
+to pass its event. A limit event offered on the log's turn is not taken even when the queue
+has room, and a log event on its turn is passed to the queue whatever the limit side offers.
 
 We looked at giving the log's event its turn only against first events, so that the events of
 event ops never give way and the 37-cycle bound stays as it was. The log's wait would then
@@ -1264,9 +1319,67 @@ rather than using the late grant, which keeps the merge off this path.
      - +204.4 ps, 148
      - ``make synth-parts-gw4-sme_ecc_evt_merge``
 
-The merge alone has only paths from port to port, under the input and output delays of the
-layout constraints, so its figure says little about the merge inside sme_top. The whole top
-was not synthesized again after this change.
+The merge alone had only paths from port to port, under the input and output delays of the
+layout constraints, so its figure said little about the merge inside sme_top. Both rows were
+measured while the merge was still a unit of sme_top, before the event answers moved onto flops
+(see Paths between units). Neither unit, nor the whole top, has been synthesized since.
+
+Paths between units
+-------------------
+
+Units and the parts of a split unit are laid out apart, each under the port budgets of the
+layout constraints, which give each side of a boundary 30% of the period. These budgets compose
+only when a signal that another part uses in the same cycle leaves from a flop or from a short
+gate after one, and does not depend on an input of its own part. The event take used to break
+this. sme_life's offer passed through the merge to the queue, and the queue's answer came back
+through the merge and sme_life into the write stage of sme_seq_update, all in one cycle. Now
+the queue's room and the log's turn are flops in sme_csr, sme_life only offers, and the answer
+is applied where it is used (see Control path and Lifetimes and events).
+
+The table lists the outputs on the paths of the take and the offer that still leave through
+gates. Each of them must settle within the input delay that its receiver assumes, 750 ps after
+the clock edge less the wire, which is an output delay of 1,750 ps in the layout constraints.
+The constraints set an output delay of 750 ps on every output today, which lets a part take
+1,750 ps, so layout does not check these budgets, and their delays have not been measured.
+
+.. list-table:: Outputs that leave through gates
+   :header-rows: 1
+
+   * - Part and output
+     - Gates after the flops
+     - Used by
+   * - sme_csr ``limit_evt_ready_o``
+     - decode of the sequencer state, 2:1 mux of the room flags, AND with NOT ``log_turn_q``
+     - sme_seq_update
+   * - sme_csr ``log_read_index_o``
+     - subtract of the window base from the read address register
+     - sme_ecc_log
+   * - sme_life ``evt_valid_o``, ``post_o``
+     - priority pick of the three owed flags (two levels), and their OR
+     - sme_csr, sme_ecc_log (``evt_contend_i``), sme_seq_update
+   * - sme_life ``evt_o``
+     - 3:1 kind mux selected by the pick, data straight from flops
+     - sme_csr
+   * - sme_life ``more_o``
+     - the pick, AND NOT with the owed flags, OR of three bits, AND
+     - sme_seq_update
+   * - sme_ecc_log ``evt_valid_o``
+     - OR of the 16 pending flops
+     - sme_csr
+   * - sme_ecc_log ``evt_o``
+     - level decode, priority encoder over 16 flags, 16:1 mux of table and address
+     - sme_csr
+
+``log_evt_turn_o`` of sme_csr and ``again_row_o`` of sme_life are flops. Paths from these
+outputs into the receiving part end in flops or RAM write pins there: the merge and the stage
+of the queue in sme_csr, the pending flags of the log, and the written row, the row code and the
+event FIFO of sme_seq_update.
+
+Two paths that are not part of the event take still run from an input to an output. The log's
+read port muxes its entries with ``read_index_i`` onto ``read_*_o``, which sme_csr samples
+into its read data in the same cycle, so sme_csr and sme_ecc_log form a loop through that
+port. sme_life's ``soft_reach_o`` and ``hard_reach_o`` compare the compute stage's operands,
+which are inputs, against the limits, and sme_seq_update uses them in the same cycle.
 
 Layout
 ------
@@ -1328,8 +1441,11 @@ A layout that the kernel stops for want of memory can go on from its last finish
 Layout results
 --------------
 
-The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sme_r2p,
-sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole, and the
+The event merge has since moved into sme_csr, so ``make pnr`` no longer lays it out alone,
+and neither it nor sme_csr, sme_ecc_log or the parts of sme_seq has been laid out since the
+change of Paths between units. The table below holds every layout of sme_sad, sme_seq,
+sme_seq_cmd, sme_pri, sme_r2p, sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this
+release, each unit whole, and the
 three parts of sme_sad (its lookup, maintenance engine and scrubber) on their own. A layout
 that passed routed every net with no DRC violation and no negative slack, and its routed netlist
 was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but

@@ -1432,8 +1432,8 @@ exactly ``AllocLatency`` cycles later. The testbench stands in for the SA hash: 
 an SA lookup only while it holds one of the 32 result credits, presents the hit
 ``SadLatency`` cycles later and counts the credits that come back. SA commands are sent
 one at a time and each waits for its response, as the SA command engine sends them.
-Commits, commit responses and SA results get random valid and ready, and the event queue
-takes a posted event (``evt_taken_i`` high) only in cycles where it has room. The crypto
+Commits, commit responses and SA results get random valid and ready, and the event queue's
+ready (``evt_ready_i``) is high only in cycles where it has room. The crypto
 engine is not reset with the block, so a commit it is presenting stays valid across a
 reset.
 
@@ -1571,13 +1571,17 @@ Tests
        shorter than the one the bound counts.
    * - ``seq_event_lost``
      - Limit events that give way at the event merge, under the same load as
-       ``seq_event_bound`` without the commands. The testbench drives ``evt_lost_i`` for one
-       chosen event in place of taking it, as the merge does when an error log event waited
-       in the cycle before. In each of 8 rounds this happens to the soft event of an
+       ``seq_event_bound`` without the commands. The testbench drives ``evt_yield_i`` for one
+       chosen event, with the ready low, as the merge does on the error log's turn. In each of 8 rounds this happens to the soft event of an
        allocation that also owes the hard one, to the hard event that follows the soft one
        of a commit, and to the only event of an allocation. Each must be taken within 37
        cycles of the cycle it gave way in, the hard event of the first case within 37 cycles
        of the soft one, and all 24 must have given way.
+   * - ``seq_event_yield_full``
+     - One soft-limit event of an allocation offered in a cycle where the queue has no room
+       and the error log has its turn at the merge, under the load of ``seq_event_lost``. It
+       must count as given way and not as dropped, be raised again within 37 cycles, and in
+       the end have been offered exactly twice and queued exactly once.
    * - ``seq_random``
      - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
        with stalls of the result and response channels long enough to fill their queues,
@@ -1623,9 +1627,9 @@ Figures
 Status
 ------
 
-All 22 runs of ``make test-seq`` passed in the simulator and in Verilator on the code that
-added ``seq_event_lost``, after the rule that queues the row of an event that gave way moved
-into sme_life.
+All 23 runs of ``make test-seq`` passed in Verilator, and the first seed of each of its 20
+tests in the simulator, on the code that added ``seq_event_yield_full``, after the take of a
+limit event moved from sme_life into sme_seq_update.
 
 Limits
 ------
@@ -2825,7 +2829,9 @@ Proofs
      - An offered event is either taken or reported dropped, never both. It is taken exactly
        when the entries held, counting the completion taken in the same cycle, are fewer
        than 63 and the stage does not hold two entries while a completion is taken in the
-       same cycle. A completion is taken only with room, and whenever it is offered with
+       same cycle. The queue's ready equals that rule whether or not an event is offered,
+       from the second cycle after reset, in which the harness first lets an event be
+       offered. A completion is taken only with room, and whenever it is offered with
        room. An entry picked at random from the completions and events taken enters the FIFO
        as itself and leaves at the head as its own code word, after exactly the entries
        ahead of it. Entries wait in the stage in the order taken, a completion ahead of an
@@ -3043,8 +3049,10 @@ assumptions of a harness are asserted on the side that drives them:
        owes.
      - ``seqfwd``
      - ``OneEventPosted`` in ``sme_life`` for the single bit. The rest is read:
-       ``reported_o`` is ``post`` while ``evt_taken_i`` is high, and ``post`` is picked from
-       ``owed_q``, which ``sme_life`` loads from ``owed_o`` of the op in the compute stage.
+       ``sme_seq_update`` reports ``post_o`` while ``evt_ready_i`` is high, and ``post`` is
+       picked from ``owed_q``, which ``sme_life`` loads from ``owed_o`` of the op in the
+       compute stage. The harness assumes the same of ``post_i`` and that the ready and the
+       log's turn are never high together.
    * - The master RAM holds only what the sweep and the write stage put there, and the
        codecs are exact on code words.
      - ``seqfwd``
