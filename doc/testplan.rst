@@ -2861,6 +2861,14 @@ Proofs
        address, and the port shows one report for every grant and none otherwise. A source
        with a waiting report is granted within 3 cycles.
      - abc pdr, unbounded
+   * - ``evt_merge``
+     - ``sme_ecc_evt_merge`` alone, with the error log's hold of its offer assumed
+     - The limit source's ready is the queue's room while it is not the log's turn, and the
+       log has a turn only while it offers. The event passed to the queue is the log's when
+       the log's event goes (on its turn or with no limit event) and the limit event's
+       otherwise. A limit event gives way only in a cycle in which the log's event goes, and
+       the log's event waits at most one cycle.
+     - k-induction, smtbmc with yices, depth 4, unbounded
    * - ``match``, ``group``, ``tree``, ``epoch`` and ``act_result`` together
      - as above
      - Epoch atomicity: a lookup is answered from the first match of exactly one epoch's
@@ -3348,6 +3356,16 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - a completion is refused while the stage is full and an event arrives, so it waits for
        as long as events keep coming
      - ``evq_wait``
+     - proof fails
+   * - ``evt_merge_no_turn``
+     - ``sme_ecc_evt_merge.sv``
+     - the log never gets a turn, so its event waits while limit events keep coming
+     - ``evt_merge``
+     - proof fails
+   * - ``evt_merge_ready_on_turn``
+     - ``sme_ecc_evt_merge.sv``
+     - the limit source is ready on the log's turn, so both would be marked as going
+     - ``evt_merge``
      - proof fails
    * - ``merge_silent_drop``
      - ``sme_ecc_report_merge.sv``
