@@ -7,7 +7,10 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 50
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+
+# Hold launches and captures on one edge, so cycle-to-cycle jitter does not count there.
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_ni]]
