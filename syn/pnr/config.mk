@@ -28,7 +28,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold is repaired to 10 ps before routing, because routing took up to 2 ps of hold slack at BC
-# from sme_pri, which then missed by 1.5 ps.
+# from sme_pri, which then missed by 1.5 ps. Each margin here and below is slack that routing may
+# take, on top of the hold uncertainty of constraint.sdc, which alone stands for the clock.
 export HOLD_SLACK_MARGIN = 10
 # a second hold repair after CTS, with a higher buffer cap
 export POST_CTS_TCL = $(abspath $(PNR_CONFIG_DIR)hold.tcl)
@@ -46,6 +47,12 @@ export CORE_UTILIZATION = 15
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# Slew and capacitance are repaired with room to spare, because the estimates of global routing
+# ran short of the routed wires. The routed gw46q sme_act had 79 pins over the 320 ps slew limit,
+# the worst at 418.4 ps, when repair_design aimed at the limit itself.
+export SLEW_MARGIN = 30
+export CAP_MARGIN = 20
 
 # slack and TNS of each corner, and unrouted nets, into 6_corners.rpt
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)corners.tcl)
