@@ -9,7 +9,7 @@ set hold_uncertainty 20
 # that takes them is timed with those figures plus the wire between the two parts, and a path
 # from a register in one part to a register in another then fits the period. A path from an
 # input port to an output port misses setup by at least the wire allowance.
-set output_max 500
+set output_max 600
 set output_min 30
 set wire_max 250
 set input_max [expr {$output_max + $wire_max}]
