@@ -1212,7 +1212,7 @@ Timing and layout
 Everything runs on one clock of 2,500 ps. Synthesis of the full-size builds times against
 ``syn/sme_top.sdc`` at the ASAP7 slow corner. Inputs arrive 30% of the period after the edge
 and outputs are due 30% of the period before the next one, with 50 ps as the early figure on
-both sides and 50 ps of clock uncertainty. The reset input only feeds the reset synchronizer,
+both sides, 50 ps of clock uncertainty for setup and 20 ps for hold. The reset input only feeds the reset synchronizer,
 so it is a false path there. Every synchronizer flop of the design is in ``sme_rst_sync``, so
 that synthesis and timing can treat that module alone as the place where ``rst_ni`` may go
 metastable.
@@ -1282,18 +1282,131 @@ builds. All layouts share
 them. A unit that needs settings of its own gets them in a block of the config under its name.
 
 Setup and hold are both timed at the slow corner (WC, 0.63 V, 100 C) and at the fast one (BC,
-0.77 V, 25 C), on the routed and extracted design. The port budgets are those of the synthesis
-constraints. They count from a virtual copy of the clock that layout keeps aligned with the
-unit's own clock tree, because the neighbours' registers sit on the same tree in ``sme_top``.
-Counted from the ideal edge instead, every input of ``sme_seq_cmd`` missed hold by the tree's
-insertion delay, and hold repair ran out of buffers. Hold is repaired to a margin of 10 ps before
-routing, because routing took up to 2 ps of hold slack at BC. After the clock tree the hold
-repair runs a second time with a higher cap on its buffers (``syn/pnr/hold.tcl``). The stock
-repair stops once its buffers reach a fifth of the cells, which is too few for the banks of
-sme_tss. There the 50 ps of clock uncertainty puts nearly every output bit and every flop behind
-an enable mux under hold at BC, and the gw4q bank missed by 5 ps and the gw46q bank by 108 ps. Inside ``sme_top`` a unit's reset
-comes from the synchronizer's flop, so the layout times it as data, and recovery and removal
-are checked on it.
+0.77 V, 25 C), on the routed and extracted design. The port delays count from a virtual copy of
+the clock that layout keeps aligned with the unit's own clock tree, because the neighbours'
+registers sit on the same tree in ``sme_top``. Counted from the ideal edge instead, every input
+of ``sme_seq_cmd`` missed hold by the tree's insertion delay, and hold repair ran out of
+buffers. Inside ``sme_top`` a unit's reset comes from the synchronizer's flop, so the layout
+times it as data, and recovery and removal are checked on it.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each layout proves one unit or part, so the block is proved only if the budgets of the parts
+add up. Take a path from a register in one part to a register in another. The driving part
+must get the data to its output port within the output budget, the wire between the two parts
+in ``sme_top`` may take up to the wire allowance, and the taking part is timed as if its input
+arrives at the sum of the two. If the taking part meets setup under that input delay, the whole
+path fits in the period less the setup uncertainty. For hold the driving part must keep each
+output steady for the minimum output budget after the edge, and the taking part is timed with
+that same figure as its earliest input, with the wire counted as zero.
+
+Outputs leave from registers, or from a short gate after one (a valid ANDed with a state bit,
+say), so the driving side needs only a small share of the period. The taking side gets the rest
+less the wire allowance. ``syn/pnr/constraint.sdc`` holds these figures:
+
+.. list-table:: Port budgets between parts
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - In the constraints
+   * - Clock period
+     - 2,500 ps
+     - ``create_clock``
+   * - Setup uncertainty
+     - 50 ps
+     - ``set_clock_uncertainty -setup``
+   * - Hold uncertainty
+     - 20 ps
+     - ``set_clock_uncertainty -hold``
+   * - Output budget, max (latest arrival at an output after the edge)
+     - 600 ps
+     - output delay -max 1,850 ps
+   * - Output budget, min (earliest change of an output after the edge)
+     - 30 ps
+     - output delay -min -10 ps
+   * - Wire allowance between two parts
+     - 250 ps max, 0 min
+     -
+   * - Input delay, max
+     - 850 ps (600 + 250)
+     - input delay -max
+   * - Input delay, min
+     - 30 ps
+     - input delay -min
+
+The output delays follow from the budgets, because an output check with delay d requires the
+data by the period less the setup uncertainty less d (2,500 - 50 - 1,850 = 600 ps), and for hold
+no earlier than the hold uncertainty less d (20 + 10 = 30 ps).
+
+As an example, take the SA completion valid from ``sme_seq_cmd`` to ``sme_csr`` at gw4q.
+``cpl_valid_o`` leaves ``state_q`` of sme_seq_cmd through an inverter and an AND gate, and in
+the layout of ``make pnr-gw4q-sme_seq_cmd`` it arrives 333.1 ps after the edge at WC, 266.9 ps
+inside the 600 ps budget. The wire to sme_csr may take 250 ps, so the signal is at
+``sa_cpl_valid_i`` by 850 ps at the latest. The layout of ``make pnr-gw4q-sme_csr`` times that
+input at 850 ps, and its worst path from it, through the completion mux to ``u_seq.post_q``,
+meets setup at WC with 726.4 ps to spare, so it takes at most 2,450 - 850 - 726.4 = 873.6 ps.
+The whole path from ``state_q`` to ``post_q`` thus needs at most 333.1 + 250 + 873.6 =
+1,456.7 ps of the 2,450 ps, whatever either layout does inside.
+
+A path from an input port straight to an output port gets 2,450 - 850 - 1,850 = -250 ps
+before any logic, so it misses setup by at least the wire allowance. That is on purpose: such a
+path chains two wires and the logic of three parts into one cycle, and no budget of one part
+covers it. Ports of the block itself face the rest of the chip rather than another part, so
+they keep the budgets of ``syn/sme_top.sdc`` (750 ps on each side, 50 ps as the early figure).
+These are the AXI4-Lite port and ``irq_o`` of sme_csr, and the lookup, result, SA and commit
+channels. A channel counts only in a layout that also has its valid as a port, because
+sme_seq_update has a ``commit_rsp_o`` of its own that stays inside sme_seq.
+
+The budgets count from the port clock, which has one latency for both corners: the earliest
+arrival of the unit's tree at BC and the latest at WC. At WC an output is therefore checked
+against an edge as early as the BC tree, and at BC against one as late as the WC tree. That
+costs an output the spread of the tree between the corners, 42 ps in sme_seq_cmd of gw4q,
+118 ps in sme_csr of gw4q and about 255 ps in sme_act of gw46q. The budgets still compose,
+because the same spread makes every part's check stricter than the real path, but the 600 ps
+must hold it. A register and two gates took 333 ps at WC in sme_seq_cmd. In sme_csr the hold
+buffers that the outputs need at BC, against the late edge, brought its registered outputs to
+within 15 ps of the budget at WC, and with a budget of 500 ps ``cmd_valid_o`` missed by
+22.5 ps. In sme_act of gw46q the spread is too large for 600 ps (Layout results).
+
+Some outputs still leave through more than a short gate after a register, and they miss under
+these budgets until their RTL changes:
+
+* The event path. ``sme_ecc_evt_merge`` passes the winning event and its grants straight from
+  its inputs, and ``evt_taken_o`` of sme_csr follows ``evt_valid_i``. An offer, grant and take
+  in one cycle chain two or three wires, so no budget of the parts holds them. The take must
+  come from the queue's registers and the turn must be chosen a cycle ahead.
+* ``hcheck_ready_o`` of sme_seq_cmd is its idle state ANDed with ``!cmd_valid_i``, so it also
+  runs from an input to an output. It needs to be worked out from registers alone.
+* ``ob_credit_o`` and ``ib_credit_o`` of sme_act follow the readies of the block's result
+  channels. ``err_drop_count_o`` of sme_act, sme_sad and sme_seq is counted by
+  sme_ecc_report_merge from the reports of the same cycle, so that part also runs from
+  ``src_valid_i`` to ``drop_count_o`` where it is laid out alone. They need registers at the
+  ports (Layout results).
+* The read words and refusal of a bank of sme_tss, gated by the operation from ``op_i``, and
+  the reach flags of sme_life (``soft_reach_o`` from ``seq_i``). These need the operation
+  registered again in each bank, and the limit compares in the update part, after which they
+  leave from registers within the 600 ps.
+
+An output that leaves a register through a deeper cone than a gate or two, with no input in
+it, needs an output budget equal to its own arrival, and its taker an input delay of that
+arrival plus 250 ps. The shared constraints give no such budget, so the logic must move to the
+taking side or behind a register.
+
+Hold has its own clock uncertainty of 20 ps, against 50 ps for setup. The hold check launches
+and captures on one edge, so cycle-to-cycle jitter, which the setup figure allows for, does not
+apply to it. The 20 ps cover skew between a part's tree and its neighbours' that the port clock
+does not show. Hold is repaired to a margin of 10 ps before routing, because routing took up to
+2 ps of hold slack at BC. After the clock tree the hold repair runs a second time with a higher
+cap on its buffers (``syn/pnr/hold.tcl``), because the stock repair stops once its buffers reach
+a fifth of the cells, which was too few for the banks of sme_tss under the earlier 50 ps of hold
+uncertainty (the gw4q bank missed by 5 ps and the gw46q bank by 108 ps). Every margin of the flow
+(``HOLD_SLACK_MARGIN``, 10 ps, 40 ps for sme_sad and the banks of sme_tss, 60 ps for sme_seq and
+the units with tile columns, and the repair of ``hold.tcl``) lies on top of the hold
+uncertainty. Each stands for hold slack that routing was seen to take after the repair, not for
+the clock, so the margins stay as they were. The repair now aims 30 ps lower than under the
+earlier constraints, so it needs fewer buffers.
 
 RAMs over 4,096 bits are tiles of ``fakeram7_256x256``, ``fakeram7_2048x39`` or
 ``fakeregfile_128x64`` behind the RAM wrappers, which the config lists in ``ADDITIONAL_LEFS``
@@ -1306,9 +1419,16 @@ The flow's own reports time all corners as one, so ``syn/pnr/corners.tcl`` runs 
 report and writes the worst setup and hold slack and the TNS of each corner, and the signal
 nets that have no wire, to ``6_corners.rpt``. ``syn/pnr/figures`` reads that file, the detailed
 route log and the final cell report, prints the figures and fails when one is missing or a line
-cannot be parsed. A layout passes when every net is routed, the router leaves no DRC violation
-and no slack is negative at either corner. Each routed netlist is then proved equal to its RTL,
-from a reset of two cycles, with the RAM tiles compared at their pins.
+cannot be parsed. A layout passes when every net is routed, the router leaves no DRC violation,
+no slack is negative at either corner and the final report counts no pin over its maximum
+slew, capacitance or fanout. Each routed netlist is then proved equal to its RTL, from a reset
+of two cycles, with the RAM tiles compared at their pins.
+
+The repairs of the flow aim 30% below the slew limit and 20% below the capacitance limit
+(``SLEW_MARGIN`` and ``CAP_MARGIN`` in the config), because the routed wires load their drivers
+more than the global routes from which the repairs estimate them. Aiming at the limits
+themselves, the routed sme_act of gw46q had 79 pins over the 320 ps slew limit, the worst at
+418.4 ps.
 
 Each layout starts from an empty folder and leaves ``synth.figures`` and ``layout.figures`` in
 it, and a file ``passed`` once the proof has passed. ``make pnr`` first synthesizes each unit of ``PNR_SPLIT_build`` with its parts kept whole
@@ -1320,13 +1440,116 @@ up to about 10 GB), even when one of them fails. ``syn/pnr/summary`` prints a li
 whole or part, synthesized and placed cells, the worst setup and hold slack at WC and BC, DRC
 violations, unrouted nets, the final report's slew, capacitance and fanout violation counts,
 run time and the result. The target fails when a parts check or a layout fails or lacks one of
-these figures. The violation counts are printed but do not fail a layout.
+these figures, and a violation count above zero fails a layout like negative slack.
 
 A layout that the kernel stops for want of memory can go on from its last finished step with
 ``make pnr-resume-BUILD-UNIT``. Its run time then counts the pause.
 
 Layout results
 --------------
+
+The port budgets above, the hold uncertainty of 20 ps and the slew and capacitance checks
+replaced budgets of 30% of the period on each side of every port, 50 ps of hold uncertainty
+and counts that were only printed. The layouts in the table below ran under the new settings
+(commit b079041), one at a time beside other jobs on a shared
+machine. Run times are wall-clock minutes from synthesis to the layout figures. Each miss is a
+single endpoint, whose TNS equals its worst slack.
+
+.. list-table:: Layouts under the composed port budgets
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesized / placed cells
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC, unrouted, slew, cap, fanout
+     - Run time
+     - Result
+     - Make target
+   * - sme_rst_sync
+     - gw4q
+     - 5 / 11
+     - +457.0 / +14.7
+     - +539.1 / +11.5
+     - 0, 0, 0, 0, 0
+     - 1.1 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_rst_sync``
+   * - sme_ecc_evt_merge
+     - gw4q
+     - 155 / 581
+     - -501.8 / +16.3
+     - -372.8 / +10.3
+     - 0, 0, 0, 0, 0
+     - 1.2 min
+     - missed setup from port to port, proof not run
+     - ``make pnr-gw4q-sme_ecc_evt_merge``
+   * - sme_seq_cmd
+     - gw4q
+     - 2,206 / 5,985
+     - -359.9 / +15.6
+     - -325.3 / -11.0
+     - 0, 0, 0, 0, 0
+     - 1.3 min
+     - missed setup and BC hold at ``hcheck_ready_o`` alone, proof not run
+     - ``make pnr-gw4q-sme_seq_cmd``
+   * - sme_csr
+     - gw4q
+     - 15,598 / 33,997
+     - -461.3 / -40.1
+     - -413.9 / -81.5
+     - 0, 0, 0, 0, 0
+     - 3.6 min
+     - missed setup and hold at ``evt_taken_o`` alone, proof not run
+     - ``make pnr-gw4q-sme_csr``
+   * - sme_act
+     - gw46q
+     - 54,220 / 127,451
+     - -846.5 / +80.2
+     - -609.1 / -58.9
+     - 0, 0, 0, 0, 0
+     - 12.9 min
+     - missed setup at 884 outputs and BC hold at 84, proof not run
+     - ``make pnr-gw46q-sme_act``
+
+sme_rst_sync drives ``rst_no`` straight from its second flop and meets with room. Every output
+of sme_ecc_evt_merge follows its inputs in the same cycle, so the whole unit misses, by
+501.8 ps at WC. It needs the event path of the plan (see Port budgets above). In sme_seq_cmd
+and sme_csr only one port misses: ``hcheck_ready_o`` follows ``cmd_valid_i``, and
+``evt_taken_o`` follows ``evt_valid_i`` (and ``rst_ni``). A path that misses setup is left alone
+by the hold repair, so both also miss hold at BC. Every registered output of the two units
+meets the 600 ps budget. With a budget of 500 ps and 250 ps of wire, sme_csr also missed at
+``cmd_valid_o`` by 22.5 ps at WC, after hold buffers for BC, and sme_seq_cmd met at every other
+output with 151 ps to spare.
+
+Before the block ports kept the budgets of the block, sme_csr missed setup at its AXI4-Lite
+readies as well (``s_axi_arready_o`` by 550.4 ps), which follow the valids as AXI4-Lite allows.
+
+sme_act of gw46q shows what the slew margin does and what the one port clock costs. Its final
+report counts no pin over the slew, capacitance or fanout limit, where the layout under the
+earlier settings had 79 pins over the 320 ps slew limit. It peaked at 3.1 GB. Its timing, however,
+misses at 884 outputs at WC, and only at outputs (the worst internal and input paths meet).
+Three kinds of output miss:
+
+* ``ob_credit_o`` and ``ib_credit_o`` are the result valids ANDed with ``ob_res_ready_i`` and
+  ``ib_res_ready_i``, so they run from a port of the block to another part (-840.0 ps). They
+  need to come from registers, or the credit must be counted in the part that takes it.
+* ``err_drop_count_o`` (-846.5 ps) counts the dropped reports of sme_ecc_report_merge in the
+  same cycle, behind the syndrome of a maintenance word from ``u_maint.desc_code_q``. It takes
+  580 ps at BC alone, so it needs a register at the output of the merge. sme_sad and sme_seq
+  have the same output.
+* The registered outputs, such as ``act_rsp_o`` from ``u_maint.rsp_q`` (-393.4 ps at bit 374)
+  and ``alloc_valid_o`` (-379.3 ps). The tree of this unit reaches its registers at about 540 ps
+  at WC, while the port clock takes 284.7 ps as its early latency, the tree's BC arrival. At BC
+  each output must also stay until the port clock's late edge, so hold repair put 15 buffers on
+  ``act_rsp_o[374]``, which take about 580 ps at WC. The output then arrives 993 ps after the
+  early edge, against the 600 ps budget, and 82 registered outputs still miss hold at BC by up
+  to 21.6 ps. An output budget of about 1,000 ps would hold this unit, but it leaves the taking
+  side only 1,200 ps. A port clock for each corner would remove the spread instead, so that
+  each corner's check counts from that corner's tree. The settings do not give one yet.
+
+The rows below ran under the earlier budgets and have not been run again under the new ones.
 
 The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sme_r2p,
 sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole, and the
@@ -1794,12 +2017,12 @@ Global routing had left every hold path at 10 ps or more, so the router took abo
 that one. sme_sad therefore repairs hold to 40 ps (its block in ``syn/pnr/config.mk``), and the
 second gw46q layout met. Its worst hold path at BC again ends at a data pin of a tile, now with
 20.0 ps left, so the router took about 20 ps there. The price is size, because the 50 ps of
-clock uncertainty also applies to hold. The first repair stopped at its cap of 51,380 buffers,
-the repair after the clock tree added 22,589 and the one after global routing 1,348, so the unit
-placed 259,793 cells against 213,005 with the 10 ps margin. The port path from ``init_done_i``
-kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout was run again with the new
-margin and met as well, with 128,519 placed cells. With the 10 ps margin it had met with 102,654,
-+237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
+clock uncertainty of the earlier constraints also applied to hold. The first repair stopped at
+its cap of 51,380 buffers, the repair after the clock tree added 22,589 and the one after global
+routing 1,348, so the unit placed 259,793 cells against 213,005 with the 10 ps margin. The port
+path from ``init_done_i`` kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout
+was run again with the new margin and met as well, with 128,519 placed cells. With the 10 ps
+margin it had met with 102,654, +237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
 
 The parts of sme_sad also meet on both builds with the common hold margin of 10 ps, since the
 block of sme_sad does not name them. They leave out the ping-pong RAM wrappers and the report
@@ -2173,7 +2396,7 @@ gw46q unit (1,098,820 cells) needs about twice the memory, so it was not tried w
 
 sme_tss is therefore wiring between parts that lay out alone. Our first split cut the unit
 along its pipeline, and the match stage, the stash and the maintenance engine each took all 128
-words as ports (see the attempts below). Paths from port to port get only 40% of the period
+words as ports (see the attempts below). Paths from port to port got only 40% of the period
 under the shared budgets, and every bit of those thousands of ports needed hold buffers, so
 neither the match stage nor the stash closed, and the engine never got a layout. We now keep
 the work on an entry next to the words it reads. Each bank and the stash match their own
