@@ -173,8 +173,8 @@ synth-parts-%:
 
 # the layout's figures, the proof of its routed netlist and the mark that it passed
 define pnr_finish
-	@syn/pnr/figures $(call PNR_REPORTS,$(PNR_DIR)/$*/flow,$*) $(call PNR_LOGS,$(PNR_DIR)/$*/flow,$*) \
-	  > $(PNR_DIR)/$*/layout.figures; status=$$?; cat $(PNR_DIR)/$*/layout.figures; exit $$status
+	@status=0; syn/pnr/figures $(call PNR_REPORTS,$(PNR_DIR)/$*/flow,$*) $(call PNR_LOGS,$(PNR_DIR)/$*/flow,$*) \
+	  > $(PNR_DIR)/$*/layout.figures || status=$$?; cat $(PNR_DIR)/$*/layout.figures; exit $$status
 	$(call PNR_PROVE,$(PNR_DIR)/$*/eq,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(call \
 	  PNR_RESULTS,$(PNR_DIR)/$*/flow,$*)/6_final.v,$(PNR_DIR)/$*/syn/stages,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
 	@date +%s > $(PNR_DIR)/$*/passed
@@ -186,8 +186,8 @@ pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/flow
 	@date +%s > $(PNR_DIR)/$*/started
 	$(call PNR_SYNTH,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/$*/syn,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
-	@$(call SYNTH_CHECK,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*)) > $(PNR_DIR)/$*/synth.figures; \
-	  status=$$?; cat $(PNR_DIR)/$*/synth.figures; exit $$status
+	@status=0; $(call SYNTH_CHECK,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*)) > $(PNR_DIR)/$*/synth.figures \
+	  || status=$$?; cat $(PNR_DIR)/$*/synth.figures; exit $$status
 	$(call PNR_FLOW,$(PNR_DIR)/$*/flow,$(call pnr_unit,$*),$*,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*).v)
 	$(pnr_finish)
 
