@@ -1504,6 +1504,15 @@ single endpoint, whose TNS equals its worst slack.
      - missed setup and hold at ``evt_taken_o`` alone, proof not run
      - ``make pnr-gw4q-sme_csr``
    * - sme_act
+     - gw4q
+     - 45,726 / 95,723
+     - -688.2 / +72.9
+     - -514.3 / -56.5
+     - 0, 0, 0, 0, 0
+     - 6.6 min
+     - missed setup at 500 outputs and BC hold at 7, proof not run
+     - ``make pnr-gw4q-sme_act``
+   * - sme_act
      - gw46q
      - 54,220 / 127,451
      - -846.5 / +80.2
@@ -1548,6 +1557,10 @@ Three kinds of output miss:
   to 21.6 ps. An output budget of about 1,000 ps would hold this unit, but it leaves the taking
   side only 1,200 ps. A port clock for each corner would remove the spread instead, so that
   each corner's check counts from that corner's tree. The settings do not give one yet.
+
+sme_act of gw4q misses in the same way at 500 outputs, the same kinds as at gw46q. Its tree
+reaches ``u_maint.rsp_q`` at 442.8 ps at WC against an early port latency of 244.6 ps, and
+``act_rsp_o[0]`` carries 16 hold buffers and misses setup by 137.2 ps.
 
 The rows below ran under the earlier budgets and have not been run again under the new ones.
 
