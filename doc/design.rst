@@ -1340,6 +1340,11 @@ The output delays follow from the budgets, because an output check with delay d 
 data by the period less the setup uncertainty less d (2,500 - 50 - 1,850 = 600 ps), and for hold
 no earlier than the hold uncertainty less d (20 + 10 = 30 ps).
 
+The minimum of 30 ps splits the hold work between the two sides. A larger one puts hold
+buffers on the outputs, which have little setup room, and with 0 ps on both sides every input
+of sme_seq_cmd needed hold buffers, and the stock repair after the clock tree stopped the
+layout at its buffer cap (2,993 buffers).
+
 As an example, take the SA completion valid from ``sme_seq_cmd`` to ``sme_csr`` at gw4q.
 ``cpl_valid_o`` leaves ``state_q`` of sme_seq_cmd through an inverter and an AND gate, and in
 the layout of ``make pnr-gw4q-sme_seq_cmd`` it arrives 333.1 ps after the edge at WC, 266.9 ps
