@@ -55,6 +55,9 @@ TOP_ARGS_err_seq_end := +max_cycles=100000
 TOP_RUNS += $(ERR_RUNS)
 TOP46_RUNS += $(ERR_RUNS)
 
+# A limit event into the full queue, and an SA state row going bad between two commits
+TOP_RUNS += err_limit_full_merge.1 err_master_window.1
+
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
 TOP_SIM_RUNS += err_double_bank.1 err_move.1 err_sa_state.1 err_first_report.1 err_scrub_repair.1
 TOP46_SIM_RUNS += err_double_bank.1 err_sa_hash.1

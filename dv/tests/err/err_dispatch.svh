@@ -6,6 +6,7 @@ if (1) begin : err_area
   `include "err/err_seq_state.svh"
   `include "err/err_merge_state.svh"
   `include "err/err_stash_state.svh"
+  `include "err/err_edge_state.svh"
 
   class err_tests;
     `include "err/err_lib.svh"
@@ -22,6 +23,7 @@ if (1) begin : err_area
     `include "err/err_queue_tests.svh"
     `include "err/err_seq_tests.svh"
     `include "err/err_stash_tests.svh"
+    `include "err/err_edge_tests.svh"
 
     // The model scoreboard follows every error test from time 0.
     static function automatic void start_error_test();
@@ -78,6 +80,8 @@ if (1) begin : err_area
   `ERR_TEST("err_first_report", err_tests::test_first_report())
   `ERR_TEST("err_scrub_repair", err_tests::test_scrub_repair())
   `ERR_TEST("err_move_lookups", err_tests::test_move_lookups())
+  `TB_TOP_TEST("err_limit_full_merge", err_tests::test_limit_full_merge())
+  `TB_TOP_TEST("err_master_window", err_tests::test_master_window())
 
 `undef ERR_TEST
 end

@@ -13,6 +13,11 @@ SA_RUNS := $(addsuffix .1,$(SA_DIRECTED)) sa_reset_traffic.1 sa_reset_traffic.2 
 TOP_RUNS += $(SA_RUNS)
 TOP46_RUNS += $(SA_RUNS)
 
+# Operations on one SA close together. Only sa_last_row reads an SA key, so only it runs on gw46.
+SA_PAIR_RUNS := sa_protect_latency.1 sa_limit_consecutive.1 sa_last_row.1 sa_pair_distance.1 sa_check_after_commit.1
+TOP_RUNS += $(SA_PAIR_RUNS)
+TOP46_RUNS += sa_last_row.1
+
 # The simulator runs these too in make test, for the properties Verilator does not evaluate
 TOP_SIM_RUNS += sa_random.1 sa_reorder.1 sa_reset_traffic.1
 TOP46_SIM_RUNS += sa_random.1 sa_dual_stack.1

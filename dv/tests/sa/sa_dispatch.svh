@@ -6,6 +6,7 @@ if (1) begin : sa_area
 
   `include "sa/sa_state.svh"
   `include "sa/sa_bound_state.svh"
+  `include "sa/sa_pair_state.svh"
 
   class sa_tests;
     `include "sa/sa_lib.svh"
@@ -15,6 +16,7 @@ if (1) begin : sa_area
     `include "sa/sa_family_tests.svh"
     `include "sa/sa_bound_tests.svh"
     `include "sa/sa_queue_tests.svh"
+    `include "sa/sa_pair_tests.svh"
 
     // The selector and SA scoreboards and the model's SA side follow every SA test from
     // time 0.
@@ -56,6 +58,11 @@ if (1) begin : sa_area
   `SA_TEST("sa_event_queueing", sa_tests::test_event_queueing())
   `SA_TEST("sa_event_dropped", sa_tests::test_event_dropped())
   `SA_TEST("sa_inbound_stall", sa_tests::test_inbound_stall())
+  `SA_TEST("sa_protect_latency", sa_tests::test_protect_latency())
+  `SA_TEST("sa_limit_consecutive", sa_tests::test_limit_consecutive())
+  `SA_TEST("sa_last_row", sa_tests::test_last_row())
+  `SA_TEST("sa_pair_distance", sa_tests::test_pair_distance())
+  `SA_TEST("sa_check_after_commit", sa_tests::test_check_after_commit())
 
 `undef SA_TEST
 end
