@@ -160,11 +160,13 @@ static function automatic int unsigned events_of(input event_e kind, input sa_ha
   return count;
 endfunction
 
-// The two lookups that reach and pass the limit, sent in one step so that the second is
-// accepted in the classifier's next accepting cycle. Returns the gap between them.
-static task automatic send_pair(input int unsigned vrf, output longint unsigned gap);
+// The two lookups that reach and pass the limit, sent in one step behind `lead` lookups on
+// an SA without limits, so that the pair meets every phase of the wheel. The second must be
+// accepted in the classifier's next accepting cycle. Returns the gap between the two.
+static task automatic send_pair(input int unsigned vrf, input int unsigned lead, output longint unsigned gap);
   logic [TagWidth-1:0] tag;
-  int unsigned first = ob_driver.accepts.size();
+  int unsigned first = ob_driver.accepts.size() + lead;
+  for (int unsigned k = 0; k < lead; k++) send_lookup(ChannelOut, vrf_request(PairLeadVrf), tag);
   send_lookup(ChannelOut, vrf_request(vrf), tag);
   send_lookup(ChannelOut, vrf_request(vrf), tag);
   while (ob_driver.accepts.size() < first + 2) @(posedge clk);
@@ -176,10 +178,12 @@ endtask
 // A hard limit stops the SA after number 100 with one SA_HARD_LIMIT, and a soft limit
 // posts one SA_SOFT_LIMIT and lets later packets pass.
 localparam int unsigned Kinds = 3;
+localparam int unsigned PairLeadVrf = 45;
 
 static task automatic test_limit_consecutive();
   sa_handle_t burst[Kinds];
   sa_handle_t paired[Kinds][4];
+  sa_handle_t lead;
   ref_sa_limits_t limits[Kinds];
   int unsigned first_result;
   int unsigned matched;
@@ -210,6 +214,8 @@ static task automatic test_limit_consecutive();
                  "protect policy");
     end
   end
+  add_outbound(345, '0, lead);
+  add_policy(protect_policy(PairLeadVrf, PairLeadVrf, lead), CODE_OK, "protect policy ahead of the pairs");
   commit_policies("commit");
   first_result = ob_sink.results.size();
 
@@ -224,8 +230,7 @@ static task automatic test_limit_consecutive();
     for (int unsigned phase = 0; phase < 4; phase++) begin
       send_outbound(30 + 4 * kind + phase, EdgeLimit - 1, 16);
       drain("count to the limit minus one");
-      repeat (phase) @(posedge clk);
-      send_pair(30 + 4 * kind + phase, gap);
+      send_pair(30 + 4 * kind + phase, phase, gap);
       gaps[gap] = gaps.exists(gap) ? gaps[gap] + 1 : 1;
       check(gap <= 2, $sformatf("%s limit, phase %0d: the pair was accepted %0d cycles apart", name[kind], phase,
                                 gap));
@@ -233,7 +238,7 @@ static task automatic test_limit_consecutive();
     end
   end
   foreach (gaps[g]) $display("pairs accepted %0d cycles apart: %0d", g, gaps[g]);
-  check(gaps.exists(1), "no pair was accepted in consecutive cycles");
+  check(gaps.exists(1) && gaps.exists(2), "the pairs did not meet both a free and a taken fourth cycle of the wheel");
 
   settle_events();
   for (int unsigned kind = 0; kind < Kinds; kind++) begin
