@@ -43,7 +43,7 @@ First review
    * - Allocations on one SA in slots t, t+1, t+2 and t+4: the last reads the row before t's write lands, with nothing left in the pipeline to forward from, and reissues t's number.
      - high
      - Forward from every older operation whose write lands after this operation's read. The policy counters follow the same rule.
-     - Counters: ``act_counter_back_to_back``, ``act_counter_clear_race`` (sme_act), ``cls_counters``. SA pipeline: ``seq_alloc_gap``, ``seq_alloc_stream``, ``seq_commit_stream`` (sme_seq), ``model_forward_gap``, ``sa_alloc_full_rate``, ``sa_reorder`` (top level), ``make model`` (sapipe-forward fails as expected without the rule).
+     - Counters: ``act_counter_back_to_back``, ``act_counter_clear_race`` (sme_act), ``cls_counters``. SA pipeline: ``seq_alloc_gap``, ``seq_alloc_stream``, ``seq_commit_stream`` (sme_seq), ``model_forward_gap``, ``sa_alloc_full_rate``, ``sa_reorder``, ``sa_pair_distance``, ``sa_check_after_commit``, ``err_master_window`` (top level), ``make model`` (sapipe-forward fails as expected without the rule).
    * - DELETE X, ADD Y, COMMIT, COMMIT. The second COMMIT flips back during the first one's retire, and lookups see half-retired rows.
      - high
      - No command starts until drain and retire finish. A COMMIT with nothing staged completes without flipping.
@@ -146,3 +146,38 @@ readers outside the work.
      - medium
      - Fixed. A completion is taken in the cycle it is offered whenever the queue has room, entries enter in the order taken, and an event that meets a full stage beside a completion is dropped and counted.
      - Proof: ``evq_wait``. Top level: ``evq_event_stream``.
+
+Row-grouped SA tables
+=====================
+
+The SA state tables are being rebuilt as row groups, which lengthens the reads and writes of
+the SA update pipeline, so more older operations write after a younger one has read, and
+cuts the same-cycle paths between parts. A review of that change found the cases below. The
+Fix column states what the specification requires of the design, and the row-grouped
+design's own fix is added to it when the change is made. Each test named here passes on the
+current design in the simulator on seeds 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 30 40
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Protect results miss the fixed 24-cycle latency. An outbound lookup accepted in cycle c has its allocation asked for at c+17 and answered at c+22 with no spare stage, and a group register and a final registered multiplexer move the answer to c+23 and the result to c+25, or a read-address tree to c+26.
+     - high
+     - A lookup accepted in cycle c has its result in cycle c+24 when its result queue was empty and its ready high, a protect result with its number included, and the outbound channel alone is accepted in 3 of every 4 cycles (Latency and throughput).
+     - Top level: ``sa_protect_latency`` (1,200 protect results, each exactly 24 cycles after acceptance, numbers 1 to 1,200 in request order).
+   * - A registered limit flag lets an allocation pass a hard limit. With a hard packet limit of 100 and a count of 99, allocation A reaches the limit at compute in cycle t, its stop flag leaves a register at t+1, and allocation B on the same SA computes at t+1 from A's row, not yet stopped, and is given number 101.
+     - medium
+     - The allocation that reaches a hard limit completes and stops the SA, and every later allocation on it is refused with ``SA_STOPPED``, so no number past the limit is issued (SA state).
+     - Top level: ``sa_limit_consecutive`` (the allocation that reaches 100 and one in the next accepting cycle, for hard, soft and both limits), ``sa_pair_distance`` (a hard limit set below the count under allocations and commits).
+   * - A registered event take loses or doubles events. A offers ``SA_SOFT_LIMIT`` in its write stage in cycle t while B on the same SA forwards A's row, and the take is known only at t+1. If A writes the event as reported and the take failed, the rekey event is never raised, and if not, B offers it again and it is queued twice.
+     - medium
+     - An SA records a limit event as reported only once it is queued. An event that is dropped for want of room, or that gives way to an error log event, stays owed and is raised again by the SA's next operation or scrub visit, and every crossed limit is queued exactly once (Lifetime events, Completion and event queue).
+     - Top level: ``err_limit_full_merge`` (pairs of commits on one SA into the queue at its event share, beside error log events that win the merge, then exactly one event per SA once there is room), ``sa_limit_consecutive`` (one event per limit with allocations back to back).
+   * - The sweep can end before its last writes land. Through a write tree deeper than the read path, the sweep's write of the last row lands after ``INIT_DONE``, and a commit on that index accepted in the next cycle reads the row first, so its write-back lands after the sweep's word.
+     - low
+     - When ``INIT_DONE`` rises every table row is empty and correctly encoded, and the SA and commit channels accept from the first cycle after the sweep, so the first operation on the last row finds it empty like any other row (Reset and initialization).
+     - Top level: ``sa_last_row`` on gw4 and gw46 (a commit and a check on the last SA row taken in the first cycle after the sweep, and SA_READ, ENGINE_SYNC and SA_ADD of that row pushed during it).

@@ -1295,6 +1295,60 @@ Tests
        and the SA channel takes every check offered. Released at 50 % ready, all 48 results
        leave in request order with the reason and action expected of each.
      - Latency and throughput, Selector result
+   * - ``sa_protect_latency``
+     - One outbound protect policy on an SA without limits. 600 lookups are kept waiting at
+       the outbound channel with every result ready high, first alone and then beside a
+       stream of inbound lookups. Each result must come exactly 24 cycles after its
+       acceptance, as logged by the driver and the sink, and carry ``MATCH`` with the SA's
+       next number, so the numbers run 1 to 1,200 in request order. Alone, the outbound
+       channel must be accepted in at least 3 of every 4 cycles from its first acceptance to
+       its last.
+     - Latency and throughput, Outbound allocation
+   * - ``sa_limit_consecutive``
+     - Outbound SAs with a hard packet limit of 100, a soft one of 100, and both. One SA of
+       each kind takes 103 allocations back to back. Four more of each kind are brought to 99
+       and then get two lookups sent back to back behind 0 to 3 lookups on an SA without
+       limits, so that the pair meets every phase of the wheel. The two must be accepted in
+       consecutive accepting cycles, and both 1 and 2 cycles apart must occur. With a hard limit the
+       SA must issue 1 to 100 and refuse every later lookup with ``SA_STOPPED``, with a soft
+       limit alone every lookup must pass. Each SA must post exactly one event of each limit
+       it has.
+     - SA state, Outbound allocation, Lifetime events
+   * - ``sa_last_row``
+     - An inbound SA on the last SA row (index 16,383) with generation 0 and eight numbers
+       committed, then a reset. A commit with that handle and a check of its key are held
+       on their channels through the reset, and SA_READ of the handle, ENGINE_SYNC, SA_ADD of
+       the same SA and SA_READ again are pushed during the sweep. The commit must be taken
+       between the last ``STATUS`` read that showed the sweep running and the first that
+       showed ``INIT_DONE``, and answered ``STALE``, the check must answer ``NO_SA``, the first
+       SA_READ ``STALE_HANDLE``, and the add must give generation 0 and a row read back in use,
+       not stopped, with top 0. The re-added SA then takes commits and checks like an SA on
+       row 1. Also runs on gw46, where the key holds a 128-bit destination.
+     - Reset and initialization, SA commands after a reset, Inbound window
+   * - ``sa_pair_distance``
+     - Two operations on one SA 1 to 12 cycles apart. Pairs of allocations are sent with 0 to
+       13 cycles between the first acceptance and the second send, and pairs of commits
+       (the next number, the same number, one inside the window and one 300 above) the same
+       way, each pair followed by a check. Both must be accepted at every distance from 1 to
+       12. A stream of commits, one a cycle round 13 new SAs, then runs while the SA scrubber
+       passes their rows, and SA_MODIFY is pushed 64 times at random under allocations and
+       commits on its SA, and last lowers each SA's hard packet limit below its count, after
+       which later operations must be refused. A probe at the compute stage of the update
+       pipeline counts the pairs on one row by kind and distance. Every distance from 1 to 12
+       must occur between two allocations, two commits, and a scrub visit and a commit in
+       each order. An SA command and an allocation are never a multiple of 4 cycles apart,
+       and an SA command and a commit never 8 cycles apart, because the schedule gives those
+       cycles to other slots, so exactly those distances must be missing. The model judges
+       every number, status, verdict and completion.
+     - Where requests meet, Outbound allocation, Inbound window, SA_MODIFY
+   * - ``sa_check_after_commit``
+     - 96 commits on one inbound SA, each followed by a check of the same number that is
+       sent as the response is taken, so it is accepted in the next cycle. The numbers climb
+       by one, jump more than a window ahead, or fall in the gap the jump left. In the second
+       half, allocations and commits on two other SAs keep the update pipeline busy. Every
+       check must be accepted in the cycle after its commit's response and answer ``REPLAY``
+       with the number.
+     - Inbound window, Where requests meet
 
 Figures
 -------
@@ -1375,6 +1429,21 @@ and ``sa_inbound_stall`` pass on gw46 in the simulator (``make test-top46-sim-TE
 0.3750), and in ``sa_inbound_stall`` the inbound channel held its 32 outstanding lookups
 without passing them. The Verilator runs of these tests after the change were not made,
 because both Verilator builds of the testbench were stopped before they finished.
+
+The tests of operations on one SA close together (``sa_protect_latency``,
+``sa_limit_consecutive``, ``sa_last_row``, ``sa_pair_distance`` and
+``sa_check_after_commit``) pass on gw4 in the simulator on seeds 1 to 3
+(``make test-top-sim-TEST.SEED``), and ``sa_last_row`` also passes on gw46 on seeds 1 to 3
+(``make test-top46-sim-sa_last_row.SEED``). Each run takes under 50,000 cycles. In
+``sa_protect_latency`` all 1,200 results came exactly 24 cycles after acceptance, and the
+outbound channel alone was accepted in 3 of every 4 cycles. In ``sa_limit_consecutive`` 8 of
+the 12 pairs were accepted 1 cycle apart and 4 were 2 apart, across the wheel's fourth cycle.
+In ``sa_last_row`` the held commit was taken 16,386 cycles after
+``rst_ni`` rose. The probe of ``sa_pair_distance`` met each distance between a scrub visit
+and a commit once in each order, because the scrubber visits each row once in the run.
+SA_READ is not pushed under traffic in that test, because the model applies an SA_READ that
+no operation shows at its completion and so expects every operation answered until then in
+the values read, which the specification does not require (see the README's Known issues).
 
 Limits
 ------
@@ -2233,6 +2302,31 @@ removes or revives it.
        made for them, each SA's ``SA_SOFT_LIMIT`` is queued once, and ``EVENT_DROPS`` reads
        0. The first trial takes its timing from A's own entry, because the scrubber may log
        B first. The run fails unless some trial counts B in ``ECC_LOG_FULL``.
+   * - ``err_limit_full_merge``
+     - Without the model. 32 SAs whose soft and hard packet limits are 1 fill the queue to
+       its 63 events with nobody popping. 40 trials then commit twice back to back on each
+       of four SAs with a soft packet limit of 1, whose ``SA_SOFT_LIMIT`` is owed from the
+       first trial on, so every commit raises it again, and send the lookup of a new
+       poisoned bank slot from 20 cycles before the commits to 19 after, with the log
+       cleared between trials. A watcher at the event merge must see error log events meet
+       limit events and some ``SA_SOFT_LIMIT`` give way, the rules of ``err_merge_meet``
+       hold, no event queued while the queue is full, and ``EVENT_DROPS`` equal to the
+       limit and error log events offered and not queued. Once the queue is emptied, four
+       more SAs with a soft packet limit of 1 take a pair of commits each with room in the
+       queue. Each of the eight ``SA_SOFT_LIMIT`` events must be read exactly once over the
+       whole run, and the first 63 entries must all be events of the fill (Lifetime events,
+       Completion and event queue).
+   * - ``err_master_window``
+     - Without the model. For every gap from 1 to 12 cycles between two commits on a new
+       inbound SA, and for every cycle from the first commit's acceptance to the second's,
+       a trial flips two data bits of the SA's state row in that cycle. The commits must be
+       accepted exactly the gap apart. Each commit answers ``OK`` or ``ERROR``, and once one
+       answers ``ERROR`` every later commit on the SA must too. Two more commits, a check and
+       SA_READ follow. When the last commit answers ``ERROR`` the check must answer
+       ``ERROR`` or ``STOPPED``, SA_READ ``ECC_ERROR``, and one ``ECC_UNCORRECTABLE`` event of
+       table 6 must name the SA. Otherwise a commit's write replaced the bad row, and the SA
+       must go on as before, with the check ``PASS``, SA_READ showing top 5 and no event
+       (SA state, Error log).
    * - ``err_queue_ecc``
      - Without the model. 66 NOPs fill the completion queue, so the next commands wait in
        the command queue's RAM. A POLICY_ADD there with a single error completes ``OK``,
@@ -2395,6 +2489,16 @@ passed on gw4 seed 3 and on gw46 seed 1 (``err_first_report`` on seed 2 there,
 scrubber logged the bank double error after 3,174 cycles. In ``err_first_report`` the first
 word's repeat count was 23 or 24 after the 24 lookups in every round, and the other words
 were logged by the scrubber with counts of 0.
+
+``err_limit_full_merge`` and ``err_master_window`` pass on gw4 in the simulator on seeds 1
+to 3 (``make test-top-sim-TEST.SEED``), in under 50,000 cycles each. In
+``err_limit_full_merge`` a soft-limit event gave way to an error log event 8 or 9 times in
+the 40 trials, 325 limit events and 77 to 79 error log events were offered into the full
+queue, and ``EVENT_DROPS`` counted every one of them. On seed 1 the SA scrubber passed the
+four trial SAs' rows while the test emptied the queue and raised their events there, before
+the last commits. In ``err_master_window`` on seed 1, 23 of the 78 trials had the first
+commit answer ``ERROR``, 21 the second only, and in 34 the bad row was replaced by a
+commit's write and the SA went on.
 
 Where the specification leaves the outcome open, the tests accept what is listed here:
 
