@@ -155,7 +155,7 @@ the SA update pipeline, so more older operations write after a younger one has r
 cuts the same-cycle paths between parts. A review of that change found the cases below. The
 Fix column states what the specification requires of the design, and the row-grouped
 design's own fix is added to it when the change is made. Each test named here passes on the
-current design in the simulator on seeds 1 to 3.
+current design, in the simulator on seeds 1 to 3 and in Verilator on gw4 seed 1.
 
 .. list-table::
    :header-rows: 1

@@ -1434,7 +1434,8 @@ The tests of operations on one SA close together (``sa_protect_latency``,
 ``sa_limit_consecutive``, ``sa_last_row``, ``sa_pair_distance`` and
 ``sa_check_after_commit``) pass on gw4 in the simulator on seeds 1 to 3
 (``make test-top-sim-TEST.SEED``), and ``sa_last_row`` also passes on gw46 on seeds 1 to 3
-(``make test-top46-sim-sa_last_row.SEED``). Each run takes under 50,000 cycles. In
+(``make test-top46-sim-sa_last_row.SEED``). All five pass on gw4 seed 1 in Verilator as
+well (``make test-top-vl-TEST.1``), in 20,885 to 44,931 cycles. In
 ``sa_protect_latency`` all 1,200 results came exactly 24 cycles after acceptance, and the
 outbound channel alone was accepted in 3 of every 4 cycles. In ``sa_limit_consecutive`` 8 of
 the 12 pairs were accepted 1 cycle apart and 4 were 2 apart, across the wheel's fourth cycle.
@@ -2491,10 +2492,11 @@ word's repeat count was 23 or 24 after the 24 lookups in every round, and the ot
 were logged by the scrubber with counts of 0.
 
 ``err_limit_full_merge`` and ``err_master_window`` pass on gw4 in the simulator on seeds 1
-to 3 (``make test-top-sim-TEST.SEED``), in under 50,000 cycles each. In
+to 3 (``make test-top-sim-TEST.SEED``), and on gw4 seed 1 in Verilator
+(``make test-top-vl-TEST.1``), each in under 50,000 cycles. In
 ``err_limit_full_merge`` a soft-limit event gave way to an error log event 8 or 9 times in
-the 40 trials, 325 limit events and 77 to 79 error log events were offered into the full
-queue, and ``EVENT_DROPS`` counted every one of them. On seed 1 the SA scrubber passed the
+the 40 trials in the simulator and 5 times in Verilator, 325 limit events and 77 to 81 error
+log events were offered into the full queue, and ``EVENT_DROPS`` counted every one of them. On seed 1 the SA scrubber passed the
 four trial SAs' rows while the test emptied the queue and raised their events there, before
 the last commits. In ``err_master_window`` on seed 1, 23 of the 78 trials had the first
 commit answer ``ERROR``, 21 the second only, and in 34 the bad row was replaced by a
