@@ -1435,7 +1435,8 @@ The tests of operations on one SA close together (``sa_protect_latency``,
 ``sa_check_after_commit``) pass on gw4 in the simulator on seeds 1 to 3
 (``make test-top-sim-TEST.SEED``), and ``sa_last_row`` also passes on gw46 on seeds 1 to 3
 (``make test-top46-sim-sa_last_row.SEED``). All five pass on gw4 seed 1 in Verilator as
-well (``make test-top-vl-TEST.1``), in 20,885 to 44,931 cycles. In
+well (``make test-top-vl-TEST.1``), in 20,885 to 44,931 cycles, and ``sa_last_row`` passes
+on gw46 seed 1 in Verilator (``make test-top46-vl-sa_last_row.1``). In
 ``sa_protect_latency`` all 1,200 results came exactly 24 cycles after acceptance, and the
 outbound channel alone was accepted in 3 of every 4 cycles. In ``sa_limit_consecutive`` 8 of
 the 12 pairs were accepted 1 cycle apart and 4 were 2 apart, across the wheel's fourth cycle.
