@@ -21,14 +21,14 @@ endfunction
 always @(negedge clk) begin
   if (rst_n && merge_watch) begin
     evt_t sa_event;
-    sa_event = dut.u_evt_merge.src_evt_i[0];
-    if (dut.u_evt_merge.src_grant_o[0]) begin
+    sa_event = dut.u_csr.u_evt_merge.limit_evt_i;
+    if (dut.u_csr.u_evt_merge.limit_valid_i && !dut.u_csr.u_evt_merge.log_turn_q) begin
       edge_offered[sa_event.data[0]] = edge_offered.exists(sa_event.data[0]) ? edge_offered[sa_event.data[0]] + 1 : 1;
-      if (dut.u_evt_merge.evt_taken_i) begin
+      if (dut.u_csr.u_evq.evt_taken) begin
         edge_taken[sa_event.data[0]] = edge_taken.exists(sa_event.data[0]) ? edge_taken[sa_event.data[0]] + 1 : 1;
       end
     end
-    if (dut.u_evt_merge.src_lost_o[0]) begin
+    if (dut.u_csr.u_evt_merge.limit_valid_i && dut.u_csr.u_evt_merge.log_turn_q) begin
       edge_gave_way[sa_event.data[0]] = edge_gave_way.exists(sa_event.data[0]) ?
           edge_gave_way[sa_event.data[0]] + 1 : 1;
     end
