@@ -373,7 +373,8 @@ The maintenance engine is sme_sad_mnt, which holds the operation's state machine
 search and the write-back. Its reads go through sme_sad_mnt_read, which registers the raw
 rows, decodes them and sorts every slot into the classes the decisions need (matching key,
 owned by the operation's index, free, and movable on the current search step). The same
-module reports the first uncorrectable slot of each read.
+module reports the first uncorrectable slot of each read. Its raw row and ECC registers are
+``sme_sad_bucket_stage``, the same module that the lookup uses for its bucket reads.
 
 The update pipeline
 -------------------
@@ -2177,7 +2178,8 @@ words as ports (see the attempts below). Paths from port to port get only 40% of
 under the shared budgets, and every bit of those thousands of ports needed hold buffers, so
 neither the match stage nor the stash closed, and the engine never got a layout. We now keep
 the work on an entry next to the words it reads. Each bank and the stash match their own
-entries, make their own probe flags and build their own write-back, and the parts pass each
+entries, make their own probe flags and build their own write-back, with the same three
+modules (``sme_tss_match``, ``sme_tss_probe`` and ``sme_tss_update``), and the parts pass each
 other registered fields, with the few exceptions below.
 
 .. list-table:: Parts of sme_tss

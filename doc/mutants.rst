@@ -312,7 +312,7 @@ Mutants
      - killed
    * - m026
      - tss
-     - ``rtl/tss/sme_tss_stash.sv:85``
+     - ``rtl/tss/sme_tss_stash.sv:83``
      - data
      - ``word_q[slot].entry         <= data;``
      - ``word_q[slot-1].entry         <= data;``
@@ -344,7 +344,7 @@ Mutants
      - killed
    * - m031
      - sad
-     - ``rtl/sad/sme_sad_lookup.sv:243``
+     - ``rtl/sad/sme_sad_lookup.sv:229``
      - control
      - ``hit_valid_q <= 1'b0;``
      - ``hit_valid_q <= 1'b1;``
@@ -360,7 +360,7 @@ Mutants
      - killed
    * - m033
      - sad
-     - ``rtl/sad/sme_sad_lookup.sv:271``
+     - ``rtl/sad/sme_sad_lookup.sv:257``
      - control
      - ``for (int unsigned step = 1; step < Delay; step++) begin``
      - ``for (int unsigned step = 1; step <= Delay; step++) begin``

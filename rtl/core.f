@@ -29,6 +29,7 @@ rtl/tss/sme_tss_wheel.sv
 rtl/tss/sme_tss_bank.sv
 rtl/tss/sme_tss_stash.sv
 rtl/tss/sme_tss_match.sv
+rtl/tss/sme_tss_probe.sv
 rtl/tss/sme_tss_update.sv
 rtl/tss/sme_tss_mnt.sv
 rtl/tss/sme_tss_scrub.sv
@@ -62,6 +63,7 @@ rtl/common/sme_ram_pingpong.sv
 rtl/sad/sme_sad_pkg.sv
 rtl/sad/sme_sad_hash.sv
 rtl/sad/sme_sad_decode.sv
+rtl/sad/sme_sad_bucket_stage.sv
 rtl/sad/sme_sad_merge.sv
 rtl/sad/sme_sad_path.sv
 rtl/sad/sme_sad_lookup.sv

@@ -120,7 +120,7 @@ module sme_formal_match_sva
     input logic                     rst_ni,
     input logic                     lookup,
     input slot_t                    slot_i,
-    input word_t      [Entries-1:0] word,
+    input word_t      [Entries-1:0] word_i,
     input logic       [Entries-1:0] key_match_o,
     input logic       [Entries-1:0] uncorrectable,
     input cand_t      [Entries-1:0] cand_o
@@ -141,8 +141,8 @@ module sme_formal_match_sva
     logic [PrioWidth-1:0] own_prio_q;
     logic                 own_hit_q;
 
-    assign own_prio = word[index].entry.prio[slot_i.ctx.epoch];
-    assign own_hit  = key_match_o[index] && word[index].entry.valid[slot_i.ctx.epoch] &&
+    assign own_prio = word_i[index].entry.prio[slot_i.ctx.epoch];
+    assign own_hit  = key_match_o[index] && word_i[index].entry.valid[slot_i.ctx.epoch] &&
                       !uncorrectable[index];
 
     always_ff @(posedge clk_i) begin

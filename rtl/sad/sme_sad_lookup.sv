@@ -52,24 +52,22 @@ module sme_sad_lookup
     logic [31:0]         seq_low;
   } context_t;
 
-  logic                                                         accept;
-  logic         [CreditWidth-1:0]                               credit_q;
+  logic                                                     accept;
+  logic     [CreditWidth-1:0]                               credit_q;
 
-  logic         [   HitStage-1:1]                               valid_q;
-  context_t     [   HitStage-1:1]                               context_q;
-  sa_key_t      [    SlotStage:1]                               key_q;
+  logic     [   HitStage-1:1]                               valid_q;
+  context_t [   HitStage-1:1]                               context_q;
+  sa_key_t  [    SlotStage:1]                               key_q;
 
-  bucket_code_t [    SadWays-1:0]                               code_q;
-  bucket_t      [    SadWays-1:0]                               bucket;
-  bucket_t      [    SadWays-1:0]                               bucket_q;
-  logic         [    SadWays-1:0][SadSlots-1:0]                 match_q;
-  logic         [    SadWays-1:0][SadSlots-1:0][SaRowWidth-1:0] index_q;
-  logic                                                         bad_q;
+  bucket_t  [    SadWays-1:0]                               bucket_q;
+  logic     [    SadWays-1:0][SadSlots-1:0]                 match_q;
+  logic     [    SadWays-1:0][SadSlots-1:0][SaRowWidth-1:0] index_q;
+  logic                                                     bad_q;
 
-  logic                                                         found;
-  logic         [ SaRowWidth-1:0]                               index;
-  logic                                                         hit_valid_q;
-  sad_hit_t                                                     hit_q;
+  logic                                                     found;
+  logic     [ SaRowWidth-1:0]                               index;
+  logic                                                     hit_valid_q;
+  sad_hit_t                                                 hit_q;
 
   // acceptance and credits
   assign sa_req_ready_o = init_done_i && credit_q != '0;
@@ -150,24 +148,13 @@ module sme_sad_lookup
   end
 
   // read data and ECC
-  always_ff @(posedge clk_i) begin
-    if (valid_q[ReadStage+1]) begin
-      code_q <= lkp_code_i;
-    end
-  end
-
-  for (genvar way = 0; way < SadWays; way++) begin : g_decode
-    sme_sad_decode u_decode (
-        .code_i  (code_q[way]),
-        .bucket_o(bucket[way])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[CodeStage]) begin
-      bucket_q <= bucket;
-    end
-  end
+  sme_sad_bucket_stage u_bucket (
+      .clk_i        (clk_i),
+      .code_load_i  ({SadWays{valid_q[ReadStage+1]}}),
+      .code_i       (lkp_code_i),
+      .bucket_load_i({SadWays{valid_q[CodeStage]}}),
+      .bucket_o     (bucket_q)
+  );
 
   // slot compare
   always_ff @(posedge clk_i) begin
@@ -215,9 +202,8 @@ module sme_sad_lookup
 
   always_ff @(posedge clk_i) begin
     if (valid_q[SlotStage] && report_found) begin
-      report_address_q <= sad_error_address(
-          report_way, read_copy_q[SlotStage], read_row_q[SlotStage][report_way], report_slot
-      );
+      report_address_q <= sad_error_address(report_way, read_copy_q[SlotStage],
+                                            read_row_q[SlotStage][report_way], report_slot);
     end
   end
 

@@ -37,29 +37,22 @@ module sme_sad_mnt_read
 
   typedef logic [SadWays-1:0] way_mask_t;
 
-  way_mask_t                  raw_valid_q;
-  logic                       raw_copy_q;
-  logic                       bucket_copy_q;
-  bucket_code_t [SadWays-1:0] raw_q;
-  bucket_t      [SadWays-1:0] bucket;
-  way_mask_t                  bucket_valid_q;
-  bucket_t      [SadWays-1:0] bucket_q;
-  way_mask_t                  class_valid_q;
-  slot_mask_t   [SadWays-1:0] match_q;
-  slot_mask_t   [SadWays-1:0] owned_q;
-  slot_mask_t   [SadWays-1:0] free_q;
-  slot_mask_t   [SadWays-1:0] movable_q;
+  way_mask_t                raw_valid_q;
+  logic                     raw_copy_q;
+  logic                     bucket_copy_q;
+  way_mask_t                bucket_valid_q;
+  bucket_t    [SadWays-1:0] bucket_q;
+  way_mask_t                class_valid_q;
+  slot_mask_t [SadWays-1:0] match_q;
+  slot_mask_t [SadWays-1:0] owned_q;
+  slot_mask_t [SadWays-1:0] free_q;
+  slot_mask_t [SadWays-1:0] movable_q;
 
   // ---------------------------------------------------------------------------
   // Raw row, ECC, slot classes
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned way = 0; way < SadWays; way++) begin
-      if (rvalid_i[way]) begin
-        raw_q[way] <= rdata_i[way];
-      end
-    end
     if (rvalid_i != '0) begin
       raw_copy_q <= rdata_copy_i;
     end
@@ -68,20 +61,13 @@ module sme_sad_mnt_read
     end
   end
 
-  for (genvar way = 0; way < SadWays; way++) begin : g_decode
-    sme_sad_decode u_decode (
-        .code_i  (raw_q[way]),
-        .bucket_o(bucket[way])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned way = 0; way < SadWays; way++) begin
-      if (raw_valid_q[way]) begin
-        bucket_q[way] <= bucket[way];
-      end
-    end
-  end
+  sme_sad_bucket_stage u_bucket (
+      .clk_i        (clk_i),
+      .code_load_i  (rvalid_i),
+      .code_i       (rdata_i),
+      .bucket_load_i(raw_valid_q),
+      .bucket_o     (bucket_q)
+  );
 
   always_ff @(posedge clk_i) begin
     for (int unsigned way = 0; way < SadWays; way++) begin

@@ -65,16 +65,12 @@ module sme_tss_bank
 
   // match stage
   logic                     match_stage;
-  logic                     probe;
   logic  [ BucketSlots-1:0] key_match;
   logic  [ BucketSlots-1:0] target;
   code_t [ BucketSlots-1:0] new_word;
   logic                     row_write;
   logic  [ BucketSlots-1:0] entry_write;
   logic                     write;
-  logic  [ BucketSlots-1:0] occupied;
-  logic  [ BucketSlots-1:0] exact;
-  logic  [ BucketSlots-1:0] group;
 
   // The init sweep writes empty rows in place of the maintenance words.
   sme_secded_enc #(
@@ -218,32 +214,21 @@ module sme_tss_bank
   assign unused_entry_write = ^entry_write;
 
   // probe flags
-  assign probe = op_i.op == MNT_PROBE;
-
-  for (genvar slot = 0; slot < BucketSlots; slot++) begin : g_probe
-    logic live;
-
-    assign live = !word_q[slot].uncorrectable && |word_q[slot].entry.valid;
-    assign occupied[slot] = live || word_q[slot].uncorrectable;
-    assign exact[slot] = live && key_match[slot] &&
-                         word_q[slot].entry.lens == op_i.entry.lens &&
-                         word_q[slot].entry.policy_id == op_i.entry.policy_id;
-    assign group[slot] = live && mask_key(
-        word_q[slot].entry.key, tuple_lens_i
-    ) == mask_key(
-        op_i.entry.key, tuple_lens_i
-    );
-  end
-
-  // Probe flags load with the engine's response, and only a probe sets them.
-  always_ff @(posedge clk_i) begin
-    if (match_stage && !scrub_i) begin
-      probe_occupied_o      <= probe ? occupied : '0;
-      probe_uncorrectable_o <= probe ? bad_o : '0;
-      probe_exact_o         <= probe ? exact : '0;
-      probe_group_o         <= probe ? group : '0;
-    end
-  end
+  sme_tss_probe #(
+      .Entries(BucketSlots),
+      .Groups (1'b1)
+  ) u_probe (
+      .clk_i          (clk_i),
+      .load_i         (match_stage && !scrub_i),
+      .op_i           (op_i),
+      .tuple_lens_i   (tuple_lens_i),
+      .word_i         (word_q),
+      .key_match_i    (key_match),
+      .occupied_o     (probe_occupied_o),
+      .uncorrectable_o(probe_uncorrectable_o),
+      .exact_o        (probe_exact_o),
+      .group_o        (probe_group_o)
+  );
 
   // maintenance read
   for (genvar slot = 0; slot < BucketSlots; slot++) begin : g_read

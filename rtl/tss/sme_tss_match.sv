@@ -21,20 +21,18 @@ module sme_tss_match
     output cand_t [Entries-1:0] cand_o
 );
 
-  word_t [Entries-1:0] word;
   cand_t [Entries-1:0] cand;
   logic  [Entries-1:0] uncorrectable;
   logic                lookup;
 
-  assign word   = word_i;
   assign lookup = slot_i.valid && !slot_i.maint;
 
   // compare
   for (genvar index = 0; index < Entries; index++) begin : g_entry
     entry_t entry;
 
-    assign entry = word[index].entry;
-    assign uncorrectable[index] = word[index].uncorrectable;
+    assign entry = word_i[index].entry;
+    assign uncorrectable[index] = word_i[index].uncorrectable;
     assign key_match_o[index] = mask_key(slot_i.key, entry.lens) == entry.key;
 
     assign cand[index].hit       = key_match_o[index] && entry.valid[slot_i.ctx.epoch] &&
@@ -51,6 +49,6 @@ module sme_tss_match
   end
 
   `SME_ASSERT_KNOWN(SlotKnown, {slot_i.valid, slot_i.maint})
-  `SME_ASSERT(LookupWordsKnown, lookup |-> !$isunknown(word))
+  `SME_ASSERT(LookupWordsKnown, lookup |-> !$isunknown(word_i))
 
 endmodule

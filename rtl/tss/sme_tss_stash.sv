@@ -39,15 +39,13 @@ module sme_tss_stash
 
   // match stage
   logic                   match_stage;
-  logic                   probe;
   logic  [StashSlots-1:0] key_match;
   logic  [StashSlots-1:0] target;
   code_t [StashSlots-1:0] new_word;
   logic                   row_write;
   logic  [StashSlots-1:0] entry_write;
   logic  [StashSlots-1:0] write;
-  logic  [StashSlots-1:0] occupied;
-  logic  [StashSlots-1:0] exact;
+  logic  [StashSlots-1:0] unused_group;
   logic  [StashSlots-1:0] read_select_q;
   logic  [StashSlots-1:0] refuse_select_q;
   logic                   update_refused;
@@ -130,26 +128,21 @@ module sme_tss_stash
   assign unused_row_write = row_write;
 
   // probe flags
-  assign probe = op_i.op == MNT_PROBE;
-
-  for (genvar slot = 0; slot < StashSlots; slot++) begin : g_probe
-    logic live;
-
-    assign live = !word_q[slot].uncorrectable && |word_q[slot].entry.valid;
-    assign occupied[slot] = live || word_q[slot].uncorrectable;
-    assign exact[slot] = live && key_match[slot] &&
-                         word_q[slot].entry.lens == op_i.entry.lens &&
-                         word_q[slot].entry.policy_id == op_i.entry.policy_id;
-  end
-
-  // Probe flags load with the engine's response, and only a probe sets them.
-  always_ff @(posedge clk_i) begin
-    if (match_stage && !scrub_i) begin
-      probe_occupied_o      <= probe ? occupied : '0;
-      probe_uncorrectable_o <= probe ? bad_o : '0;
-      probe_exact_o         <= probe ? exact : '0;
-    end
-  end
+  sme_tss_probe #(
+      .Entries(StashSlots),
+      .Groups (1'b0)
+  ) u_probe (
+      .clk_i          (clk_i),
+      .load_i         (match_stage && !scrub_i),
+      .op_i           (op_i),
+      .tuple_lens_i   ('0),
+      .word_i         (word_q),
+      .key_match_i    (key_match),
+      .occupied_o     (probe_occupied_o),
+      .uncorrectable_o(probe_uncorrectable_o),
+      .exact_o        (probe_exact_o),
+      .group_o        (unused_group)
+  );
 
   // maintenance read and refusal
   // The operation stays from its address stage to its match stage, so we decode its slot a

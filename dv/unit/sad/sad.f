@@ -12,6 +12,7 @@ rtl/ecc/sme_ecc_report_merge.sv
 rtl/sad/sme_sad_pkg.sv
 rtl/sad/sme_sad_hash.sv
 rtl/sad/sme_sad_decode.sv
+rtl/sad/sme_sad_bucket_stage.sv
 rtl/sad/sme_sad_merge.sv
 rtl/sad/sme_sad_path.sv
 rtl/sad/sme_sad_lookup.sv

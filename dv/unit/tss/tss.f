@@ -13,6 +13,7 @@ rtl/tss/sme_tss_wheel.sv
 rtl/tss/sme_tss_bank.sv
 rtl/tss/sme_tss_stash.sv
 rtl/tss/sme_tss_match.sv
+rtl/tss/sme_tss_probe.sv
 rtl/tss/sme_tss_update.sv
 rtl/tss/sme_tss_mnt.sv
 rtl/tss/sme_tss_scrub.sv
