@@ -2190,51 +2190,137 @@ other registered fields, with the few exceptions below.
      - Holds
    * - ``sme_tss_ctrl``
      - 1
-     - init sweep, wheel, slot stages, bank addressing, the valid and context of the
-       candidates, lookup error report, scrubber and maintenance arbiter
+     - init sweep, wheel, slot stages, the valid and context of the candidates, lookup error
+       report
    * - ``sme_hash``
      - 1
      - tuple registers, masks and the 16 hash ways
    * - ``sme_tss_bank``
      - 16
-     - address register, RAM tiles, output register, the four ECC decoders, and the match,
-       probe flags and write-back encoders of its four entries
+     - copies of the shared inputs, address mux and register, RAM tiles, output register, the
+       four ECC decoders, and the match, probe flags, read words, refusal and write-back
+       encoders of its four entries
    * - ``sme_tss_stash``
      - 1
-     - the 64 stash entries in flops with their decoders, match, probe flags and write-back
-       encoders
+     - copies of the shared inputs, the 64 stash entries in flops with their decoders, match,
+       probe flags, read word, refusal and write-back encoders
    * - ``sme_tss_mnt``
      - 1
-     - the request, slot and operation registers of the maintenance engine, and the probe
-       rows, read words and refusal of its response
+     - the request, slot and operation registers of the maintenance engine, the scrubber, the
+       arbiter between the scrubber and the inserter, and the probe rows, read words and
+       refusal of its response
 
-In the match stage, control hands every bank and the stash the slot (key, context, valid and
-maintenance bits) from its own stage register, and the engine hands them the operation of that
-stage from ``op_q``. The banks and the stash register their candidates and probe flags at the
-end of the stage, so ``cand_o`` and the probe fields of ``mnt_rsp_o`` come straight from those
-registers, and the uncorrectable flag of each word goes to control straight from the word
-register. Control builds the candidates' valid and context, with the ECC error, from those
-flags, and the scrubber takes its finds from them too. Only the read words and the refusal of a
-write leave through a few gates, because a read takes one bank or the stash. A bank gates its
-words with the operation, the stash with a select that it decodes a cycle ahead (see below),
-and the engine ORs them into its response register.
+No part has a combinational path from an input port to an output port, except the wheel's
+handshake with the selectors (below). A signal that every bank needs is registered again inside
+each bank and the stash, so that no register outside them drives all 17 parts. For this,
+control and the engine hand the banks each slot one cycle before its stage, and the copies hold
+it in the stage itself:
 
-A write-back no longer crosses a part. A bank writes its new row through its own address
-register in the slot after the operation, which control leaves empty, so the bank needs no
-priority over control's requests there. The stash writes its entries at the end of the match
-stage as before. Each bank and the stash now have their own encoders, 128 in all against the
-64 that the banks and the stash used to share, and at gw4q each encoder is about 520 cells.
+.. list-table:: Shared inputs of the banks and the stash
+   :header-rows: 1
 
-Behaviour, the lookup latency (``TssLatency``) and the timing of the maintenance port are
-unchanged, and so is the hierarchy that the testbenches reach into (``g_bank[n].u_bank`` with
-its RAM, ``u_stash.stash_q``, ``u_mnt`` and ``u_ctrl``). The stash stays one part with all 64
-entries, because the top-level error tests read and write its flops as one array in
+   * - Input
+     - Driven by
+     - Taken in
+     - Copy used in
+   * - ``init_done_i``, ``sweep_row_i``
+     - control's init sweep
+     - every cycle
+     - address stage (banks only)
+   * - ``address_valid_i``, ``address_maint_i``
+     - control, stage 2
+     - every cycle
+     - address stage (banks only)
+   * - ``address_op_i``
+     - the engine's ``front_q``, which holds an operation from its entry to its address stage
+     - every cycle
+     - address stage (banks only)
+   * - ``slot_i``
+     - control, stage 6
+     - every cycle, the key and context only with a valid slot
+     - match stage
+   * - ``op_i``, ``scrub_i``
+     - the engine's ``op_q`` and ``scrub_q``, which hold an operation from its address stage to
+       its match stage
+     - every cycle
+     - ECC and match stages
+   * - ``tuple_lens_i``
+     - the tuple registers of the hash
+     - every cycle
+     - match stage (banks only)
+
+Each bank now builds its own address from the hash row, its copy of the slot bits and its copy
+of the operation, with the init sweep first, then a maintenance slot, then a lookup, and its
+own write-back on top. The init sweep reaches the bank RAMs one cycle after control counts it,
+which is still before any lookup or operation can reach an address stage.
+
+The copy of the tuple lengths is one cycle older than the tuple registers. A probe's group flags
+therefore use the lengths of the cycle before its match stage. The inserter writes a tuple only
+with no policy present, when no probe of it is in flight, so the two always agree in practice.
+
+The read words and the refusal are registered beside the word register. The operation is
+known from the ECC stage on, so a bank selects its four read words and the refused slot from
+the decoder outputs and registers them at the end of that stage, together with the words. The
+stash decodes the slot of a read, and that of a write for its refusal, two cycles ahead, and
+registers its 64-way select of the decoders one cycle ahead. The engine then ORs the 16 banks
+and the stash into its response register in the match stage as before, so the answers to the
+inserter keep their timing. The assertions ``ReadKept`` and ``RefusalKept`` check that the
+registered words and refusal equal those of the word registers in the match stage.
+
+The engine counts the init sweep with its own counter and registers the phase a cycle ahead,
+so that its ready and its entry into a slot come from its own registers. It also holds the
+scrubber and the arbiter, because the arbiter's ready and request would otherwise pass from the
+inserter through control to the engine in one cycle. The scrubber's start, its finds and its
+reports keep their cycles.
+
+The outputs below still leave their part through gates after a register. Each has a few levels
+of logic in front of the shared output budget, which allows 70% of the period less the clock
+uncertainty after the edge.
+
+.. list-table:: Outputs that leave a part of sme_tss through gates
+   :header-rows: 1
+
+   * - Part
+     - Output
+     - Gates after the registers
+   * - ``sme_tss_ctrl``
+     - ``address_stage_o``, ``match_stage_o``
+     - one AND of the stage's valid and maintenance flops
+   * - ``sme_tss_mnt``
+     - ``inject_o``
+     - one AND of ``pending_q``, ``phase3_q`` and ``block_q``
+   * - ``sme_tss_mnt``
+     - ``mnt_req_ready_o``
+     - the arbiter's ready: the engine's ``init_done_q`` and ``pending_q``, and the
+       scrubber's request (the 64-bit NOR of ``finds_q``, ``busy_q``) against its due count
+       (``slots_q`` compared with 12), about six levels
+
+The wheel's ``ob_req_ready_o``, ``ib_req_ready_o`` and ``accept_o`` still follow
+``ob_req_valid_i`` and ``ib_req_valid_i`` through the round robin in the same cycle. They face
+the selectors and sme_top rather than another part of sme_tss. Registering them would move the
+accept a cycle later and needs a cycle taken out elsewhere in the 24-cycle lookup, which we have
+not done.
+
+A write-back does not cross a part. A bank writes its new row through its own address register
+in the slot after the operation, which control leaves empty, so the bank needs no priority over
+the slot's own request there. The stash writes its entries at the end of the match stage. Each
+bank and the stash have their own encoders, 128 in all, and at gw4q each encoder is about 520
+cells.
+
+Behaviour at the ports of sme_tss, the lookup latency (``TssLatency``) and the timing of the
+maintenance port are unchanged. The testbenches reach into ``g_bank[n].u_bank`` with its RAM,
+``u_stash.stash_q``, ``u_mnt`` and its scrubber ``u_mnt.u_scrub``. The stash stays one part with
+all 64 entries, because the top-level error tests read and write its flops as one array in
 ``u_stash``. That makes it the largest part.
 
 The engine still takes a read word from every bank and from the stash, 15,057 ports at gw4q,
 which all end in the OR in front of its response register. Its pins go on every track of the
 edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*`` in
 ``syn/pnr/config.mk``, about 0.055 um of edge per pin).
+
+The cell counts and layouts below are of the RTL before the banks and the stash took their own
+copies of the shared inputs and registered their read words and refusal. Every part of sme_tss
+has changed since, and none has been laid out again.
 
 ``make synth-parts-gw4q-sme_tss`` counts 624,185 cells for the unit at gw4q: the stash
 239,028, each bank 19,852, the hash 52,739, the engine 8,617 and control 5,910. The other 259
@@ -2249,8 +2335,7 @@ are those of synthesis and those placed (buffers included, fill and tap cells no
 run time is from synthesis to the proof on a machine shared with other jobs. A layout that
 met routed every net with no DRC violation and no negative slack at either corner, and the
 equivalence check proved its routed netlist equal to its RTL. The commit column names the RTL
-and settings that a layout ran with. Only ``sme_tss_stash`` changed after commit 894f895, so
-the other rows hold for the final RTL as well.
+and settings that a layout ran with.
 
 .. list-table:: Layouts of the parts of sme_tss (``make pnr-BUILD-PART``)
    :header-rows: 1
@@ -2366,11 +2451,8 @@ on the read words (17,302 hold buffers at gw4q).
 The first stash layout of gw4q (205,064 cells after synthesis) was stopped in clock tree
 synthesis. Its read mux took the slot of a read straight from ``op_i``, so the path from
 ``op_i`` to ``read_entry_o`` ran from port to port, and after the clock tree it missed setup by
-406.8 ps on 204 endpoints, still 173.5 ps after eight rounds of repair. The stash now decodes
-the slot of a read, and that of a write for its refusal, a cycle ahead into a register. The
-operation stays in ``op_q`` of the engine from its address stage to its match stage, so the
-register holds the same slot in the match stage, which the assertions ``ReadSelectKept`` and
-``RefusalKept`` check.
+406.8 ps on 204 endpoints, still 173.5 ps after eight rounds of repair. That was the first
+step towards the registered read words and refusal described above.
 
 The first split, in which the match stage, the stash and the engine took all 128 words as
 ports, was laid out once per part. The control part, the banks and the hash closed at gw4q and

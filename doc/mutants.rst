@@ -312,10 +312,10 @@ Mutants
      - killed
    * - m026
      - tss
-     - ``rtl/tss/sme_tss_stash.sv:83``
+     - ``rtl/tss/sme_tss_stash.sv:121``
      - data
-     - ``word_q[slot].entry         <= data;``
-     - ``word_q[slot-1].entry         <= data;``
+     - ``word_q[slot].entry         <= data[slot];``
+     - ``word_q[slot-1].entry         <= data[slot];``
      - ``test-tss``
      - killed
    * - m027

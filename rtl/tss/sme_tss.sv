@@ -3,10 +3,9 @@
 // A lookup accepted in cycle c is hashed under all 8 tuples in c+1 and c+2, addresses all 16
 // banks in c+3, reads them in c+4, registers the rows in c+5, corrects them in c+6 and matches
 // every bank and stash entry in c+7, so its 128 candidates leave in c+8. Every bank and the stash
-// match and write back their own entries, so the parts pass each other registered fields only.
-// Phase-3 slots carry the maintenance operations of the inserter and the scrubber, which
-// therefore never collide with a lookup at any stage. After reset an init sweep writes every row
-// of every bank empty before init_done_o rises.
+// match and write back their own entries and take the shared slot, operation and tuple lengths
+// a cycle early into their own registers. Phase-3 slots carry the maintenance operations of the
+// inserter and the scrubber, which therefore never collide with a lookup at any stage.
 `include "sme_assert.svh"
 
 module sme_tss
@@ -64,60 +63,54 @@ module sme_tss
   end
 
   // control
-  logic                                         init_done;
-  logic     [            1:0]                   phase;
-  logic                                         accept;
-  logic                                         key_valid;
-  key_t                                         key;
-  slot_t                                        match_slot;
-  logic                                         mnt_address;
-  logic                                         mnt_match;
+  logic                                          init_done;
+  logic     [             1:0]                   phase;
+  logic                                          accept;
+  logic                                          key_valid;
+  key_t                                          key;
+  logic     [BankRowWidth-1:0]                   sweep_row;
+  logic                                          address_valid;
+  logic                                          address_maint;
+  slot_t                                         slot;
+  logic                                          mnt_address;
+  logic                                          mnt_match;
 
   // hash
-  logic                                         hash_valid;
-  logic     [   NumBanks-1:0][BankRowWidth-1:0] hash_row;
-  key_t     [  NumTuples-1:0]                   masked_key;
-  tuple_t   [  NumTuples-1:0]                   tuples;
+  logic                                          hash_valid;
+  logic     [    NumBanks-1:0][BankRowWidth-1:0] hash_row;
+  key_t     [   NumTuples-1:0]                   masked_key;
+  tuple_t   [   NumTuples-1:0]                   tuples;
 
   // banks and stash
-  logic     [   NumBanks-1:0]                   bank_req;
-  logic     [   NumBanks-1:0]                   bank_we;
-  logic     [   NumBanks-1:0][BankRowWidth-1:0] bank_addr;
-  logic                                         bank_clear;
-  logic     [   NumBanks-1:0][BankRowWidth-1:0] bank_row;
-  logic     [BankEntries-1:0]                   bank_bad;
-  logic     [ StashSlots-1:0]                   stash_bad;
-  cand_t    [BankEntries-1:0]                   bank_cand;
-  cand_t    [ StashSlots-1:0]                   stash_cand;
-  entry_t   [   NumBanks-1:0][ BucketSlots-1:0] bank_read_entry;
-  logic     [   NumBanks-1:0][ BucketSlots-1:0] bank_read_uncorrectable;
-  logic     [   NumBanks-1:0]                   bank_refused;
-  entry_t                                       stash_read_entry;
-  logic                                         stash_read_uncorrectable;
-  logic                                         stash_refused;
-  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_occupied;
-  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_uncorrectable;
-  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_exact;
-  logic     [   NumBanks-1:0][ BucketSlots-1:0] probe_group;
-  logic     [ StashSlots-1:0]                   stash_occupied;
-  logic     [ StashSlots-1:0]                   stash_uncorrectable;
-  logic     [ StashSlots-1:0]                   stash_exact;
+  logic     [    NumBanks-1:0][BankRowWidth-1:0] bank_row;
+  logic     [ BankEntries-1:0]                   bank_bad;
+  logic     [  StashSlots-1:0]                   stash_bad;
+  cand_t    [ BankEntries-1:0]                   bank_cand;
+  cand_t    [  StashSlots-1:0]                   stash_cand;
+  entry_t   [    NumBanks-1:0][ BucketSlots-1:0] bank_read_entry;
+  logic     [    NumBanks-1:0][ BucketSlots-1:0] bank_read_uncorrectable;
+  logic     [    NumBanks-1:0]                   bank_refused;
+  entry_t                                        stash_read_entry;
+  logic                                          stash_read_uncorrectable;
+  logic                                          stash_refused;
+  logic     [    NumBanks-1:0][ BucketSlots-1:0] probe_occupied;
+  logic     [    NumBanks-1:0][ BucketSlots-1:0] probe_uncorrectable;
+  logic     [    NumBanks-1:0][ BucketSlots-1:0] probe_exact;
+  logic     [    NumBanks-1:0][ BucketSlots-1:0] probe_group;
+  logic     [  StashSlots-1:0]                   stash_occupied;
+  logic     [  StashSlots-1:0]                   stash_uncorrectable;
+  logic     [  StashSlots-1:0]                   stash_exact;
 
   // maintenance engine
-  logic                                         engine_valid;
-  logic                                         engine_ready;
-  mnt_req_t                                     engine_req;
-  logic                                         engine_scrub;
-  logic                                         inject;
-  mnt_req_t                                     op;
-  logic                                         scrub_op;
-  logic                                         scrub_done;
-  mnt_req_t                                     match_op;
-  logic                                         match_scrub;
-  logic     [   NumBanks-1:0][BankRowWidth-1:0] rsp_probe_row;
-  entry_t   [BucketSlots-1:0]                   rsp_read_entry;
-  logic     [BucketSlots-1:0]                   rsp_read_uncorrectable;
-  logic                                         rsp_write_refused;
+  logic                                          inject;
+  mnt_req_t                                      mnt_req;
+  mnt_req_t                                      front_op;
+  mnt_req_t                                      match_op;
+  logic                                          match_scrub;
+  logic     [    NumBanks-1:0][BankRowWidth-1:0] rsp_probe_row;
+  entry_t   [ BucketSlots-1:0]                   rsp_read_entry;
+  logic     [ BucketSlots-1:0]                   rsp_read_uncorrectable;
+  logic                                          rsp_write_refused;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -142,25 +135,15 @@ module sme_tss
       .key_valid_o           (key_valid),
       .key_o                 (key),
       .hash_valid_i          (hash_valid),
-      .hash_row_i            (hash_row),
-      .mnt_req_valid_i       (mnt_req_valid_i),
-      .mnt_req_ready_o       (mnt_req_ready_o),
-      .mnt_req_i             (mnt_req_i),
-      .engine_valid_o        (engine_valid),
-      .engine_ready_i        (engine_ready),
-      .engine_req_o          (engine_req),
-      .engine_scrub_o        (engine_scrub),
       .inject_i              (inject),
-      .op_i                  (op),
-      .scrub_op_i            (scrub_op),
+      .req_i                 (mnt_req),
+      .front_i               (front_op),
       .address_stage_o       (mnt_address),
       .match_stage_o         (mnt_match),
-      .scrub_done_i          (scrub_done),
-      .bank_req_o            (bank_req),
-      .bank_we_o             (bank_we),
-      .bank_addr_o           (bank_addr),
-      .bank_clear_o          (bank_clear),
-      .match_slot_o          (match_slot),
+      .sweep_row_o           (sweep_row),
+      .address_valid_o       (address_valid),
+      .address_maint_o       (address_maint),
+      .slot_o                (slot),
       .bank_bad_i            (bank_bad),
       .bank_row_i            (bank_row),
       .stash_bad_i           (stash_bad),
@@ -168,10 +151,7 @@ module sme_tss
       .cand_ctx_o            (cand_ctx_o),
       .lookup_error_valid_o  (lookup_error_valid_o),
       .lookup_error_table_o  (lookup_error_table_o),
-      .lookup_error_address_o(lookup_error_address_o),
-      .scrub_error_valid_o   (scrub_error_valid_o),
-      .scrub_error_table_o   (scrub_error_table_o),
-      .scrub_error_address_o (scrub_error_address_o)
+      .lookup_error_address_o(lookup_error_address_o)
   );
 
   assign init_done_o = init_done;
@@ -207,11 +187,13 @@ module sme_tss
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .bank_i               (BankWidth'(bank)),
-        .req_i                (bank_req[bank]),
-        .we_i                 (bank_we[bank]),
-        .clear_i              (bank_clear),
-        .addr_i               (bank_addr[bank]),
-        .slot_i               (match_slot),
+        .init_done_i          (init_done),
+        .sweep_row_i          (sweep_row),
+        .address_valid_i      (address_valid),
+        .address_maint_i      (address_maint),
+        .address_op_i         (front_op),
+        .hash_row_i           (hash_row[bank]),
+        .slot_i               (slot),
         .op_i                 (match_op),
         .scrub_i              (match_scrub),
         .tuple_lens_i         (tuples[bank/2].lens),
@@ -235,7 +217,7 @@ module sme_tss
   sme_tss_stash u_stash (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .slot_i               (match_slot),
+      .slot_i               (slot),
       .op_i                 (match_op),
       .scrub_i              (match_scrub),
       .bad_o                (stash_bad),
@@ -258,15 +240,14 @@ module sme_tss
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .init_done_i               (init_done),
-      .mnt_req_valid_i           (engine_valid),
-      .mnt_req_ready_o           (engine_ready),
-      .mnt_req_i                 (engine_req),
-      .mnt_scrub_i               (engine_scrub),
+      .mnt_req_valid_i           (mnt_req_valid_i),
+      .mnt_req_ready_o           (mnt_req_ready_o),
+      .mnt_req_i                 (mnt_req_i),
       .mnt_rsp_valid_o           (mnt_rsp_valid_o),
       .phase_i                   (phase),
       .inject_o                  (inject),
-      .op_o                      (op),
-      .scrub_o                   (scrub_op),
+      .req_o                     (mnt_req),
+      .front_o                   (front_op),
       .address_stage_i           (mnt_address),
       .row_i                     (hash_row),
       .match_stage_i             (mnt_match),
@@ -278,11 +259,15 @@ module sme_tss
       .stash_read_entry_i        (stash_read_entry),
       .stash_read_uncorrectable_i(stash_read_uncorrectable),
       .stash_refused_i           (stash_refused),
+      .bank_bad_i                (bank_bad),
+      .stash_bad_i               (stash_bad),
       .rsp_probe_row_o           (rsp_probe_row),
       .rsp_read_entry_o          (rsp_read_entry),
       .rsp_read_uncorrectable_o  (rsp_read_uncorrectable),
       .rsp_write_refused_o       (rsp_write_refused),
-      .scrub_done_o              (scrub_done)
+      .scrub_error_valid_o       (scrub_error_valid_o),
+      .scrub_error_table_o       (scrub_error_table_o),
+      .scrub_error_address_o     (scrub_error_address_o)
   );
 
   // The probe flags load in the banks and the stash, with the rest of the response.

@@ -542,11 +542,11 @@ module tb_tss;
       end
 
       // rows in order, then the stash
-      if (u_dut.scrub_done) begin
+      if (u_dut.u_mnt.scrub_done) begin
         logic        stash;
         int unsigned row;
-        stash = u_dut.op.stash;
-        row   = u_dut.op.row;
+        stash = u_dut.match_op.stash;
+        row   = u_dut.match_op.row;
         if (stash !== scrub_next_stash || (!stash && row != scrub_next_row)) begin
           fail($sformatf(
                "scrub of %s row %0d, expected %s row %0d",
@@ -575,7 +575,7 @@ module tb_tss;
       // maintenance slots from one scrub operation to the next
       if (u_dut.phase == 2'd3) begin
         slots_since_scrub++;
-        if (u_dut.inject && u_dut.scrub_op) begin
+        if (u_dut.inject && u_dut.u_mnt.req_scrub_q) begin
           if (scrub_gap_on && slots_since_scrub > scrub_gap_max) scrub_gap_max = slots_since_scrub;
           slots_since_scrub = 0;
         end
@@ -1040,7 +1040,7 @@ module tb_tss;
   longint unsigned write_entry_cycle;
 
   always @(posedge clk) begin
-    if (u_dut.inject && u_dut.op.op inside {MNT_WRITE, MNT_RETIRE}) begin
+    if (u_dut.inject && u_dut.mnt_req.op inside {MNT_WRITE, MNT_RETIRE}) begin
       write_entry_cycle = cycle;
     end
   end
@@ -2036,7 +2036,7 @@ module tb_tss;
       flip_bank_word(other_bank, row, pick(BucketSlots), 1);
       // even rounds: the scrub of this row is in flight; odd rounds: the one before it is
       while (!(scrub_next_row == row - (round % 2) && !scrub_next_stash &&
-               u_dut.u_ctrl.u_scrub.busy_q)) begin
+               u_dut.u_mnt.u_scrub.busy_q)) begin
         @(posedge clk);
       end
       ops_before = scrub_ops + (round % 2);
