@@ -2318,9 +2318,18 @@ which all end in the OR in front of its response register. Its pins go on every 
 edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*`` in
 ``syn/pnr/config.mk``, about 0.055 um of edge per pin).
 
-The cell counts and layouts below are of the RTL before the banks and the stash took their own
-copies of the shared inputs and registered their read words and refusal. Every part of sme_tss
-has changed since, and none has been laid out again.
+With its parts kept whole, ``make pnr-split-gw4q-sme_tss`` counts 617,038 cells at gw4q: the
+stash 231,456, each bank 19,903, the hash 53,763, the engine 9,206 and control 4,162, and 3
+wiring cells in sme_tss itself. ``make pnr-split-gw46q-sme_tss`` counts 1,188,470: the stash
+415,012, each bank 38,475, the hash 133,657, the engine 16,376 and control 7,822, and again 3
+wiring cells outside the parts. The worst slack of these syntheses at ideal clocks is +308.6 ps
+at gw4q and +229.1 ps at gw46q. Before the banks took their own copy of the tuple lengths, the
+gw46q figure was -174.5 ps, from the tuple register of the hash to a probe flag register of a
+bank.
+
+The cell counts of ``make synth-parts`` and the layouts below are of the RTL before the banks and
+the stash took their own copies of the shared inputs and registered their read words and
+refusal. Every part of sme_tss has changed since, and none has been laid out again.
 
 ``make synth-parts-gw4q-sme_tss`` counts 624,185 cells for the unit at gw4q: the stash
 239,028, each bank 19,852, the hash 52,739, the engine 8,617 and control 5,910. The other 259
