@@ -2273,9 +2273,11 @@ scrubber and the arbiter, because the arbiter's ready and request would otherwis
 inserter through control to the engine in one cycle. The scrubber's start, its finds and its
 reports keep their cycles.
 
-The outputs below still leave their part through gates after a register. Each has a few levels
-of logic in front of the shared output budget, which allows 70% of the period less the clock
-uncertainty after the edge.
+The outputs below still leave their part through gates after a register. The shared output
+budget leaves them 1,700 ps after the edge (70% of the period less the clock uncertainty), far
+more than these few gates need. No path through them is among the 400 worst endpoints of
+``make pnr-split-gw4q-sme_tss`` and ``make pnr-split-gw46q-sme_tss``, which end at +540.1 ps and
++449.0 ps.
 
 .. list-table:: Outputs that leave a part of sme_tss through gates
    :header-rows: 1
