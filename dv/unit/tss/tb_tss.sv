@@ -93,7 +93,6 @@ module tb_tss;
 
   logic               log_evt_valid;
   evt_t               log_evt;
-  logic               log_evt_ready;
   logic               log_clear;
   logic        [ 3:0] log_index;
   logic               log_read_valid;
@@ -116,7 +115,8 @@ module tb_tss;
       .report_address_i({scrub_error_address, lookup_error_address}),
       .evt_valid_o     (log_evt_valid),
       .evt_o           (log_evt),
-      .evt_ready_i     (log_evt_ready),
+      .evt_turn_i      (log_evt_turn),
+      .evt_contend_i   (log_evt_contend),
       .clear_i         (log_clear),
       .read_index_i    (log_index),
       .read_valid_o    (log_read_valid),
@@ -127,11 +127,23 @@ module tb_tss;
       .full_count_o    (log_full)
   );
 
-  always @(negedge clk) log_evt_ready = log_evt_valid && chance(log_ready_rate);
+  // A limit event contends for the event input at random, and the log gets the cycle after it
+  // loses one, as at the event merge of sme_csr.
+  logic log_evt_turn;
+  logic log_evt_contend;
+  logic log_evt_goes;
+
+  always @(negedge clk) log_evt_contend = !chance(log_ready_rate);
+  assign log_evt_goes = log_evt_valid && (log_evt_turn || !log_evt_contend);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_evt_turn <= 1'b0;
+    else log_evt_turn <= log_evt_valid && !log_evt_goes;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) log_events.delete();
-    else if (log_evt_valid && log_evt_ready) log_events.push_back(log_evt);
+    else if (log_evt_goes) log_events.push_back(log_evt);
   end
 
   // ---------------------------------------------------------------------------
