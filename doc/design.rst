@@ -321,7 +321,8 @@ The SA side
 Three units hold the SAs. sme_sad is the SA hash, which maps an inbound key (VRF, family,
 outer destination, SPI) to an SA index. sme_seq keeps the state of every SA and runs two
 pipelines over it, the SA check pipeline for SA lookups and the SA update pipeline for
-everything that changes a row. Its limit compares and lifetime events sit in sme_life.
+everything that changes a row. sme_life holds the SA limits, and the limit compares and
+lifetime events sit in the update pipeline.
 sme_seq_cmd runs the SA commands as short sequences of operations on the other two.
 
 .. code-block:: text
@@ -381,7 +382,7 @@ The update pipeline
 sme_seq owns the SA state master, a two-port RAM with one read and one write a cycle, and the
 write port of the check replica. One operation a cycle reads its row, takes the newer value
 from every older operation on the same SA whose write lands after that read, computes, checks
-the limits in sme_life and writes the master back, and the replica as well for an inbound SA.
+the limits and writes the master back, and the replica as well for an inbound SA.
 The operations follow a 16-cycle schedule tied to the classifier wheel.
 
 .. list-table:: Update slots in 16 cycles
@@ -411,9 +412,9 @@ after a reset every commit is answered ``STALE``.
 An operation runs issue, read, RAM register, ECC, compute and write, one stage a cycle. The
 compute stage and the forward mux in front of it form the loop that sets the clock, so we
 keep subtraction out of it. A commit number arrives with its window position, S+255 and
-S-255 already worked out, which leaves 64-bit compares against the window top T. The limit
-compares of sme_life assume that the operation counts, and the compute stage uses them only
-for an operation that does.
+S-255 already worked out, which leaves 64-bit compares against the window top T. The limits
+arrive the same way, as bounds that sme_life has worked out a stage earlier (see Lifetimes and
+events).
 
 Outbound allocation
 -------------------
@@ -491,20 +492,42 @@ one command at a time, so a handle check never meets an SA command.
 Lifetimes and events
 --------------------
 
-Packets and bytes are counted at an outbound allocation and at an accepted inbound commit.
-sme_life compares the counts and the sequence number against the SA's limits. A soft limit
-posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``. Events
-go to the event input of sme_csr. The row records an event as reported only in the cycle the
-completion and event queue takes it, so an event that the queue drops is raised again by
-the next operation on the row or by the scrubber's next visit.
+Packets and bytes are counted at an outbound allocation and at an accepted inbound commit. A
+soft limit posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``.
+Events go to the event input of sme_csr. The row records an event as reported only in the cycle
+the completion and event queue takes it, so an event that the queue drops is raised again by the
+next operation on the row or by the scrubber's next visit.
 
-The write stage can post one event a cycle, and its row is written in that same cycle. When
-an op owes more than one event, we post the first (soft before hard before exhausted) and,
-if the queue takes it, sme_life hands the row to an 8-entry FIFO in the update pipeline. The
-pipeline then issues an event op (``UPD_EVENT``) on that row. It reads the row like any other
-op, forwarding included, and owes whatever is still crossed and not reported, so it posts the
-next event and records it in its own write. An op that still owes more after that queues its
-row again.
+sme_life holds the limits table. An op reads its SA's limits in the read stage, and in the ECC
+stage sme_life turns each limit into a bound for the op, the limit less the step the op would
+add. The step is one for packets and the packet length for bytes. For the sequence number it is
+one for an allocation, which issues the number after the row's, and zero for a commit. A bound
+below zero is taken as zero, and a limit of 0 turns its compare off. The bounds reach the compute
+stage from a register, and sme_seq_reach in the update pipeline compares the row from the
+forward mux with them, so each compare is a plain 64-bit magnitude compare. A commit leaves the
+top at the higher of T and its own number, so its number limits are reached when either one
+reaches the bound. For example, with a hard byte limit of 2,000, an allocation of 950 bytes has
+the bound 1,050 and stops an SA that has counted 1,100 bytes.
+
+The compares stay in the compute stage, and their result is never registered. Take a hard packet
+limit of 100 and a count of 99. Allocation A crosses the limit in the compute stage in cycle t,
+and allocation B on the same SA computes in t+1 from A's row, forwarded from the write stage.
+B is refused only because A's stop is already in that row. With the flag registered, A's row
+would be written unstopped and B would be answered with number 101. ``seq_limit_pairs`` in
+``make test-seq`` runs this case, and soft, hard and byte limits crossed by allocations and by
+commits in consecutive cycles. sme_life and sme_seq_update meet only through flops. Every
+output of sme_life comes from a register, and sme_seq_update sends it only its own registers
+(the ops in the read and ECC stages and the held command).
+
+The event port (sme_seq_event) sits in the write stage of the update pipeline. It can post one
+event a cycle, and the row is written in that same cycle. When an op owes more than one event,
+we post the first (soft before hard before exhausted) and, if the queue takes it, hand the row
+to an 8-entry FIFO. The pipeline then issues an event op (``UPD_EVENT``) on that row. It reads
+the row like any other op, forwarding included, and owes whatever is still crossed and not
+reported, so it posts the next event and records it in its own write. An op that still owes
+more after that queues its row again. The take comes back in the cycle of the offer and is
+added to the row in the master write and in the copy forwarded to the op behind, so that op
+never posts the same event again.
 
 Event ops take any cycle that no allocation, command, scrub or commit wants, and they also
 take the command slot. We give them that slot when no command waits, and every other one when
@@ -530,8 +553,8 @@ would count every attempt. Those events wait for the row's next op or scrub visi
 
 An event can also give way to an error log event at the event merge (see Control path). It
 was then neither queued nor dropped, so nothing counts it, and we treat it like a taken event
-that leaves more owed. sme_life pushes the row into the same FIFO on ``evt_lost_i``, beside
-its push for a taken event that leaves more owed, and the next event op raises it again
+that leaves more owed. The event port pushes the row into the same FIFO on ``evt_lost_i``,
+beside its push for a taken event that leaves more owed, and the next event op raises it again
 within 37 cycles. The row was never marked, so the event op
 finds the event still owed. This costs the event at most one more trip through the FIFO,
 because the merge lets an error log event win only once per event.
@@ -1782,6 +1805,11 @@ wires over the tiles of ``u_replica``. sme_seq_update ended its clock tree 660.2
 setup at WC (TNS -156,953 ps), after hold repair had reached its buffer cap with hold still
 short, and the flow then stopped when a copy of its database failed (the log holds no cause). The
 parts of sme_seq_check and sme_seq_update at gw46q were not run.
+
+The limit compares and the event port have since moved from sme_life into sme_seq_update (see
+Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
+leaves from a flop, and the inputs it takes from sme_seq_update are flops there. The parts have
+not been laid out again on this RTL.
 
 sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
 die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141

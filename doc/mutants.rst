@@ -76,6 +76,12 @@ Row m046 of sme_seq (``err_table_q <= report_table[source];``) has left the tabl
 line went when the report queues of sme_seq, sme_sad and sme_act moved into
 ``rtl/ecc/sme_ecc_report_merge.sv``.
 
+Rows m048 and m050 were drawn in sme_life and now belong to unit seq, because the limit
+compares and the event port moved into the update pipeline. The line of m050 moved unchanged
+into ``rtl/seq/sme_seq_event.sv``. The line of m048 was the compare of a three-operand sum and
+is now the compare against a bound in ``rtl/seq/sme_seq_reach.sv``, so the row flips the same
+AND there.
+
 Row m002 of sme_tss (``bank_req_o[bank]  = mnt_bank_i[bank];``) has left the table, because its
 line went when each bank took over the write-back of its own rows from the control.
 
@@ -464,31 +470,31 @@ Mutants
      - killed
    * - m047
      - life
-     - ``rtl/life/sme_life.sv:146``
+     - ``rtl/life/sme_life.sv:126``
      - control
      - ``bank_we[bank]    = command_write;``
      - ``bank_we[bank-1]    = command_write;``
      - ``test-seq``
      - killed
    * - m048
-     - life
-     - ``rtl/life/sme_life.sv:289``
+     - seq
+     - ``rtl/seq/sme_seq_reach.sv:20``
      - control
-     - ``return limit != '0 && !sum[65];``
-     - ``return limit != '0 || !sum[65];``
+     - ``return bound.on && value >= bound.value;``
+     - ``return bound.on || value >= bound.value;``
      - ``test-seq``
      - killed
    * - m049
      - life
-     - ``rtl/life/sme_life.sv:148``
+     - ``rtl/life/sme_life.sv:128``
      - data
      - ``bank_wcode[bank] = command_code;``
      - ``bank_wcode[bank+1] = command_code;``
      - ``test-seq``
      - killed
    * - m050
-     - life
-     - ``rtl/life/sme_life.sv:361``
+     - seq
+     - ``rtl/seq/sme_seq_event.sv:68``
      - data
      - ``post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;``
      - ``post[EventHard] ? EVENT_SA_SEQ_EXHAUSTED : EVENT_SA_HARD_LIMIT;``

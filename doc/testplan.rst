@@ -1515,6 +1515,16 @@ Tests
        traffic (model case ``model_dropped_expiry.txt``). New limits below the counts act
        at the next counted operation only, and new limits issued while allocations or
        commits stream on the SA stop it at exactly the new hard limit.
+   * - ``seq_limit_pairs``
+     - Limits crossed by ops on one SA in consecutive cycles. With a hard packet limit of
+       100 and a count of 99, two allocations in back to back cycles get number 100 and
+       ``STOPPED``, with exactly one SA_HARD_LIMIT. Three allocations cross the soft and the
+       hard packet limit and are refused, and the same with byte limits. A first packet
+       longer than the hard byte limit is allocated and stops the SA. Runs of commits
+       answered in consecutive cycles cross the soft and hard packet, byte and number
+       limits, the soft number limit by the commit's own number. Each case expects one
+       SA_SOFT_LIMIT where a soft limit is set and one SA_HARD_LIMIT, and the counts the
+       bench's model gives.
    * - ``seq_sync``
      - Commits are STALE until SA_OP_SYNC after every reset, while checks and allocations
        work. Back to back commits while SA_OP_SYNC runs are STALE up to one of them and
@@ -1623,9 +1633,9 @@ Figures
 Status
 ------
 
-All 22 runs of ``make test-seq`` passed in the simulator and in Verilator on the code that
-added ``seq_event_lost``, after the rule that queues the row of an event that gave way moved
-into sme_life.
+All 23 runs of ``make test-seq`` passed in the simulator and in Verilator on the code that
+added ``seq_limit_pairs``, after the limit compares and the event port moved from sme_life into
+the update pipeline.
 
 Limits
 ------
@@ -3042,9 +3052,10 @@ assumptions of a harness are asserted on the side that drives them:
    * - The event port reports at most one bit, and only one that the op in the write stage
        owes.
      - ``seqfwd``
-     - ``OneEventPosted`` in ``sme_life`` for the single bit. The rest is read:
+     - ``OneEventPosted`` in ``sme_seq_event`` for the single bit. The rest is read:
        ``reported_o`` is ``post`` while ``evt_taken_i`` is high, and ``post`` is picked from
-       ``owed_q``, which ``sme_life`` loads from ``owed_o`` of the op in the compute stage.
+       ``owed_q``, which ``sme_seq_event`` loads from ``owed_o`` of the op in the compute
+       stage. The harness lets the event merge take or turn away only an event on offer.
    * - The master RAM holds only what the sweep and the write stage put there, and the
        codecs are exact on code words.
      - ``seqfwd``
@@ -3078,7 +3089,8 @@ assumptions of a harness are asserted on the side that drives them:
 
 Every other input of ``seqfwd`` is free in every cycle: the commit queue head (any SA,
 generation, number, ICV result and sync flag, so commits arrive in any order), SA commands
-and their arguments, the limit compares of ``sme_life`` and the rows it asks events for.
+and their arguments, the bounds of the limit compares from ``sme_life``, and the take or
+give-way of each event on offer.
 The SA command channel may also accept a command during the sweep, which the design does
 not do. Nothing issues before the sweep ends, so this only widens what is proved. The
 event row FIFO's read of an empty entry is undriven in the proof model and reads as a free
@@ -3097,7 +3109,7 @@ tests:
   ``err_sa_state`` and ``err_table_master``.
 * The rest of ``sme_seq`` around the update pipeline: the commit queue, ENGINE_SYNC (the
   sync flag is a free input of ``seqfwd``), the check replica and ``sme_seq_check``, and the
-  limit compares of ``sme_life``, which are free inputs of ``seqfwd``.
+  limits table of ``sme_life``, whose bounds are free inputs of ``seqfwd``.
 * A discard on an uncorrectable action row. The ``act`` proofs inject no errors, and after
   the sweep every action word is written through the encoder, so the ``ECC`` answer for a
   bad row is in the expected result but is not reached from reset. The ``ECC`` answer for a

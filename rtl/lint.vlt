@@ -6,17 +6,19 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sme_rst_sync.sv" -match "*sync_q*"
 
 // SA update pipeline. Ops and commands travel as whole records, and each stage or unit reads
-// only its own fields: the compute stage leaves the limits, sme_life the answer fields, and
-// the write stage the op's inputs.
+// only its own fields: the compute stage leaves the limits, sme_life the answer fields and, a
+// stage before compute, all but the kind and length, the limit compares all but the counts, the
+// kind and the number, and the write stage the op's inputs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'op_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_compute.sv" -match "*'command_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'read_op_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'command_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'decode_op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_reach.sv" -match "*'op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_reach.sv" -match "*'state_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_update.sv" -match "*'write_q'*"
 
-// Limit compares take only the sign of a three-operand sum, and the window check only the
-// bits of T - S above the window position.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'sum'*"
+// The window check takes only the bits of T - S above the window position.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_check.sv" -match "*'back_low'*"
 
 // The codec's width limit is read only by the codec modules, which the lint of a RAM wrapper

@@ -15,7 +15,7 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_seq_pkg.sv sme_fifo.sv sme_ram_1r1w.sv sme_formal_codec.sv sme_seq_compute.sv sme_seq_update.sv sme_formal_seqfwd.sv --top sme_formal_seqfwd
+read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_seq_pkg.sv sme_fifo.sv sme_ram_1r1w.sv sme_formal_codec.sv sme_seq_compute.sv sme_seq_reach.sv sme_seq_event.sv sme_seq_update.sv sme_formal_seqfwd.sv --top sme_formal_seqfwd
 prep -top sme_formal_seqfwd
 memory_map
 opt -fast
@@ -29,6 +29,8 @@ opt -fast
 ../../rtl/common/sme_fifo.sv
 ../../rtl/common/sme_ram_1r1w.sv
 ../../rtl/seq/sme_seq_compute.sv
+../../rtl/seq/sme_seq_reach.sv
+../../rtl/seq/sme_seq_event.sv
 ../../rtl/seq/sme_seq_update.sv
 sme_formal_codec.sv
 sme_formal_seqfwd.sv

@@ -15,11 +15,9 @@ module sme_formal_seqfwd
     input logic                           sa_op_valid_i,
     input sa_op_t                         sa_op_i,
     input logic                           limits_bad_i,
-    input logic                           soft_reach_i,
-    input logic                           hard_reach_i,
-    input event_set_t                     reported_i,
-    input logic                           again_i,
-    input logic          [SaRowWidth-1:0] again_row_i,
+    input sa_bounds_t                     bounds_i,
+    input logic                           evt_taken_i,
+    input logic                           evt_lost_i,
     input logic          [SaRowWidth-1:0] pick_row_i,
     input logic          [  SeqWidth-1:0] pick_seq_i
 );
@@ -71,17 +69,9 @@ module sme_formal_seqfwd
   logic           replica_poison;
   upd_op_t        read_op;
   sa_op_t         command;
-  logic           compute_valid;
-  dir_e           compute_dir;
-  logic [SeqWidth-1:0] compute_seq;
-  logic [CountWidth-1:0] compute_packets;
-  logic [CountWidth-1:0] compute_bytes;
-  logic [LengthWidth-1:0] compute_length;
-  logic [SeqWidth-1:0] compute_commit_seq;
-  logic           compute_advance;
-  event_set_t     owed;
-  logic [SaRowWidth-1:0] owed_index;
-  logic [SaGenWidth-1:0] owed_gen;
+  upd_op_t        decode_op;
+  logic           evt_valid;
+  evt_t           evt;
   logic           report_valid;
   logic [SaRowWidth-1:0] report_row;
 
@@ -113,23 +103,13 @@ module sme_formal_seqfwd
       .replica_poison_o    (replica_poison),
       .read_op_o           (read_op),
       .command_o           (command),
-      .compute_valid_o     (compute_valid),
-      .compute_dir_o       (compute_dir),
-      .compute_seq_o       (compute_seq),
-      .compute_packets_o   (compute_packets),
-      .compute_bytes_o     (compute_bytes),
-      .compute_length_o    (compute_length),
-      .compute_commit_seq_o(compute_commit_seq),
-      .compute_advance_o   (compute_advance),
+      .decode_op_o         (decode_op),
       .limits_bad_i        (limits_bad_i),
-      .soft_reach_i        (soft_reach_i),
-      .hard_reach_i        (hard_reach_i),
-      .owed_o              (owed),
-      .owed_index_o        (owed_index),
-      .owed_gen_o          (owed_gen),
-      .reported_i          (reported_i),
-      .again_i             (again_i),
-      .again_row_i         (again_row_i),
+      .bounds_i            (bounds_i),
+      .evt_valid_o         (evt_valid),
+      .evt_o               (evt),
+      .evt_taken_i         (evt_taken_i),
+      .evt_lost_i          (evt_lost_i),
       .report_valid_o      (report_valid),
       .report_row_o        (report_row)
   );
@@ -138,22 +118,16 @@ module sme_formal_seqfwd
   // channel may open early, which lets a command wait for the first command slot.
   always_comb assume (!alloc_valid_i || (phase_q != 2'd0 && !init_busy_q));
 
-  // The event port of sme_life takes one bit of what the op in the write stage owes, so the
-  // reported bit is never one the row already holds and the linear code update stays exact.
+  // The event merge takes or turns away only an event on offer, never both. The limits and their
+  // bounds are left free, since the proof is about forwarding.
+  always_comb assume (!evt_taken_i || evt_valid);
+  always_comb assume (!evt_lost_i || (evt_valid && !evt_taken_i));
+
   logic       owed_valid_q;
   event_set_t owed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_valid_q <= 1'b0;
-    else owed_valid_q <= compute_valid;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (compute_valid) owed_q <= owed;
-  end
-
-  always_comb assume ((reported_i & (reported_i - 1'b1)) == '0 && (reported_i & ~owed_q) == '0 &&
-                      (owed_valid_q || reported_i == '0));
+  assign owed_valid_q = u_update.u_event.owed_valid_q;
+  assign owed_q       = u_update.u_event.owed_q;
 
   // Pipeline as the proof reads it
   upd_op_t        compute_op;

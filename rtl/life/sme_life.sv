@@ -1,9 +1,9 @@
-// SA lifetimes: the limits table, limit compares and the event port
+// SA lifetimes: the limits table and the bounds of the limit compares
 //
 // Ops read their SA's limits in the read stage, where SA_OP_ADD and SA_OP_LIMITS write them
-// instead, and the compute stage compares the counts the op would leave against them. The write
-// stage posts the op's first owed event and hands the row back for an event op when more is owed
-// or the event gave way at the event merge.
+// instead. After the ECC stage the limits become bounds for the op (limit less one, limit less the
+// length), which go to the compute stage of sme_seq_update from a register. The compares and the
+// event port sit there, in the same cycle as the row they judge.
 `include "sme_assert.svh"
 
 module sme_life
@@ -23,30 +23,10 @@ module sme_life
     input  upd_op_t read_op_i,
     input  sa_op_t  command_i,
 
-    // compute stage
-    input  logic                   compute_valid_i,
-    input  dir_e                   dir_i,
-    input  logic [   SeqWidth-1:0] seq_i,
-    input  logic [ CountWidth-1:0] packets_i,
-    input  logic [ CountWidth-1:0] bytes_i,
-    input  logic [LengthWidth-1:0] length_i,
-    input  logic [   SeqWidth-1:0] commit_seq_i,
-    input  logic                   advance_i,
-    output logic                   limits_bad_o,
-    output logic                   soft_reach_o,
-    output logic                   hard_reach_o,
-
-    // events owed by the op in the compute stage
-    input  event_set_t                  owed_i,
-    input  logic       [SaRowWidth-1:0] owed_index_i,
-    input  logic       [SaGenWidth-1:0] owed_gen_i,
-    output logic                        evt_valid_o,
-    output evt_t                        evt_o,
-    input  logic                        evt_taken_i,
-    input  logic                        evt_lost_i,
-    output event_set_t                  reported_o,
-    output logic                        again_o,
-    output logic       [SaRowWidth-1:0] again_row_o,
+    // op in the ECC stage, and the bounds it meets in the compute stage
+    input  upd_op_t    decode_op_i,
+    output logic       limits_bad_o,
+    output sa_bounds_t bounds_o,
 
     // uncorrectable limits words read by ops
     output logic                  report_valid_o,
@@ -163,7 +143,7 @@ module sme_life
   end
 
   // ---------------------------------------------------------------------------
-  // Read pipeline: RAM register, then ECC
+  // Read pipeline: RAM register, then ECC and bounds
   // ---------------------------------------------------------------------------
 
   logic                             fetch_read_q;
@@ -179,7 +159,7 @@ module sme_life
   sa_limits_t                       decoded;
   logic                             decoded_single;
   logic                             decoded_double;
-  sa_limits_t                       limits_q;
+  sa_bounds_t                       bounds_q;
   logic                             limits_bad_q;
   logic                             report_q;
   logic       [     SaRowWidth-1:0] report_row_q;
@@ -214,7 +194,7 @@ module sme_life
       decode_row_q  <= fetch_row_q;
     end
     if (decode_read_q) begin
-      limits_q     <= decoded;
+      bounds_q     <= bounds_of(decoded, decode_op_i.kind == UPD_ALLOC, decode_op_i.length);
       limits_bad_q <= decoded_double;
       report_row_q <= decode_row_q;
     end
@@ -229,7 +209,9 @@ module sme_life
       .double_o(decoded_double)
   );
 
-  // uncorrectable words read by allocations, commits and the scrub
+  // outputs straight from registers, so no path crosses sme_life in one cycle
+  assign bounds_o       = bounds_q;
+  assign limits_bad_o   = limits_bad_q;
   assign report_valid_o = report_q;
   assign report_row_o   = report_row_q;
 
@@ -277,110 +259,11 @@ module sme_life
   end
 
   // ---------------------------------------------------------------------------
-  // Limit compares at the compute stage
-  // ---------------------------------------------------------------------------
-
-  // Whether value + step reaches limit, as the sign of one three-operand sum, so the loop through
-  // the compute stage holds a carry-save row and one carry chain rather than an add and a compare.
-  function automatic logic reaches(logic [63:0] value, logic [LengthWidth-1:0] step,
-                                   logic [63:0] limit);
-    logic [65:0] sum;
-    sum = {2'b00, value} + 66'(step) + {2'b11, ~limit} + 66'd1;
-    return limit != '0 && !sum[65];
-  endfunction
-
-  logic seq_soft;
-  logic seq_hard;
-  logic inbound;
-
-  assign inbound = dir_i == DIR_IN;
-
-  always_comb begin
-    if (!inbound) begin
-      seq_soft = reaches(seq_i, LengthWidth'(1), limits_q.soft_seq);
-      seq_hard = reaches(seq_i, LengthWidth'(1), limits_q.hard_seq);
-    end else if (advance_i) begin
-      seq_soft = reaches(commit_seq_i, '0, limits_q.soft_seq);
-      seq_hard = reaches(commit_seq_i, '0, limits_q.hard_seq);
-    end else begin
-      seq_soft = reaches(seq_i, '0, limits_q.soft_seq);
-      seq_hard = reaches(seq_i, '0, limits_q.hard_seq);
-    end
-  end
-
-  assign soft_reach_o = seq_soft || reaches(
-      packets_i, LengthWidth'(1), limits_q.soft_packets
-  ) || reaches(
-      bytes_i, length_i, limits_q.soft_bytes
-  );
-  assign hard_reach_o = seq_hard || reaches(
-      packets_i, LengthWidth'(1), limits_q.hard_packets
-  ) || reaches(
-      bytes_i, length_i, limits_q.hard_bytes
-  );
-  assign limits_bad_o = limits_bad_q;
-
-  // ---------------------------------------------------------------------------
-  // Event port, at the write stage
-  // ---------------------------------------------------------------------------
-
-  // the choice waits for the write stage, off the compute loop
-  logic                        owed_valid_q;
-  event_set_t                  owed_q;
-  logic       [SaRowWidth-1:0] owed_index_q;
-  logic       [SaGenWidth-1:0] owed_gen_q;
-  event_set_t                  post;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_valid_q <= 1'b0;
-    end else begin
-      owed_valid_q <= compute_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (compute_valid_i) begin
-      owed_q       <= owed_i;
-      owed_index_q <= owed_index_i;
-      owed_gen_q   <= owed_gen_i;
-    end
-  end
-
-  // soft before hard before exhaustion, the order in which they are normally crossed
-  always_comb begin
-    post = '0;
-    for (int unsigned kind = 0; kind < NumLimitEvents; kind++) begin
-      post[kind] = owed_valid_q && owed_q[kind] && !(|post);
-    end
-  end
-
-  always_comb begin
-    evt_o = '0;
-    evt_o.kind    = post[EventSoft] ? EVENT_SA_SOFT_LIMIT :
-                    post[EventHard] ? EVENT_SA_HARD_LIMIT : EVENT_SA_SEQ_EXHAUSTED;
-    evt_o.data[0] = 32'({SaIndexWidth'(owed_index_q), owed_gen_q});
-  end
-
-  assign evt_valid_o = |post;
-  assign reported_o  = evt_taken_i ? post : '0;
-
-  // A taken event asks for the next one, and an event that gave way to an error log event asks
-  // for itself again, because it was neither queued nor dropped. After a refusal the rest waits
-  // for the row's next op or scrub visit, so a full queue is not asked again every few cycles.
-  assign again_o     = (evt_taken_i && |(owed_q & ~post)) || evt_lost_i;
-  assign again_row_o = owed_index_q;
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SME_ASSERT_KNOWN(EvtValidKnown, evt_valid_o)
-  `SME_ASSERT(EvtKnown, evt_valid_o |-> !$isunknown({evt_o, evt_taken_i}))
-  `SME_ASSERT(OneEventPosted, $onehot0(post))
-  `SME_ASSERT(TakenOnlyWhenPosted, evt_taken_i |-> evt_valid_o)
-  `SME_ASSERT(LostOnlyWhenPosted, evt_lost_i |-> evt_valid_o && !evt_taken_i)
   `SME_ASSERT(NoOpDuringInit, init_write_i |-> !read_op_i.valid)
+  `SME_ASSERT(BoundsOfOwnOp, decode_read_q |-> decode_op_i.valid && decode_op_i.index == decode_row_q)
   `SME_ASSERT(WritebackBeforeNextScrub, scrub_read && pending_q |-> writeback)
   `SME_ASSERT(NoWritebackDuringInit, init_write_i |-> !writeback)
 

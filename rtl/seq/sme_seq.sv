@@ -169,23 +169,9 @@ module sme_seq
 
   upd_op_t                      read_op;
   sa_op_t                       command;
-  logic                         compute_valid;
-  dir_e                         compute_dir;
-  logic       [   SeqWidth-1:0] compute_seq;
-  logic       [ CountWidth-1:0] compute_packets;
-  logic       [ CountWidth-1:0] compute_bytes;
-  logic       [LengthWidth-1:0] compute_length;
-  logic       [   SeqWidth-1:0] compute_commit_seq;
-  logic                         compute_advance;
+  upd_op_t                      decode_op;
   logic                         limits_bad;
-  logic                         soft_reach;
-  logic                         hard_reach;
-  event_set_t                   owed;
-  logic       [ SaRowWidth-1:0] owed_index;
-  logic       [ SaGenWidth-1:0] owed_gen;
-  event_set_t                   reported;
-  logic                         again;
-  logic       [ SaRowWidth-1:0] again_row;
+  sa_bounds_t                   bounds;
   logic                         master_report;
   logic       [ SaRowWidth-1:0] master_report_row;
   logic                         limits_report;
@@ -219,23 +205,13 @@ module sme_seq
       .replica_poison_o    (replica_poison),
       .read_op_o           (read_op),
       .command_o           (command),
-      .compute_valid_o     (compute_valid),
-      .compute_dir_o       (compute_dir),
-      .compute_seq_o       (compute_seq),
-      .compute_packets_o   (compute_packets),
-      .compute_bytes_o     (compute_bytes),
-      .compute_length_o    (compute_length),
-      .compute_commit_seq_o(compute_commit_seq),
-      .compute_advance_o   (compute_advance),
+      .decode_op_o         (decode_op),
       .limits_bad_i        (limits_bad),
-      .soft_reach_i        (soft_reach),
-      .hard_reach_i        (hard_reach),
-      .owed_o              (owed),
-      .owed_index_o        (owed_index),
-      .owed_gen_o          (owed_gen),
-      .reported_i          (reported),
-      .again_i             (again),
-      .again_row_i         (again_row),
+      .bounds_i            (bounds),
+      .evt_valid_o         (evt_valid_o),
+      .evt_o               (evt_o),
+      .evt_taken_i         (evt_taken_i),
+      .evt_lost_i          (evt_lost_i),
       .report_valid_o      (master_report),
       .report_row_o        (master_report_row)
   );
@@ -247,27 +223,9 @@ module sme_seq
       .init_row_i         (init_row_q),
       .read_op_i          (read_op),
       .command_i          (command),
-      .compute_valid_i    (compute_valid),
-      .dir_i              (compute_dir),
-      .seq_i              (compute_seq),
-      .packets_i          (compute_packets),
-      .bytes_i            (compute_bytes),
-      .length_i           (compute_length),
-      .commit_seq_i       (compute_commit_seq),
-      .advance_i          (compute_advance),
+      .decode_op_i        (decode_op),
       .limits_bad_o       (limits_bad),
-      .soft_reach_o       (soft_reach),
-      .hard_reach_o       (hard_reach),
-      .owed_i             (owed),
-      .owed_index_i       (owed_index),
-      .owed_gen_i         (owed_gen),
-      .evt_valid_o        (evt_valid_o),
-      .evt_o              (evt_o),
-      .evt_taken_i        (evt_taken_i),
-      .evt_lost_i         (evt_lost_i),
-      .reported_o         (reported),
-      .again_o            (again),
-      .again_row_o        (again_row),
+      .bounds_o           (bounds),
       .report_valid_o     (limits_report),
       .report_row_o       (limits_report_row)
   );

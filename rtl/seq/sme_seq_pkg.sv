@@ -138,6 +138,48 @@ package sme_seq_pkg;
     return aux;
   endfunction
 
+  // Limits as the compute stage compares them. A count reaches its limit when it is at or above
+  // the bound, which is the limit less the op's step, and never when the limit is 0.
+  typedef struct packed {
+    logic        on;
+    logic [63:0] value;
+  } limit_bound_t;
+
+  typedef struct packed {
+    limit_bound_t packets;
+    limit_bound_t bytes;
+    limit_bound_t seq;
+  } limit_bounds_t;
+
+  typedef struct packed {
+    limit_bounds_t soft_bounds;
+    limit_bounds_t hard_bounds;
+  } sa_bounds_t;
+
+  // count + step reaches limit when count >= limit - step, and always when step >= limit
+  function automatic limit_bound_t bound_of(logic [63:0] limit, logic [LengthWidth-1:0] step);
+    limit_bound_t bound;
+    bound.on    = limit != '0;
+    bound.value = limit > 64'(step) ? limit - 64'(step) : '0;
+    return bound;
+  endfunction
+
+  // An allocation issues the number after the row's, and a commit leaves the top at the higher
+  // of the two, so only an allocation steps the number.
+  function automatic sa_bounds_t bounds_of(sa_limits_t limits, logic alloc,
+                                           logic [LengthWidth-1:0] length);
+    sa_bounds_t                   bounds;
+    logic       [LengthWidth-1:0] seq_step;
+    seq_step                   = alloc ? LengthWidth'(1) : '0;
+    bounds.soft_bounds.packets = bound_of(limits.soft_packets, LengthWidth'(1));
+    bounds.soft_bounds.bytes   = bound_of(limits.soft_bytes, length);
+    bounds.soft_bounds.seq     = bound_of(limits.soft_seq, seq_step);
+    bounds.hard_bounds.packets = bound_of(limits.hard_packets, LengthWidth'(1));
+    bounds.hard_bounds.bytes   = bound_of(limits.hard_bytes, length);
+    bounds.hard_bounds.seq     = bound_of(limits.hard_seq, seq_step);
+    return bounds;
+  endfunction
+
   function automatic sa_replica_t replica_of(sa_row_t row);
     sa_replica_t replica;
     replica.head.valid   = row.state.valid && row.state.dir == DIR_IN;

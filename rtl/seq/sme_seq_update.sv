@@ -48,25 +48,17 @@ module sme_seq_update
     output logic                         replica_poison_o,
 
     // sme_life
-    output upd_op_t                      read_op_o,
-    output sa_op_t                       command_o,
-    output logic                         compute_valid_o,
-    output dir_e                         compute_dir_o,
-    output logic       [   SeqWidth-1:0] compute_seq_o,
-    output logic       [ CountWidth-1:0] compute_packets_o,
-    output logic       [ CountWidth-1:0] compute_bytes_o,
-    output logic       [LengthWidth-1:0] compute_length_o,
-    output logic       [   SeqWidth-1:0] compute_commit_seq_o,
-    output logic                         compute_advance_o,
-    input  logic                         limits_bad_i,
-    input  logic                         soft_reach_i,
-    input  logic                         hard_reach_i,
-    output event_set_t                   owed_o,
-    output logic       [ SaRowWidth-1:0] owed_index_o,
-    output logic       [ SaGenWidth-1:0] owed_gen_o,
-    input  event_set_t                   reported_i,
-    input  logic                         again_i,
-    input  logic       [ SaRowWidth-1:0] again_row_i,
+    output upd_op_t    read_op_o,
+    output sa_op_t     command_o,
+    output upd_op_t    decode_op_o,
+    input  logic       limits_bad_i,
+    input  sa_bounds_t bounds_i,
+
+    // lifetime events
+    output logic evt_valid_o,
+    output evt_t evt_o,
+    input  logic evt_taken_i,
+    input  logic evt_lost_i,
 
     // uncorrectable master rows met by ops
     output logic                  report_valid_o,
@@ -210,8 +202,11 @@ module sme_seq_update
   // is harmless.
   localparam int unsigned EventRows = 8;
 
-  logic                           unused_event_room;
-  logic [$clog2(EventRows+1)-1:0] unused_event_count;
+  event_set_t                           reported;
+  logic                                 again;
+  logic       [         SaRowWidth-1:0] again_row;
+  logic                                 unused_event_room;
+  logic       [$clog2(EventRows+1)-1:0] unused_event_count;
 
   sme_fifo #(
       .Width(SaRowWidth),
@@ -219,9 +214,9 @@ module sme_seq_update
   ) u_event_rows (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(again_i),
+      .push_valid_i(again),
       .push_ready_o(unused_event_room),
-      .push_data_i (again_row_i),
+      .push_data_i (again_row),
       .pop_valid_o (event_waiting),
       .pop_ready_i (issue_event),
       .pop_data_o  (event_row),
@@ -290,7 +285,8 @@ module sme_seq_update
     end
   end
 
-  assign read_op_o = read_q;
+  assign read_op_o   = read_q;
+  assign decode_op_o = decode_q;
 
   // ---------------------------------------------------------------------------
   // Master
@@ -409,7 +405,7 @@ module sme_seq_update
   // the write stage's row as it lands, with the event taken this cycle
   always_comb begin
     written_row                = write_row_q;
-    written_row.state.reported = write_row_q.state.reported | reported_i;
+    written_row.state.reported = write_row_q.state.reported | reported;
   end
 
   assign source_row[0] = written_row;
@@ -436,9 +432,21 @@ module sme_seq_update
   logic                  next_replica_write;
   logic                  next_poison;
   logic                  next_counted;
+  logic                  next_advance;
+  logic                  soft_reach;
+  logic                  hard_reach;
+  event_set_t            owed;
   alloc_status_e         alloc_status;
   logic           [63:0] alloc_seq;
   commit_status_e        commit_status;
+
+  sme_seq_reach u_reach (
+      .op_i        (compute_q),
+      .state_i     (operand.state),
+      .bounds_i    (bounds_i),
+      .soft_reach_o(soft_reach),
+      .hard_reach_o(hard_reach)
+  );
 
   sme_seq_compute u_compute (
       .op_i           (compute_q),
@@ -447,33 +455,40 @@ module sme_seq_update
       .operand_i      (operand),
       .operand_bad_i  (operand_bad),
       .limits_bad_i   (limits_bad_i),
-      .soft_reach_i   (soft_reach_i),
-      .hard_reach_i   (hard_reach_i),
-      .advance_o      (compute_advance_o),
+      .soft_reach_i   (soft_reach),
+      .hard_reach_i   (hard_reach),
+      .advance_o      (next_advance),
       .counted_o      (next_counted),
       .next_o         (next_row),
       .next_bad_o     (next_bad),
       .write_o        (next_write),
       .replica_write_o(next_replica_write),
       .poison_o       (next_poison),
-      .owed_o         (owed_o),
+      .owed_o         (owed),
       .alloc_status_o (alloc_status),
       .alloc_seq_o    (alloc_seq),
       .commit_status_o(commit_status)
   );
 
-  assign compute_valid_o      = compute_q.valid;
-  assign compute_dir_o        = operand.state.dir;
-  assign compute_seq_o        = operand.state.seq;
-  assign compute_packets_o    = operand.state.packets;
-  assign compute_bytes_o      = operand.state.bytes;
-  assign compute_length_o     = compute_q.length;
-  assign compute_commit_seq_o = compute_q.seq;
-  assign owed_index_o         = compute_q.index;
-  assign owed_gen_o           = operand.state.gen;
+  logic unused_compute;
+  assign unused_compute = next_counted ^ next_advance;
 
-  logic unused_counted;
-  assign unused_counted = next_counted;
+  // the write stage posts what the op owes, and the row records it in the cycle it is taken
+  sme_seq_event u_event (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .compute_valid_i(compute_q.valid),
+      .owed_i         (owed),
+      .owed_index_i   (compute_q.index),
+      .owed_gen_i     (operand.state.gen),
+      .evt_valid_o    (evt_valid_o),
+      .evt_o          (evt_o),
+      .evt_taken_i    (evt_taken_i),
+      .evt_lost_i     (evt_lost_i),
+      .reported_o     (reported),
+      .again_o        (again),
+      .again_row_o    (again_row)
+  );
 
   // ---------------------------------------------------------------------------
   // Write stage
@@ -519,7 +534,7 @@ module sme_seq_update
 
   always_comb begin
     reported_delta          = '0;
-    reported_delta.reported = reported_i;
+    reported_delta.reported = reported;
   end
 
   sme_secded_enc #(

@@ -14,6 +14,8 @@ rtl/ecc/sme_ecc_report_merge.sv
 rtl/seq/sme_seq_pkg.sv
 rtl/life/sme_life.sv
 rtl/seq/sme_seq_compute.sv
+rtl/seq/sme_seq_reach.sv
+rtl/seq/sme_seq_event.sv
 rtl/seq/sme_seq_update.sv
 rtl/seq/sme_seq_commit.sv
 rtl/seq/sme_seq_check.sv

@@ -16,6 +16,7 @@ SEQ_TESTS := \
   seq_esn_wrap \
   seq_exhaust \
   seq_limits \
+  seq_limit_pairs \
   seq_events \
   seq_event_bound \
   seq_event_lost \

@@ -564,6 +564,7 @@ module tb_seq;
   longint unsigned        last_commit_accept = 0;
   longint unsigned        last_op_accept = 0;
   longint unsigned        count_commit_responses = 0;
+  longint unsigned        commit_answers             [int unsigned] [$];
 
   // counters for the figures
   longint unsigned        count_allocs = 0;
@@ -637,6 +638,7 @@ module tb_seq;
     alloc_script.delete();
     alloc_pending.delete();
     commit_pending.delete();
+    commit_answers.delete();
     in_flight.delete();
 
     // the crypto engine is not reset and keeps presenting its commit
@@ -1132,6 +1134,7 @@ module tb_seq;
     end
     waiting = commit_pending.pop_front();
     count_commit_responses++;
+    commit_answers[waiting.request.sa.index].push_back(cycle);
     note_in_flight(waiting.request.sa.index, -1);
     count_outcome({"commit ", commit_rsp.status.name()});
     if (commit_rsp.tag != waiting.request.tag) begin
@@ -1739,6 +1742,7 @@ module tb_seq;
       "seq_esn_wrap": test_esn_wrap();
       "seq_exhaust": test_exhaust();
       "seq_limits": test_limits();
+      "seq_limit_pairs": test_limit_pairs();
       "seq_events": test_events();
       "seq_event_bound": test_event_bound();
       "seq_event_lost": test_event_lost();

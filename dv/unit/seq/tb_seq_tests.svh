@@ -620,6 +620,169 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // Limits crossed by ops on one SA in consecutive cycles
+  // -------------------------------------------------------------------------
+
+  // allocations in the three allocation cycles of one wheel turn, one length each
+  function automatic void alloc_turn(input sa_handle_t handle, input int unsigned lengths[$]);
+    longint unsigned target = slot_at(2'd1, 4);
+    if (lengths.size() > 3) note_error("a wheel turn has three allocation cycles");
+    foreach (lengths[k]) alloc_at(target + k, handle, lengths[k]);
+  endfunction
+
+  // The model owes every event it expects, so a second post of one is already an error. The counts
+  // here also catch an event that never came.
+  task automatic expect_limit_events(input int unsigned index, input int unsigned soft_count,
+                                     input int unsigned hard_count, input string what);
+    step(EventPrompt);
+    if (posts_of(index, EVENT_SA_SOFT_LIMIT) != soft_count ||
+        takes_of(index, EVENT_SA_SOFT_LIMIT) != soft_count ||
+        posts_of(index, EVENT_SA_HARD_LIMIT) != hard_count ||
+        takes_of(index, EVENT_SA_HARD_LIMIT) != hard_count) begin
+      note_error($sformatf(
+                 "%s: SA %0d posted %0d and took %0d SA_SOFT_LIMIT, posted %0d and took %0d SA_HARD_LIMIT, expected %0d and %0d",
+                 what,
+                 index,
+                 posts_of(index, EVENT_SA_SOFT_LIMIT),
+                 takes_of(index, EVENT_SA_SOFT_LIMIT),
+                 posts_of(index, EVENT_SA_HARD_LIMIT),
+                 takes_of(index, EVENT_SA_HARD_LIMIT),
+                 soft_count,
+                 hard_count
+                 ));
+    end
+    if (hard_count != 0 && !row_of(index).stopped) begin
+      note_error($sformatf("%s: the model left SA %0d running", what, index));
+    end
+  endtask
+
+  // the last count commits of an SA were answered in consecutive cycles
+  function automatic bit answers_consecutive(input int unsigned index, input int unsigned count);
+    int unsigned size;
+    if (!commit_answers.exists(index)) return 1'b0;
+    size = commit_answers[index].size();
+    if (size < count) return 1'b0;
+    for (int unsigned k = size - count + 1; k < size; k++) begin
+      if (commit_answers[index][k] != commit_answers[index][k-1] + 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Commits on a fresh inbound SA: the lead-in numbers first, then the run, which must reach the
+  // write stage in consecutive cycles. The scrub slot can split the run, so it is tried again on
+  // another SA, a few cycles later each time.
+  task automatic commit_run(input int unsigned index, input sa_limits_t limits,
+                            input logic [63:0] lead[$], input logic [63:0] run[$],
+                            input int unsigned lengths[$], input string what,
+                            output int unsigned used);
+    sa_handle_t handle;
+    for (int unsigned attempt = 0; attempt < 4; attempt++) begin
+      used = index + 100 * attempt;
+      add_sa(used, 1'b1, 1'b0, limits, handle);
+      foreach (lead[k]) commit_now(handle, lead[k]);
+      wait_quiet();
+      step(3 * attempt);
+      foreach (run[k]) commit_now(handle, run[k], 1'b1, lengths[k]);
+      wait_quiet();
+      if (answers_consecutive(used, run.size())) return;
+      $display("%s: the run on SA %0d was split, trying again", what, used);
+    end
+    note_error($sformatf("%s: no run of %0d commits answered in consecutive cycles", what,
+                         run.size()));
+  endtask
+
+  task automatic test_limit_pairs();
+    sa_handle_t  handle;
+    sa_limits_t  limits;
+    int unsigned used;
+    start_test();
+    sync_engine();
+    commit_rate = 100;
+    commit_ready_rate = 100;
+
+    // Hard packet limit 100 at a count of 99: the first allocation takes number 100 and stops
+    // the SA, and the second, one cycle behind it, is refused.
+    limits = '0;
+    limits.hard_packets = 100;
+    add_sa(420, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 99);
+    wait_quiet();
+    alloc_turn(handle, '{100, 100});
+    wait_quiet();
+    expect_alloc_count(420, 100);
+    expect_limit_events(420, 0, 1, "hard packet limit, two allocations");
+
+    // soft then hard packet limit, then a refusal, in three cycles
+    limits = '0;
+    limits.soft_packets = 10;
+    limits.hard_packets = 11;
+    add_sa(421, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 9);
+    wait_quiet();
+    alloc_turn(handle, '{100, 100, 100});
+    wait_quiet();
+    expect_alloc_count(421, 11);
+    expect_limit_events(421, 1, 1, "packet limits, three allocations");
+
+    // soft then hard byte limit at 900 bytes (1,100 then 2,050), then a refusal
+    limits = '0;
+    limits.soft_bytes = 1000;
+    limits.hard_bytes = 2000;
+    add_sa(422, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 9, 100);
+    wait_quiet();
+    alloc_turn(handle, '{200, 950, 40});
+    wait_quiet();
+    expect_alloc_count(422, 11);
+    expect_limit_events(422, 1, 1, "byte limits, three allocations");
+
+    // a first packet longer than the hard byte limit
+    limits = '0;
+    limits.hard_bytes = 500;
+    add_sa(423, 1'b0, 1'b0, limits, handle);
+    alloc_turn(handle, '{600, 100});
+    wait_quiet();
+    expect_alloc_count(423, 1);
+    expect_limit_events(423, 0, 1, "packet over the hard byte limit");
+
+    // commits: soft then hard packet limit, then a refusal
+    limits = '0;
+    limits.soft_packets = 3;
+    limits.hard_packets = 4;
+    commit_run(424, limits, '{1, 2}, '{3, 4, 5}, '{100, 100, 100}, "packet limits, commits", used);
+    expect_limit_events(used, 1, 1, "packet limits, three commits");
+    if (row_of(used).packets != 4) begin
+      note_error($sformatf("SA %0d: the model counted %0d commits, the case expects 4", used,
+                           row_of(used).packets));
+    end
+
+    // commits: soft then hard byte limit at 200 bytes (300 then 550), then a refusal
+    limits = '0;
+    limits.soft_bytes = 250;
+    limits.hard_bytes = 500;
+    commit_run(425, limits, '{1, 2}, '{3, 4, 5}, '{100, 250, 100}, "byte limits, commits", used);
+    expect_limit_events(used, 1, 1, "byte limits, three commits");
+    if (row_of(used).bytes != 550) begin
+      note_error($sformatf("SA %0d: the model counted %0d bytes, the case expects 550", used,
+                           row_of(used).bytes));
+    end
+
+    // Commits: the soft number limit reached by a commit's own number, a commit below the top,
+    // the hard number limit, then a refusal.
+    limits = '0;
+    limits.soft_seq = 100;
+    limits.hard_seq = 200;
+    commit_run(426, limits, '{50}, '{150, 120, 210, 211}, '{100, 100, 100, 100},
+               "number limits, commits", used);
+    expect_limit_events(used, 1, 1, "number limits, four commits");
+    if (row_of(used).seq != 210) begin
+      note_error($sformatf("SA %0d: the model's top is %0d, the case expects 210", used,
+                           row_of(used).seq));
+    end
+    finish_checks();
+  endtask
+
+  // -------------------------------------------------------------------------
   // Several events owed by one op
   // -------------------------------------------------------------------------
 
