@@ -113,7 +113,8 @@ PNR_UNITS := sme_rst_sync sme_csr sme_ins sme_r2p sme_tss sme_pri sme_act sme_sa
 PNR_PARTS_sme_tss := sme_tss_bank sme_tss_ctrl sme_hash sme_tss_stash sme_tss_mnt
 PNR_PARTS_sme_act := sme_act_maint sme_act_counter
 PNR_PARTS_sme_sad := sme_sad_lookup sme_sad_mnt sme_sad_scrub
-PNR_PARTS_sme_seq := sme_seq_check sme_seq_update sme_life sme_seq_commit sme_ecc_report_merge
+PNR_PARTS_sme_seq := sme_seq_ctrl sme_seq_check sme_seq_update sme_life sme_seq_commit \
+  sme_ecc_report_merge
 PNR_PARTS := $(foreach unit,$(PNR_UNITS),$(PNR_PARTS_$(unit)))
 # Units that make pnr lays out as parts instead of whole, because they did not close whole in
 # two attempts (design notes, Layout results). Their parts must hold every cell of the unit.

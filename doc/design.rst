@@ -1718,6 +1718,13 @@ sme_seq_update from ``forward_q`` through sme_seq_compute to ``write_row_q`` mis
 by 81.5 ps at ideal clocks, before any repair. The check and update parts place their tiles in
 columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
 
+The sweep, the sweep end and the phase flop have since moved into a sixth part, sme_seq_ctrl.
+``make pnr-split-gw4q-sme_seq`` and ``make pnr-split-gw46q-sme_seq`` then pass their parts
+check, each with 79,528 cells: sme_seq_check 31,067, sme_seq_update 28,607, sme_seq_commit
+9,002, sme_life 8,997, sme_ecc_report_merge 1,789 and sme_seq_ctrl 64, and two buffer or tie
+cells in sme_seq itself. These counts include the move of the limit compares and the event port
+into sme_seq_update.
+
 .. list-table:: Parts of sme_seq at 400 MHz on ASAP7
    :header-rows: 1
 

@@ -454,7 +454,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:74``
+     - ``rtl/seq/sme_seq_ctrl.sv:37``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``

@@ -59,52 +59,27 @@ module sme_seq
 );
 
   // ---------------------------------------------------------------------------
-  // Initialization sweep
+  // Initialization sweep and wheel phase
   // ---------------------------------------------------------------------------
 
+  // flops of u_ctrl, so that no logic of sme_seq lies outside its parts
   logic                  init_busy_q;
   logic [SaRowWidth-1:0] init_row_q;
-  logic                  init_last;
   logic                  init_done_q;
+  logic [           1:0] phase_q;
 
-  assign init_last = init_row_q == SaRowWidth'(NumSas - 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_row_q  <= '0;
-    end else if (init_busy_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_last) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
-  // channels' ready then comes from a flop, not from the AND of four units in sme_top. The SA
-  // table is the deepest in every build, so the others finish first and this costs no cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else if (peer_done_i && (init_last || !init_busy_q)) begin
-      init_done_q <= 1'b1;
-    end
-  end
+  sme_seq_ctrl u_ctrl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_write_o(init_busy_q),
+      .init_row_o  (init_row_q),
+      .peer_done_i (peer_done_i),
+      .init_done_o (init_done_q),
+      .phase_i     (phase_i),
+      .phase_o     (phase_q)
+  );
 
   assign init_done_o = init_done_q;
-
-  // The wheel counts from the same reset, so a flop one step ahead holds the phase of this cycle,
-  // and the slot logic starts from a flop rather than from an input port.
-  logic [1:0] phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= phase_i + 2'd1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Check pipeline
@@ -253,16 +228,10 @@ module sme_seq
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SME_ASSERT_KNOWN(InitDoneKnown, init_done_o)
   `SME_ASSERT_KNOWN(ValidsKnown, {sa_res_valid_o, commit_req_ready_o, commit_rsp_valid_o,
                                   alloc_rsp_valid_o, sa_op_ready_o, sa_op_rsp_valid_o, evt_valid_o})
   `SME_ASSERT(NoHitBeforeInit, hit_valid_i |-> init_done_o)
-  `SME_ASSERT_KNOWN(PeerDoneKnown, peer_done_i)
-  `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
   `SME_ASSERT(ChannelsWaitForInit, !init_done_o |-> !commit_req_ready_o && !sa_op_ready_o)
-  `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
-  `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
-  `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))

@@ -18,6 +18,7 @@ rtl/seq/sme_seq_reach.sv
 rtl/seq/sme_seq_event.sv
 rtl/seq/sme_seq_update.sv
 rtl/seq/sme_seq_commit.sv
+rtl/seq/sme_seq_ctrl.sv
 rtl/seq/sme_seq_check.sv
 rtl/seq/sme_seq.sv
 dv/unit/seq/tb_seq.sv
