@@ -1099,6 +1099,63 @@ A caller of ``sme_ram_1r1w`` that needs the word written in the same cycle must 
 itself. The wrappers use the tiles only with ``SME_ASAP7_MACROS`` defined and for arrays over
 4,096 bits, and hold a behavioural array otherwise.
 
+Row-grouped RAMs
+~~~~~~~~~~~~~~~~
+
+A table of many tile rows cannot be built flat. One write register would drive every tile's
+pins and one read mux would join every tile row, and the SA tables at full size have 128 tile
+rows. ``sme_ram_1r1w_groups`` and ``sme_ram_1rw_groups`` therefore split the tile rows into
+groups of ``GroupRows`` rows, each with its own registers beside it. A write travels to the
+groups through a registered tree in which a register feeds at most four registers of the next
+level, and the last level holds one register per group, so no register drives the pins of two
+groups. A read goes through the group's row mux into the group's register, and a one-hot mux
+at the port joins the group registers. The caller registers the joined word in its own RAM
+register.
+
+.. list-table:: Parameters of the grouped wrappers
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Rule
+   * - ``Width``, ``Depth``
+     - word width and rows
+     - ``Depth`` a power of two
+   * - ``GroupRows``
+     - tile rows per group
+     - 1, 2, 4 or 8
+   * - ``WriteLatency``
+     - cycles from ``we_i`` until the word is in the tile
+     - the levels of the tree, ``ceil(log4(groups))``, 0 for one group
+   * - ``ReadLatency``
+     - cycles from the read request until ``rdata_o``
+     - 1r1w: 3, or 1 for one group. 1rw: ``WriteLatency + 2``, or 1 for one group
+
+The groups are counted from the tile geometry whether the macros are used or not, and the
+behavioural array of a simulation build has the same stages as the macro build. A test
+therefore runs with the timing of the layout. Each instance states both latencies, worked out
+by the functions of ``sme_ram_pkg`` from its depth, and the wrapper stops elaboration (and
+asserts in simulation) when they do not match the rules.
+
+In ``sme_ram_1r1w_groups`` with ``ReadLatency`` 3 the read address is taken into one register
+per group in the cycle after ``re_i``, which is where the caller's issue register would sit. The
+caller therefore hands over the address that its issue register is about to load, and the
+tiles are read one cycle after ``re_i``. The word is in the group register a cycle later and at
+``rdata_o`` three cycles after ``re_i``. A tile read in the cycle in which a write lands returns
+the old word, so a read sees exactly the writes that landed before its tile cycle. For the
+master at full size (128 tile rows, ``GroupRows`` 4, 32 groups), a write made in cycle w is in
+the tile at the end of cycle w+3, and only a read requested in cycle w+3 or later sees it. A
+single group may also be built with ``ReadLatency`` 3, which lets a small build keep the stage
+plan of the large ones.
+
+``sme_ram_1rw_groups`` sends reads and writes through the same tree, so they reach the tiles
+in the order they were made and a read never misses an earlier write. Its read data comes
+``WriteLatency + 2`` cycles after the request. Both wrappers hold the read data until the next
+read, like the flat ones, and have a reset for the enables of the tree and the read stages.
+``make test-common-ram_groups`` and ``make test-common-ram_groups_macro`` check both wrappers
+against a model that lands each write and samples each read in its own cycle, for one to 32
+groups and reads at every distance behind a write.
+
 The ping-pong wrapper alternates its copies with a parity flop. Lookups read copy 0 in even
 cycles and copy 1 in odd ones, and maintenance reads whichever copy is free. A write is taken
 in an odd cycle, goes to copy 0 at once and to copy 1 in the next cycle, before any lookup reads

@@ -22,3 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_check.sv" -match "*'back_low
 // The codec's width limit is read only by the codec modules, which the lint of a RAM wrapper
 // or FIFO on its own does not elaborate.
 lint_off -rule UNUSEDPARAM -file "*rtl/ecc/sme_ecc_pkg.sv" -match "*SecdedMaxWordWidth*"
+
+// The RAM package serves the flat and the grouped wrappers, and the lint of one wrapper on its
+// own leaves the other's tile constants unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sme_ram_pkg.sv" -match "*"

@@ -3,11 +3,12 @@
 COMMON_DIR := dv/unit/common
 COMMON_VL_DIR := $(BUILD_DIR)/common
 COMMON_SEED := 1
-COMMON_TESTS := ram ram_macro pingpong pingpong_macro fifo fifo_macro rr_arb rst_sync secded
+COMMON_TESTS := ram ram_macro ram_groups ram_groups_macro pingpong pingpong_macro fifo fifo_macro rr_arb rst_sync secded
 COMMON_VL_FLAGS := --binary --timing --assert -Wall -j $(VL_JOBS) --output-groups 0 rtl/lint.vlt $(COVERAGE_FLAGS)
 
 # Testbench top of each test; a _macro test reruns its base with the ASAP7 macro models
 common_top_ram := tb_sme_ram
+common_top_ram_groups := tb_sme_ram_groups
 common_top_pingpong := tb_sme_ram_pingpong
 common_top_fifo := tb_sme_fifo
 common_top_rr_arb := tb_sme_rr_arb
@@ -36,7 +37,7 @@ MUTANT_CELLS_test-common := $(addprefix test-common-,$(COMMON_TESTS))
 TEST_TARGETS += test-common
 
 # Lint of every module at its default parameters, with and without the macros
-COMMON_MODULES := sme_ram_1rw sme_ram_1r1w sme_ram_pingpong sme_fifo sme_fifo_ram sme_rr_arb \
+COMMON_MODULES := sme_ram_1rw sme_ram_1r1w sme_ram_1rw_groups sme_ram_1r1w_groups sme_ram_pingpong sme_fifo sme_fifo_ram sme_rr_arb \
                   sme_rst_sync sme_secded_enc sme_secded_dec
 
 .PHONY: lint-common
