@@ -355,8 +355,13 @@ loop of 26 cycles with room to spare. The hash, the read of both ways and the
 slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
 found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
 generation, owning policy, window top T and the 256-bit map), infers the high half of the
-number and tests the window. The inference and the window test take two stages each,
-because their 64-bit compares are split into 32-bit halves to fit the clock. The verdict
+number and tests the window. The replica is built of row groups (see Row-grouped RAMs), so the
+row comes back three cycles after the hit. The inference and the window test take two stages
+each, because their 64-bit compares are split into 32-bit halves to fit the clock. A write to
+the replica lands 2 cycles after the update pipeline makes it in the quarter builds and 3 at
+full size. A check accepted after a commit's response reads the tiles 9 cycles after its
+acceptance, so it still sees the commit, and sme_seq_check stops elaboration for a write tree
+deeper than ``SadLatency``. The verdict
 waits in a delay line and is pushed so that it is valid 24 cycles after acceptance, the same
 latency as a classifier lookup.
 
@@ -563,8 +568,10 @@ Initialization and errors
 -------------------------
 
 sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
-the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
-other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The block's
+the block's sweep. Its flop ``init_done_q`` rises once the last row of its own sweep has come
+down the write tree of the check replica (``LandCycles`` of sme_seq_ctrl, 2 cycles in the quarter
+builds and 3 at full size), and the other three (``peer_done_i``, their AND in sme_top) were done
+in the cycle before. The block's
 ``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
 no path from an input port. The SA table is the deepest in every build (4,096 rows in the
 quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
@@ -591,7 +598,10 @@ read, corrected or poisoned and written back, the replica row is rewritten from 
 limits word is read and checked. The limits table is built as two banks, even SA indices in
 one and odd in the other. A corrected or poisoned limits word goes back in the first cycle in
 which no op reads its bank, and the scrub op of the next row always reads the other bank, so
-the correction never needs a scrub slot of its own.
+the correction never needs a scrub slot of its own. Each bank is a single row group
+(``LimitsGroupRows`` is 8, and a bank takes one tile row of ``fakeram7_2048x39`` in the quarter
+builds and four at full size), so its reads keep the one-cycle latency that the stage plan needs
+and its writes land at once. sme_life stops elaboration for a bank of more groups.
 
 .. list-table:: Scrub passes in gw4
    :header-rows: 1

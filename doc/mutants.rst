@@ -454,7 +454,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq_ctrl.sv:37``
+     - ``rtl/seq/sme_seq_ctrl.sv:40``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``
@@ -470,7 +470,7 @@ Mutants
      - killed
    * - m047
      - life
-     - ``rtl/life/sme_life.sv:126``
+     - ``rtl/life/sme_life.sv:140``
      - control
      - ``bank_we[bank]    = command_write;``
      - ``bank_we[bank-1]    = command_write;``
@@ -486,7 +486,7 @@ Mutants
      - killed
    * - m049
      - life
-     - ``rtl/life/sme_life.sv:128``
+     - ``rtl/life/sme_life.sv:142``
      - data
      - ``bank_wcode[bank] = command_code;``
      - ``bank_wcode[bank+1] = command_code;``

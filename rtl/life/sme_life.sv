@@ -10,6 +10,7 @@ module sme_life
   import sme_cfg_pkg::*;
   import sme_pkg::*;
   import sme_ecc_pkg::*;
+  import sme_ram_pkg::*;
   import sme_seq_pkg::*;
 (
     input logic clk_i,
@@ -20,8 +21,8 @@ module sme_life
     input logic [SaRowWidth-1:0] init_row_i,
 
     // op in the read stage
-    input  upd_op_t read_op_i,
-    input  sa_op_t  command_i,
+    input upd_op_t read_op_i,
+    input sa_op_t  command_i,
 
     // op in the ECC stage, and the bounds it meets in the compute stage
     input  upd_op_t    decode_op_i,
@@ -45,9 +46,22 @@ module sme_life
 
   localparam int unsigned Banks = 2;
   localparam int unsigned LimitsRowWidth = SaRowWidth - 1;
+  localparam int unsigned LimitsBankRows = NumSas / Banks;
+  localparam int unsigned LimitsReadLatency = ram_1rw_read_latency(
+      LimitsCodeWidth, LimitsBankRows, LimitsGroupRows
+  );
+  localparam int unsigned LimitsWriteLatency = ram_1rw_write_latency(
+      LimitsCodeWidth, LimitsBankRows, LimitsGroupRows
+  );
 
   if (NumSas % Banks != 0) begin : g_bank_check
     $error("sme_life: the limits banks need an even number of SAs");
+  end
+
+  // The bounds are due in the compute stage, two cycles after the RAM register, and the scrub
+  // write-back takes a bank in the cycle it finds it free, so each bank must be one row group.
+  if (LimitsReadLatency != 1 || LimitsWriteLatency != 0) begin : g_latency_check
+    $error("sme_life: a limits bank of more than one row group misses the compute stage");
   end
 
   logic                                   command_write;
@@ -129,11 +143,15 @@ module sme_life
       end
     end
 
-    sme_ram_1rw #(
-        .Width(LimitsCodeWidth),
-        .Depth(NumSas / Banks)
+    sme_ram_1rw_groups #(
+        .Width       (LimitsCodeWidth),
+        .Depth       (LimitsBankRows),
+        .GroupRows   (LimitsGroupRows),
+        .ReadLatency (LimitsReadLatency),
+        .WriteLatency(LimitsWriteLatency)
     ) u_table (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_req[bank]),
         .we_i   (bank_we[bank]),
         .addr_i (bank_row[bank]),
@@ -263,7 +281,8 @@ module sme_life
   // ---------------------------------------------------------------------------
 
   `SME_ASSERT(NoOpDuringInit, init_write_i |-> !read_op_i.valid)
-  `SME_ASSERT(BoundsOfOwnOp, decode_read_q |-> decode_op_i.valid && decode_op_i.index == decode_row_q)
+  `SME_ASSERT(BoundsOfOwnOp,
+              decode_read_q |-> decode_op_i.valid && decode_op_i.index == decode_row_q)
   `SME_ASSERT(WritebackBeforeNextScrub, scrub_read && pending_q |-> writeback)
   `SME_ASSERT(NoWritebackDuringInit, init_write_i |-> !writeback)
 

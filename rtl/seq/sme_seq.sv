@@ -8,6 +8,7 @@
 module sme_seq
   import sme_cfg_pkg::*;
   import sme_pkg::*;
+  import sme_ram_pkg::*;
   import sme_seq_pkg::*;
 (
     input  logic       clk_i,
@@ -62,13 +63,19 @@ module sme_seq
   // Initialization sweep and wheel phase
   // ---------------------------------------------------------------------------
 
+  // The limits banks are one row group with no write tree, so the replica's tree sets how long
+  // the sweep's last write takes to land.
+  localparam int unsigned SweepLandCycles = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
+
   // flops of u_ctrl, so that no logic of sme_seq lies outside its parts
   logic                  init_busy_q;
   logic [SaRowWidth-1:0] init_row_q;
   logic                  init_done_q;
   logic [           1:0] phase_q;
 
-  sme_seq_ctrl u_ctrl (
+  sme_seq_ctrl #(
+      .LandCycles(SweepLandCycles)
+  ) u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .init_write_o(init_busy_q),

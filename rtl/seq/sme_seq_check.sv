@@ -1,7 +1,7 @@
 // SA check pipeline: check replica, RFC 4303 inference, window test and result queue
 //
-// Every SAD hit reads its SA's replica row in the next cycle, and the number's high half is
-// inferred and the window tested in two stages each. The verdict waits in a delay line so that
+// Every SAD hit reads its SA's replica row, whose word comes back through the row groups three
+// cycles later, and the number's high half is inferred and the window tested in two stages each. The verdict waits in a delay line so that
 // it reaches the result FIFO LookupLatency - 1 cycles after the SA request was accepted.
 `include "sme_assert.svh"
 
@@ -9,6 +9,7 @@ module sme_seq_check
   import sme_cfg_pkg::*;
   import sme_pkg::*;
   import sme_ecc_pkg::*;
+  import sme_ram_pkg::*;
   import sme_seq_pkg::*;
 (
     input logic clk_i,
@@ -44,14 +45,23 @@ module sme_seq_check
     {WindowSegments{SegmentCodeWidth'(secded_poison(WindowSegmentWidth))}},
     HeadCodeWidth'(secded_poison(ReplicaHeadWidth))
   };
-  localparam int unsigned ResultStage = 7;
+  localparam int unsigned ResultStage = 8;
   localparam int unsigned PushStage = LookupLatency - 1 - SadLatency;
   localparam int unsigned ResultDelay = PushStage - ResultStage;
   localparam int unsigned FifoCountWidth = $clog2(ResultFifoDepth + 1);
   localparam logic [31:0] LowBack = 32'(WindowSize - 1);
 
+  localparam int unsigned ReplicaReadLatency = 1 + GroupReadExtra;
+  localparam int unsigned ReplicaWriteLatency = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
+
   if (ResultDelay < 1) begin : g_timing_check
     $error("sme_seq_check: stage plan does not fit the lookup latency");
+  end
+
+  // A check accepted after a commit's response reads the replica SadLatency + 1 cycles later, so
+  // a write tree of up to SadLatency levels has landed the commit's word by then.
+  if (ReplicaWriteLatency > SadLatency) begin : g_landing_check
+    $error("sme_seq_check: replica writes land after a later check reads the row");
   end
 
   // ---------------------------------------------------------------------------
@@ -83,13 +93,18 @@ module sme_seq_check
   logic     lookup_valid_q;
   sad_hit_t lookup_q;
 
-  sme_ram_1r1w #(
-      .Width(ReplicaCodeWidth),
-      .Depth(NumSas)
+  // the wrapper holds the address copies that lookup_q would be, so it takes the hit itself
+  sme_ram_1r1w_groups #(
+      .Width       (ReplicaCodeWidth),
+      .Depth       (NumSas),
+      .GroupRows   (ReplicaGroupRows),
+      .ReadLatency (ReplicaReadLatency),
+      .WriteLatency(ReplicaWriteLatency)
   ) u_replica (
       .clk_i  (clk_i),
-      .re_i   (lookup_valid_q),
-      .raddr_i(lookup_q.index),
+      .rst_ni (rst_ni),
+      .re_i   (hit_valid_i),
+      .raddr_i(hit_i.index),
       .rdata_o(replica_rcode),
       .we_i   (replica_we_i),
       .waddr_i(replica_row_i),
@@ -100,6 +115,8 @@ module sme_seq_check
   // Read and decode
   // ---------------------------------------------------------------------------
 
+  logic                               group_valid_q;
+  sad_hit_t                           group_q;
   logic                               fetch_valid_q;
   sad_hit_t                           fetch_q;
   logic                               decode_valid_q;
@@ -112,11 +129,13 @@ module sme_seq_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
+      group_valid_q  <= 1'b0;
       fetch_valid_q  <= 1'b0;
       decode_valid_q <= 1'b0;
     end else begin
       lookup_valid_q <= hit_valid_i;
-      fetch_valid_q  <= lookup_valid_q;
+      group_valid_q  <= lookup_valid_q;
+      fetch_valid_q  <= group_valid_q;
       decode_valid_q <= fetch_valid_q;
     end
   end
@@ -126,7 +145,10 @@ module sme_seq_check
       lookup_q <= hit_i;
     end
     if (lookup_valid_q) begin
-      fetch_q <= lookup_q;
+      group_q <= lookup_q;
+    end
+    if (group_valid_q) begin
+      fetch_q <= group_q;
     end
     if (fetch_valid_q) begin
       decode_q      <= fetch_q;

@@ -4,7 +4,10 @@
 module sme_seq_ctrl
   import sme_cfg_pkg::*;
   import sme_pkg::*;
-(
+#(
+    // cycles from the sweep's last write until it is in the tiles of every table
+    parameter int unsigned LandCycles = 0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,13 +47,41 @@ module sme_seq_ctrl
     end
   end
 
+  // The last row's write travels down the write trees, and the sweep ends only once it has
+  // landed, so that no op reads a tile before the sweep's word is in it.
+  logic landing;
+  logic landed;
+
+  if (LandCycles == 0) begin : g_land_now
+    assign landing = init_busy_q && init_last;
+    assign landed  = !init_busy_q;
+  end else begin : g_land_later
+    logic [LandCycles-1:0] land_q;
+    logic                  landed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        land_q   <= '0;
+        landed_q <= 1'b0;
+      end else begin
+        land_q <= LandCycles'({land_q, init_busy_q && init_last});
+        if (land_q[LandCycles-1]) begin
+          landed_q <= 1'b1;
+        end
+      end
+    end
+
+    assign landing = land_q[LandCycles-1];
+    assign landed  = landed_q;
+  end
+
   // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
   // channels' ready then comes from a flop, not from the AND of four units in sme_top. The SA
   // table is the deepest in every build, so the others finish first and this costs no cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (peer_done_i && (init_last || !init_busy_q)) begin
+    end else if (peer_done_i && (landing || landed)) begin
       init_done_q <= 1'b1;
     end
   end

@@ -21,6 +21,11 @@ package sme_seq_pkg;
   localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(4);
   localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(12);
 
+  // Tile rows per row group of the check replica and the limits table. The limits table is one
+  // group in every build, so its reads keep the one-cycle latency that the stage plan needs.
+  localparam int unsigned ReplicaGroupRows = 4;
+  localparam int unsigned LimitsGroupRows = 8;
+
   // limit events, one flag pair each
   localparam int unsigned NumLimitEvents = 3;
   localparam int unsigned EventSoft = 0;

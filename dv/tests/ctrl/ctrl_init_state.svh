@@ -1,7 +1,11 @@
 // Exact readiness after a reset: request streams and their monitor for the init tests
 
-// The sweep writes every row of the deepest table, and the SA tables hold one row per SA.
+// The sweep writes every row of the deepest table, and the SA tables hold one row per SA. It
+// ends once its last write has come down the write tree of the SA check replica.
 localparam longint unsigned SweepRows = 64'(NumSas > NumPolicies ? NumSas : NumPolicies);
+localparam longint unsigned SweepLand = 64'(sme_ram_pkg::ram_1r1w_write_latency(
+    NumSas, sme_seq_pkg::ReplicaGroupRows
+));
 
 // cycles after the sweep in which every accept is checked
 localparam int unsigned InitWindow = 64;
@@ -17,7 +21,7 @@ bit init_stream = 1'b0;
 
 // Release of the reset. init_ready_at is the first cycle after the sweep, counted from the
 // first rising edge that sees rst_ni high: the block leaves reset on the next edge, then
-// sweeps for SweepRows cycles.
+// sweeps for SweepRows cycles and waits SweepLand more.
 bit init_released = 1'b0;
 longint unsigned init_high_edge = 0;
 longint unsigned init_ready_at = NoCycle;
@@ -142,7 +146,7 @@ always @(posedge clk) begin
   if (rst_n && !init_released) begin
     init_released = 1'b1;
     init_high_edge = cycle + 1;
-    init_ready_at = cycle + 2 + SweepRows;
+    init_ready_at = cycle + 2 + SweepRows + SweepLand;
     init_first_ob = NoCycle;
     init_first_ib = NoCycle;
     init_first_sa = NoCycle;

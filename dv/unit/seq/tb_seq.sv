@@ -8,7 +8,10 @@ module tb_seq;
   import sme_pkg::*;
 
   localparam int unsigned ScrubPass = NumSas * UpdateSlots;
-  localparam int unsigned OwnSweepCycles = NumSas;
+  // the sweep ends once its last replica write has come down the write tree
+  localparam int unsigned OwnSweepCycles = NumSas + sme_ram_pkg::ram_1r1w_write_latency(
+      NumSas, sme_seq_pkg::ReplicaGroupRows
+  );
   localparam int unsigned HistoryDepth = 512;
   localparam int unsigned OpTimeout = 4000;
   localparam int unsigned EventPrompt = 64;
