@@ -448,7 +448,7 @@ Mutants
      - killed
    * - m044
      - seq
-     - ``rtl/seq/sme_seq.sv:74``
+     - ``rtl/seq/sme_seq.sv:76``
      - control
      - ``init_busy_q <= 1'b1;``
      - ``init_busy_q <= 1'b0;``

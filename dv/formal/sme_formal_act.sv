@@ -40,6 +40,8 @@ module sme_formal_act
   sel_res_t                         ib_res;
   logic                             ob_credit;
   logic                             ib_credit;
+  logic                             alloc_ask_valid;
+  alloc_req_t                       alloc_ask;
   logic                             alloc_valid;
   alloc_req_t                       alloc;
   logic                             alloc_rsp_valid;
@@ -66,6 +68,8 @@ module sme_formal_act
       .ib_res_o         (ib_res),
       .ob_credit_o      (ob_credit),
       .ib_credit_o      (ib_credit),
+      .alloc_ask_valid_o(alloc_ask_valid),
+      .alloc_ask_o      (alloc_ask),
       .alloc_valid_o    (alloc_valid),
       .alloc_o          (alloc),
       .alloc_rsp_valid_i(alloc_rsp_valid),

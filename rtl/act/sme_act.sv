@@ -31,6 +31,8 @@ module sme_act
     output logic     ib_credit_o,
 
     // outbound sequence numbers
+    output logic       alloc_ask_valid_o,
+    output alloc_req_t alloc_ask_o,
     output logic       alloc_valid_o,
     output alloc_req_t alloc_o,
     input  logic       alloc_rsp_valid_i,
@@ -529,6 +531,17 @@ module sme_act
   logic [FifoCountWidth-1:0] ob_count;
   logic [FifoCountWidth-1:0] ib_count;
 
+  // The handle is asked for from the action ECC register a cycle ahead, so that the SA state
+  // master can be read in time. The result rules keep or drop the ask in the next cycle.
+  action_e    ask_action;
+  sa_handle_t ask_sa;
+
+  assign ask_action = resolve_row_q.copy[resolve_q.ctx.epoch].action;
+  assign ask_sa = resolve_row_q.copy[resolve_q.ctx.epoch].sa;
+  assign alloc_ask_valid_o = resolve_valid_q && resolve_q.found && resolve_q.ctx.dir == DIR_OUT &&
+                             ask_action == ACTION_PROTECT;
+  assign alloc_ask_o = '{sa: ask_sa, length: resolve_q.ctx.length};
+
   assign alloc_valid_o = delay_valid_q[0] && delay_q[0].alloc;
   assign alloc_o = '{sa: delay_q[0].res.sa, length: alloc_length_q};
 
@@ -596,6 +609,7 @@ module sme_act
               alloc_rsp_valid_i == (delay_valid_q[MergeIndex] && delay_q[MergeIndex].alloc))
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_i |-> !$isunknown(alloc_rsp_i))
   `SME_ASSERT(AllocOnlyOutbound, alloc_valid_o |-> delay_q[0].dir == DIR_OUT)
+  `SME_ASSERT(AllocWasAsked, alloc_valid_o |-> $past(alloc_ask_valid_o) && alloc_o == $past(alloc_ask_o))
   `SME_ASSERT(ResultLatency, best_valid_i |-> ##(PushStage-BestStage) (ob_push || ib_push))
   `SME_ASSERT(ObResultHeld, ob_res_valid_o && !ob_res_ready_i |=> ob_res_valid_o && $stable
                             (ob_res_o))

@@ -32,7 +32,9 @@ module sme_seq
     input  logic        commit_rsp_ready_i,
     output commit_rsp_t commit_rsp_o,
 
-    // outbound allocations
+    // outbound allocations, asked a cycle ahead of AllocStage
+    input  logic       alloc_ask_valid_i,
+    input  alloc_req_t alloc_ask_i,
     input  logic       alloc_valid_i,
     input  alloc_req_t alloc_i,
     output logic       alloc_rsp_valid_o,
@@ -81,13 +83,33 @@ module sme_seq
     end
   end
 
+  // The sweep's writes reach the master and replica tiles through their write trees, so the
+  // sweep counts as done only once the last of them has landed.
+  logic [LandDelay:0] sweep_landed;
+
+  assign sweep_landed[0] = init_last || !init_busy_q;
+
+  if (LandDelay > 0) begin : g_sweep_tail
+    logic [LandDelay-1:0] sweep_tail_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sweep_tail_q <= '0;
+      end else begin
+        sweep_tail_q <= sweep_landed[LandDelay-1:0];
+      end
+    end
+
+    assign sweep_landed[LandDelay:1] = sweep_tail_q;
+  end
+
   // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
   // channels' ready then comes from a flop, not from the AND of four units in sme_top. The SA
   // table is the deepest in every build, so the others finish first and this costs no cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (peer_done_i && (init_last || !init_busy_q)) begin
+    end else if (peer_done_i && sweep_landed[LandDelay]) begin
       init_done_q <= 1'b1;
     end
   end
@@ -198,6 +220,8 @@ module sme_seq
       .init_row_i          (init_row_q),
       .init_done_i         (init_done_q),
       .phase_i             (phase_q),
+      .alloc_ask_valid_i   (alloc_ask_valid_i),
+      .alloc_ask_i         (alloc_ask_i),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
       .alloc_rsp_valid_o   (alloc_rsp_valid_o),
@@ -303,6 +327,7 @@ module sme_seq
   `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
   `SME_ASSERT(ChannelsWaitForInit, !init_done_o |-> !commit_req_ready_o && !sa_op_ready_o)
   `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
+  `SME_ASSERT(InitAfterLanding, init_done_o |-> $past(!init_busy_q, LandDelay))
   `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
   `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))

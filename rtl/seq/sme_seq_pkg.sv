@@ -3,23 +3,49 @@ package sme_seq_pkg;
 
   import sme_cfg_pkg::*;
   import sme_pkg::*;
+  import sme_ram_pkg::*;
 
   localparam int unsigned CountWidth = 64;
   localparam int unsigned WindowPosWidth = $clog2(WindowSize);
 
-  // the update pipeline: read, RAM register, ECC, compute and write after the issue cycle
+  // SA state master, in groups of four tile rows. Its read latency is the same in every build,
+  // so the stage plan below holds for all of them.
+  localparam int unsigned MasterGroupRows = 4;
+  localparam int unsigned MasterReadLatency = 3;
+  localparam int unsigned MasterWriteLatency = ram_1r1w_write_latency(NumSas, MasterGroupRows);
+
+  // check replica, written from the same write stage
+  localparam int unsigned ReplicaGroupRows = 4;
+  localparam int unsigned ReplicaWriteLatency = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
+
+  // cycles from the write stage until both SA state writes are in their tiles
+  localparam int unsigned LandDelay = MasterWriteLatency > ReplicaWriteLatency ?
+      MasterWriteLatency : ReplicaWriteLatency;
+
+  // The update pipeline: tile read, tile output, group register, ECC, compute and write after
+  // the issue cycle. An op's tile read sees a write only once that write is in the tile.
   localparam int unsigned ReadStage = 1;
-  localparam int unsigned ComputeStage = 4;
-  localparam int unsigned WriteStage = 5;
+  localparam int unsigned RamStage = ReadStage + MasterReadLatency - 1;
+  localparam int unsigned DecodeStage = RamStage + 1;
+  localparam int unsigned ComputeStage = DecodeStage + 1;
+  localparam int unsigned WriteStage = ComputeStage + 1;
+  localparam int unsigned LandStage = WriteStage + MasterWriteLatency;
 
   // older ops whose write lands after a read, counted back from the op before
-  localparam int unsigned ForwardSources = WriteStage - ReadStage;
+  localparam int unsigned ForwardSources = LandStage - ReadStage;
 
-  // 16-slot schedule. Allocations never arrive in the phase-0 slots 0, 4, 8 and 12, so slot 4
-  // goes to the SA command and slot 12 to the scrubber, and commits take 0, 8 and any slot left.
+  // The compute stage chooses among the four nearest of them. The farther ones are compared a
+  // stage ahead and folded into the RAM word in the ECC stage.
+  localparam int unsigned NearSources = 4;
+  localparam int unsigned FarSources = ForwardSources - NearSources;
+
+  // 16-slot schedule. Allocations are issued a cycle ahead of AllocStage and never in the
+  // phase-3 slots 3, 7, 11 and 15, so slot 7 goes to the SA command and slot 15 to the
+  // scrubber, and commits take 3, 11 and any slot left.
   localparam int unsigned SlotWidth = $clog2(UpdateSlots);
-  localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(4);
-  localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(12);
+  localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(7);
+  localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(15);
+  localparam logic [1:0] FreePhase = 2'd3;
 
   // limit events, one flag pair each
   localparam int unsigned NumLimitEvents = 3;

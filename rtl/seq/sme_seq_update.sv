@@ -1,8 +1,9 @@
 // SA update pipeline: slot schedule, SA state master, forwarding and write-back
 //
-// One op a cycle runs issue, read, RAM register, ECC, compute and write. An op reads the master
-// before the ops ahead of it have written, so the compute stage forwards from the op in the write
-// stage and from the three that wrote in the cycles before.
+// One op a cycle runs issue, tile read, tile output, group register, ECC, compute and write. An
+// op reads the master before the ops ahead of it have landed their writes through the master's
+// write tree, so it takes the newest row from every one of them: the compute stage chooses among
+// the four nearest, and the ECC stage folds the farther ones into the RAM word.
 `include "sme_assert.svh"
 
 module sme_seq_update
@@ -20,7 +21,9 @@ module sme_seq_update
     input logic                  init_done_i,
     input logic [           1:0] phase_i,
 
-    // outbound allocations
+    // outbound allocations, asked at issue and kept or dropped a cycle later
+    input  logic       alloc_ask_valid_i,
+    input  alloc_req_t alloc_ask_i,
     input  logic       alloc_valid_i,
     input  alloc_req_t alloc_i,
     output logic       alloc_rsp_valid_o,
@@ -80,7 +83,6 @@ module sme_seq_update
   );
   localparam int unsigned WindowCodeWidth = WindowSegments * SegmentCodeWidth;
   localparam int unsigned MasterCodeWidth = StateCodeWidth + WindowCodeWidth;
-  localparam int unsigned HistoryDepth = ForwardSources - 1;
 
   localparam logic [StateCodeWidth-1:0] StatePoison = StateCodeWidth'(secded_poison(StateWidth));
   localparam logic [WindowCodeWidth-1:0] WindowPoison =
@@ -88,7 +90,12 @@ module sme_seq_update
       WindowSegmentWidth
   ))}};
 
-  if (ForwardSources != 4 || ComputeStage != 4 || WriteStage != AllocLatency) begin : g_plan_check
+  // Ops behind the write stage that are kept: rows for the compares, data for the sources
+  localparam int unsigned HistoryRows = FarSources + 1;
+  localparam int unsigned HistoryDepth = FarSources + NearSources - 2;
+
+  if (NearSources != 4 || FarSources < 1 || WriteStage != ReadStage + AllocLatency ||
+      ForwardSources != NearSources + FarSources) begin : g_plan_check
     $error("sme_seq_update: stage plan does not match the forwarding sources");
   end
 
@@ -133,17 +140,17 @@ module sme_seq_update
   // An event op takes the command slot when no command waits, and every other command slot when
   // one does, so the further events of an op are bounded under a commit stream that never pauses.
   assign running = !init_write_i;
-  assign command_slot = running && !alloc_valid_i && slot == CommandSlot;
+  assign command_slot = running && !alloc_ask_valid_i && slot == CommandSlot;
   assign event_in_command_slot = command_slot && event_waiting &&
                                  (!command_waiting_q || event_turn_q);
-  assign issue_alloc = running && alloc_valid_i;
+  assign issue_alloc = running && alloc_ask_valid_i;
   assign issue_scrub = running && slot == ScrubSlot;
   assign issue_command = command_slot && command_waiting_q && !event_in_command_slot;
-  assign issue_commit = running && !alloc_valid_i && !issue_scrub && !command_slot &&
+  assign issue_commit = running && !alloc_ask_valid_i && !issue_scrub && !command_slot &&
                         commit_valid_i ||
                         command_slot && !issue_command && !event_in_command_slot && commit_valid_i;
   assign issue_event = event_in_command_slot ||
-                       running && !alloc_valid_i && !issue_scrub && !command_slot &&
+                       running && !alloc_ask_valid_i && !issue_scrub && !command_slot &&
                        !commit_valid_i && event_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,10 +168,10 @@ module sme_seq_update
     issue_op.valid = issue_alloc || issue_command || issue_scrub || issue_commit || issue_event;
     if (issue_alloc) begin
       issue_op.kind     = UPD_ALLOC;
-      issue_op.index    = SaRowWidth'(alloc_i.sa.index);
-      issue_op.index_ok = 32'(alloc_i.sa.index) < NumSas;
-      issue_op.gen      = alloc_i.sa.gen;
-      issue_op.length   = alloc_i.length;
+      issue_op.index    = SaRowWidth'(alloc_ask_i.sa.index);
+      issue_op.index_ok = 32'(alloc_ask_i.sa.index) < NumSas;
+      issue_op.gen      = alloc_ask_i.sa.gen;
+      issue_op.length   = alloc_ask_i.length;
     end else if (issue_command) begin
       issue_op.kind     = UPD_COMMAND;
       issue_op.index    = command_q.index;
@@ -269,46 +276,65 @@ module sme_seq_update
   // ---------------------------------------------------------------------------
 
   upd_op_t read_q;
+  upd_op_t read_kept;
   upd_op_t fetch_q;
+  upd_op_t ram_q;
   upd_op_t decode_q;
   upd_op_t compute_q;
   upd_op_t write_q;
+
+  // An allocation that the result rules refused is dropped here, before it can spend a number.
+  always_comb begin
+    read_kept = read_q;
+    if (read_q.kind == UPD_ALLOC && !alloc_valid_i) begin
+      read_kept.valid = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q    <= '0;
       fetch_q   <= '0;
+      ram_q     <= '0;
       decode_q  <= '0;
       compute_q <= '0;
       write_q   <= '0;
     end else begin
       read_q    <= issue_op;
-      fetch_q   <= read_q;
-      decode_q  <= fetch_q;
+      fetch_q   <= read_kept;
+      ram_q     <= fetch_q;
+      decode_q  <= ram_q;
       compute_q <= decode_q;
       write_q   <= compute_q;
     end
   end
 
-  assign read_op_o = read_q;
+  // sme_life reads the limits so that they reach it in the compute stage
+  assign read_op_o = fetch_q;
 
   // ---------------------------------------------------------------------------
   // Master
   // ---------------------------------------------------------------------------
 
+  // The master takes the issue cycle's address into its own per-group copies of the read stage
+  // register, and its group registers feed decode_code_q.
   logic                       master_we;
   logic [     SaRowWidth-1:0] master_wrow;
   logic [MasterCodeWidth-1:0] master_wcode;
   logic [MasterCodeWidth-1:0] master_rcode;
   logic [MasterCodeWidth-1:0] decode_code_q;
 
-  sme_ram_1r1w #(
-      .Width(MasterCodeWidth),
-      .Depth(NumSas)
+  sme_ram_1r1w_groups #(
+      .Width       (MasterCodeWidth),
+      .Depth       (NumSas),
+      .GroupRows   (MasterGroupRows),
+      .ReadLatency (MasterReadLatency),
+      .WriteLatency(MasterWriteLatency)
   ) u_master (
       .clk_i  (clk_i),
-      .re_i   (read_q.valid),
-      .raddr_i(read_q.index),
+      .rst_ni (rst_ni),
+      .re_i   (issue_op.valid),
+      .raddr_i(issue_op.index),
       .rdata_o(master_rcode),
       .we_i   (master_we),
       .waddr_i(master_wrow),
@@ -316,7 +342,7 @@ module sme_seq_update
   );
 
   always_ff @(posedge clk_i) begin
-    if (fetch_q.valid) begin
+    if (ram_q.valid) begin
       decode_code_q <= master_rcode;
     end
   end
@@ -356,41 +382,81 @@ module sme_seq_update
   logic unused_single;
   assign unused_single = state_single ^ (^window_single);
 
-  // Ops behind the write stage, youngest first. The oldest keeps no row or valid bit, because
-  // it was compared with the ECC stage a cycle earlier.
-  logic        [  HistoryDepth-2:0]                 history_valid_q;
-  logic        [  HistoryDepth-2:0][SaRowWidth-1:0] history_row_q;
-  sa_row_t     [  HistoryDepth-1:0]                 history_data_q;
-  logic        [  HistoryDepth-1:0]                 history_bad_q;
+  // Ops behind the write stage, youngest first
+  logic    [ HistoryRows-1:0]                 history_valid_q;
+  logic    [ HistoryRows-1:0][SaRowWidth-1:0] history_row_q;
+  sa_row_t [HistoryDepth-1:0]                 history_data_q;
+  logic    [HistoryDepth-1:0]                 history_bad_q;
 
-  sa_row_t                                          operand_ram_q;
-  logic                                             operand_ram_bad_q;
-  logic        [ForwardSources-1:0]                 forward_q;
-  logic        [ForwardSources-1:0]                 match;
-  logic        [ForwardSources-1:0]                 forward;
-  commit_aux_t                                      aux_q;
+  // Far sources, compared in the group register stage. An op there meets them next cycle at
+  // history entries 2 and on, and the ECC stage takes the youngest in place of the RAM word.
+  logic    [  FarSources-1:0]                 far_match;
+  logic    [  FarSources-1:0]                 far_forward;
+  logic    [  FarSources-1:0]                 far_forward_q;
+  sa_row_t                                    far_row;
+  logic                                       far_bad;
 
-  // the sources of the compute stage next cycle are the ops now one stage further on
+  for (genvar source = 0; source < FarSources; source++) begin : g_far_match
+    assign far_match[source] = history_valid_q[source+1] && history_row_q[source+1] == ram_q.index;
+  end
+
+  always_comb begin
+    far_forward = '0;
+    for (int unsigned source = 0; source < FarSources; source++) begin
+      far_forward[source] = far_match[source] && !(|far_forward);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_q.valid) begin
+      far_forward_q <= far_forward;
+    end
+  end
+
+  always_comb begin
+    far_row = '0;
+    far_bad = 1'b0;
+    for (int unsigned source = 0; source < FarSources; source++) begin
+      if (far_forward_q[source]) begin
+        far_row = history_data_q[source+2];
+        far_bad = history_bad_q[source+2];
+      end
+    end
+  end
+
+  sa_row_t                       operand_ram_q;
+  logic                          operand_ram_bad_q;
+  logic        [NearSources-1:0] forward_q;
+  logic        [NearSources-1:0] match;
+  logic        [NearSources-1:0] forward;
+  commit_aux_t                   aux_q;
+
+  // the near sources of the compute stage next cycle are the ops now one stage further on
   assign match[0] = compute_q.valid && compute_q.index == decode_q.index;
   assign match[1] = write_q.valid && write_q.index == decode_q.index;
-  for (genvar source = 2; source < ForwardSources; source++) begin : g_match
+  for (genvar source = 2; source < NearSources; source++) begin : g_match
     assign match[source] = history_valid_q[source-2] && history_row_q[source-2] == decode_q.index;
   end
 
   // youngest source wins, chosen here so that the compute stage starts from a one-hot select
   always_comb begin
     forward = '0;
-    for (int unsigned source = 0; source < ForwardSources; source++) begin
+    for (int unsigned source = 0; source < NearSources; source++) begin
       forward[source] = match[source] && !(|forward);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (decode_q.valid) begin
-      operand_ram_q     <= '{state: decoded_state, window: decoded_window};
-      operand_ram_bad_q <= state_double || |window_double;
-      forward_q         <= forward;
-      aux_q             <= commit_aux(decode_q.seq);
+      if (|far_forward_q) begin
+        operand_ram_q     <= far_row;
+        operand_ram_bad_q <= far_bad;
+      end else begin
+        operand_ram_q     <= '{state: decoded_state, window: decoded_window};
+        operand_ram_bad_q <= state_double || |window_double;
+      end
+      forward_q <= forward;
+      aux_q     <= commit_aux(decode_q.seq);
     end
   end
 
@@ -398,13 +464,13 @@ module sme_seq_update
   // Compute stage
   // ---------------------------------------------------------------------------
 
-  sa_row_t                      write_row_q;
-  logic                         write_bad_q;
-  sa_row_t                      written_row;
-  sa_row_t [ForwardSources-1:0] source_row;
-  logic    [ForwardSources-1:0] source_bad;
-  sa_row_t                      operand;
-  logic                         operand_bad;
+  sa_row_t                   write_row_q;
+  logic                      write_bad_q;
+  sa_row_t                   written_row;
+  sa_row_t [NearSources-1:0] source_row;
+  logic    [NearSources-1:0] source_bad;
+  sa_row_t                   operand;
+  logic                      operand_bad;
 
   // the write stage's row as it lands, with the event taken this cycle
   always_comb begin
@@ -414,7 +480,7 @@ module sme_seq_update
 
   assign source_row[0] = written_row;
   assign source_bad[0] = write_bad_q;
-  for (genvar source = 1; source < ForwardSources; source++) begin : g_source
+  for (genvar source = 1; source < NearSources; source++) begin : g_source
     assign source_row[source] = history_data_q[source-1];
     assign source_bad[source] = history_bad_q[source-1];
   end
@@ -422,7 +488,7 @@ module sme_seq_update
   always_comb begin
     operand     = operand_ram_q;
     operand_bad = operand_ram_bad_q;
-    for (int unsigned source = 0; source < ForwardSources; source++) begin
+    for (int unsigned source = 0; source < NearSources; source++) begin
       if (forward_q[source]) begin
         operand     = source_row[source];
         operand_bad = source_bad[source];
@@ -561,7 +627,10 @@ module sme_seq_update
     if (!rst_ni) begin
       history_valid_q <= '0;
     end else begin
-      history_valid_q <= {history_valid_q[HistoryDepth-3:0], write_q.valid};
+      history_valid_q[0] <= write_q.valid;
+      for (int unsigned entry = 1; entry < HistoryRows; entry++) begin
+        history_valid_q[entry] <= history_valid_q[entry-1];
+      end
     end
   end
 
@@ -569,43 +638,95 @@ module sme_seq_update
     history_row_q[0]  <= write_q.index;
     history_data_q[0] <= written_row;
     history_bad_q[0]  <= write_bad_q;
-    for (int unsigned source = 1; source < HistoryDepth; source++) begin
-      if (source < HistoryDepth - 1) begin
-        history_row_q[source] <= history_row_q[source-1];
-      end
-      history_data_q[source] <= history_data_q[source-1];
-      history_bad_q[source]  <= history_bad_q[source-1];
+    for (int unsigned entry = 1; entry < HistoryRows; entry++) begin
+      history_row_q[entry] <= history_row_q[entry-1];
+    end
+    for (int unsigned entry = 1; entry < HistoryDepth; entry++) begin
+      history_data_q[entry] <= history_data_q[entry-1];
+      history_bad_q[entry]  <= history_bad_q[entry-1];
     end
   end
 
   // An op that met an uncorrectable row, read or forwarded, reports it from the write stage.
   assign report_valid_o = report_q;
-  assign report_row_o   = write_q.index;
+  assign report_row_o = write_q.index;
 
   // Answers
   assign alloc_rsp_valid_o = write_q.valid && write_q.kind == UPD_ALLOC;
   assign alloc_rsp_o.status = alloc_status_q;
   assign alloc_rsp_o.seq = alloc_seq_q;
 
-  assign commit_done_o = write_q.valid && write_q.kind == UPD_COMMIT;
-  assign commit_rsp_o.tag = write_q.tag;
-  assign commit_rsp_o.status = commit_status_q;
+  // Commits and commands are answered once their writes are in the tiles of the master and the
+  // replica, so a check accepted after the answer reads the new row.
+  logic                          commit_write;
+  logic                          command_write;
+  logic                          commit_landed;
+  logic                          command_landed;
+  logic           [TagWidth-1:0] commit_landed_tag;
+  commit_status_e                commit_landed_status;
 
-  assign sync_o = write_q.valid && write_q.kind == UPD_COMMAND && command_q.op == SA_OP_SYNC;
+  assign commit_write  = write_q.valid && write_q.kind == UPD_COMMIT;
+  assign command_write = write_q.valid && write_q.kind == UPD_COMMAND;
 
-  // a command is answered in the cycle after its writes
+  if (LandDelay == 0) begin : g_landed_now
+    assign commit_landed        = commit_write;
+    assign command_landed       = command_write;
+    assign commit_landed_tag    = write_q.tag;
+    assign commit_landed_status = commit_status_q;
+  end else begin : g_landing
+    logic           [LandDelay-1:0]               commit_land_q;
+    logic           [LandDelay-1:0]               command_land_q;
+    logic           [LandDelay-1:0][TagWidth-1:0] tag_land_q;
+    commit_status_e [LandDelay-1:0]               status_land_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        commit_land_q  <= '0;
+        command_land_q <= '0;
+      end else begin
+        commit_land_q[0]  <= commit_write;
+        command_land_q[0] <= command_write;
+        for (int unsigned stage = 1; stage < LandDelay; stage++) begin
+          commit_land_q[stage]  <= commit_land_q[stage-1];
+          command_land_q[stage] <= command_land_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      tag_land_q[0]    <= write_q.tag;
+      status_land_q[0] <= commit_status_q;
+      for (int unsigned stage = 1; stage < LandDelay; stage++) begin
+        tag_land_q[stage]    <= tag_land_q[stage-1];
+        status_land_q[stage] <= status_land_q[stage-1];
+      end
+    end
+
+    assign commit_landed        = commit_land_q[LandDelay-1];
+    assign command_landed       = command_land_q[LandDelay-1];
+    assign commit_landed_tag    = tag_land_q[LandDelay-1];
+    assign commit_landed_status = status_land_q[LandDelay-1];
+  end
+
+  assign commit_done_o = commit_landed;
+  assign commit_rsp_o.tag = commit_landed_tag;
+  assign commit_rsp_o.status = commit_landed_status;
+
+  assign sync_o = command_write && command_q.op == SA_OP_SYNC;
+
+  // a command is answered in the cycle after its writes have landed
   sa_op_rsp_t command_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       command_answer_q <= 1'b0;
     end else begin
-      command_answer_q <= write_q.valid && write_q.kind == UPD_COMMAND;
+      command_answer_q <= command_landed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_q.valid && write_q.kind == UPD_COMMAND) begin
+    if (command_write) begin
       command_rsp_q.valid         <= written_row.state.valid;
       command_rsp_q.dir           <= written_row.state.dir;
       command_rsp_q.esn           <= written_row.state.esn;
@@ -626,22 +747,25 @@ module sme_seq_update
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SME_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
+  `SME_ASSERT_KNOWN(AllocValidKnown, {alloc_ask_valid_i, alloc_valid_i})
   `SME_ASSERT_KNOWN(PhaseKnown, phase_i)
-  `SME_ASSERT(AllocKnown, alloc_valid_i |-> !$isunknown(alloc_i))
-  `SME_ASSERT(NoAllocInPhase0, alloc_valid_i |-> phase_i != 2'd0)
-  `SME_ASSERT(NoAllocDuringInit, alloc_valid_i |-> !init_write_i)
+  `SME_ASSERT(AllocKnown, alloc_ask_valid_i |-> !$isunknown(alloc_ask_i))
+  `SME_ASSERT(NoAllocInFreePhase, alloc_ask_valid_i |-> phase_i != FreePhase)
+  `SME_ASSERT(NoAllocDuringInit, alloc_ask_valid_i |-> !init_write_i)
+  `SME_ASSERT(AllocKeptOnlyWhenAsked, alloc_valid_i |-> read_q.valid && read_q.kind == UPD_ALLOC)
+  `SME_ASSERT(AllocKeptAsAsked, alloc_valid_i |-> alloc_i == $past(alloc_ask_i))
   // The release edge itself is not checked, because disable iff sees the new reset value there
   // while the wheel still holds its reset phase.
   `SME_ASSERT(PhaseCounts, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
-  `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit,
-                                  issue_event}))
+  `SME_ASSERT(OneIssue, $onehot0(
+                            {issue_alloc, issue_command, issue_scrub, issue_commit, issue_event}))
   `SME_ASSERT(AllocLatencyFixed, alloc_valid_i |-> ##(AllocLatency) alloc_rsp_valid_o)
   `SME_ASSERT(AllocAnsweredOnlyWhenAsked, alloc_rsp_valid_o |-> $past(alloc_valid_i, AllocLatency))
-  `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage) commit_done_o)
-  `SME_ASSERT(CommandLatencyFixed, issue_command |-> ##(WriteStage+1) sa_op_rsp_valid_o)
+  `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage+LandDelay) commit_done_o)
+  `SME_ASSERT(CommandLatencyFixed, issue_command |-> ##(WriteStage+LandDelay+1) sa_op_rsp_valid_o)
   `SME_ASSERT(CommandHeld, sa_op_valid_i && !sa_op_ready_o |=> sa_op_valid_i && $stable(sa_op_i))
   `SME_ASSERT(OneForwardSource, compute_q.valid |-> $onehot0(forward_q))
+  `SME_ASSERT(OneFarSource, decode_q.valid |-> $onehot0(far_forward_q))
   `SME_ASSERT(NoWriteDuringInit, init_write_i |-> !write_en_q && !replica_en_q)
   `SME_ASSERT(ReplicaWithMaster, replica_en_q |-> write_en_q)
   `SME_ASSERT(CommitKnown, commit_pop_o |-> !$isunknown(commit_i))

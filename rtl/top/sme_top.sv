@@ -207,6 +207,8 @@ module sme_top
   sa_op_t     sa_op;
   logic       sa_op_rsp_valid;
   sa_op_rsp_t sa_op_rsp;
+  logic       alloc_ask_valid;
+  alloc_req_t alloc_ask;
   logic       alloc_valid;
   alloc_req_t alloc;
   logic       alloc_rsp_valid;
@@ -418,6 +420,8 @@ module sme_top
       .ib_res_o         (ib_res_o),
       .ob_credit_o      (ob_credit),
       .ib_credit_o      (ib_credit),
+      .alloc_ask_valid_o(alloc_ask_valid),
+      .alloc_ask_o      (alloc_ask),
       .alloc_valid_o    (alloc_valid),
       .alloc_o          (alloc),
       .alloc_rsp_valid_i(alloc_rsp_valid),
@@ -477,6 +481,8 @@ module sme_top
       .commit_rsp_valid_o(commit_rsp_valid_o),
       .commit_rsp_ready_i(commit_rsp_ready_i),
       .commit_rsp_o      (commit_rsp_o),
+      .alloc_ask_valid_i (alloc_ask_valid),
+      .alloc_ask_i       (alloc_ask),
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc),
       .alloc_rsp_valid_o (alloc_rsp_valid),

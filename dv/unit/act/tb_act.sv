@@ -50,6 +50,10 @@ module tb_act;
   act_req_t    act_req;
   logic        act_rsp_valid;
   act_rsp_t    act_rsp;
+  logic        alloc_ask_valid;
+  alloc_req_t  alloc_ask;
+  logic        alloc_asked = 1'b0;
+  alloc_req_t  alloc_asked_req;
   logic        alloc_valid;
   alloc_req_t  alloc;
   logic        alloc_rsp_valid;
@@ -73,6 +77,8 @@ module tb_act;
       .ib_res_o         (res[DIR_IN]),
       .ob_credit_o      (credit[DIR_OUT]),
       .ib_credit_o      (credit[DIR_IN]),
+      .alloc_ask_valid_o(alloc_ask_valid),
+      .alloc_ask_o      (alloc_ask),
       .alloc_valid_o    (alloc_valid),
       .alloc_o          (alloc),
       .alloc_rsp_valid_i(alloc_rsp_valid),
@@ -440,6 +446,11 @@ module tb_act;
              "no allocation for SA %p, due at %0d", alloc_expected[0].sa, alloc_expected[0].due));
         void'(alloc_expected.pop_front());
       end
+      if (alloc_valid === 1'b1 && (!alloc_asked || alloc_asked_req !== alloc)) begin
+        fail($sformatf("allocation %p was not asked for in the cycle before", alloc));
+      end
+      alloc_asked = alloc_ask_valid === 1'b1;
+      alloc_asked_req = alloc_ask;
       if (alloc_valid === 1'b1) begin
         alloc_answer_t answer;
         if (alloc_expected.size() != 0 && alloc_expected[0].due == cycle) begin

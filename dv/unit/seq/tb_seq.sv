@@ -8,7 +8,7 @@ module tb_seq;
   import sme_pkg::*;
 
   localparam int unsigned ScrubPass = NumSas * UpdateSlots;
-  localparam int unsigned OwnSweepCycles = NumSas;
+  localparam int unsigned OwnSweepCycles = NumSas + sme_seq_pkg::LandDelay;
   localparam int unsigned HistoryDepth = 512;
   localparam int unsigned OpTimeout = 4000;
   localparam int unsigned EventPrompt = 64;
@@ -38,6 +38,9 @@ module tb_seq;
   logic              commit_rsp_valid;
   logic              commit_rsp_ready = 1'b1;
   commit_rsp_t       commit_rsp;
+  logic              alloc_ask_valid = 1'b0;
+  alloc_req_t        alloc_ask = '0;
+  logic              alloc_ask_kept = 1'b0;
   logic              alloc_valid = 1'b0;
   alloc_req_t        alloc_req = '0;
   logic              alloc_rsp_valid;
@@ -84,6 +87,8 @@ module tb_seq;
       .commit_rsp_valid_o(commit_rsp_valid),
       .commit_rsp_ready_i(commit_rsp_ready),
       .commit_rsp_o      (commit_rsp),
+      .alloc_ask_valid_i (alloc_ask_valid),
+      .alloc_ask_i       (alloc_ask),
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc_req),
       .alloc_rsp_valid_o (alloc_rsp_valid),
@@ -529,6 +534,7 @@ module tb_seq;
   int                     evt_room_left = -1;
   int unsigned            check_rate = 100;
   int unsigned            random_alloc_rate = 0;
+  int unsigned            refused_alloc_rate = 0;
   int unsigned            random_commit_depth = 0;
   int unsigned            random_check_rate = 0;
   sa_handle_t             alloc_pool                 [$];
@@ -745,6 +751,8 @@ module tb_seq;
       peer_done = 1'b0;
       hit_valid = 1'b0;
       alloc_valid = 1'b0;
+      alloc_ask_valid = 1'b0;
+      alloc_ask_kept = 1'b0;
       drive_commits();
       drive_op();
       return;
@@ -813,32 +821,48 @@ module tb_seq;
     hit_line.push_back(line);
   endfunction
 
+  // An allocation is asked for a cycle ahead of its cycle, which is the one the scripts name,
+  // and kept in its cycle. A refused one is asked for and then dropped.
   function automatic void drive_allocs();
     alloc_item_t item;
-    alloc_valid = 1'b0;
-    if (alloc_script.size() != 0 && alloc_script[0].cycle != 0 && alloc_script[0].cycle < cycle) begin
+    longint unsigned next = cycle + 1;
+    alloc_valid = alloc_ask_valid && alloc_ask_kept;
+    if (alloc_valid) alloc_req = alloc_ask;
+    alloc_ask_valid = 1'b0;
+    alloc_ask_kept = 1'b0;
+    if (alloc_script.size() != 0 && alloc_script[0].cycle != 0 && alloc_script[0].cycle < next) begin
       note_error("testbench missed a scripted allocation slot");
       void'(alloc_script.pop_front());
     end
-    if (init_done !== 1'b1 || phase == 2'd0) begin
-      if (alloc_script.size() != 0 && alloc_script[0].cycle == cycle) begin
+    if (init_done !== 1'b1 || phase + 2'd1 == 2'd0) begin
+      if (alloc_script.size() != 0 && alloc_script[0].cycle == next) begin
         note_error("testbench scripted an allocation in a phase 0 cycle");
         void'(alloc_script.pop_front());
       end
       return;
     end
-    if (alloc_script.size() != 0 && (alloc_script[0].cycle == cycle || alloc_script[0].cycle == 0)) begin
+    if (alloc_script.size() != 0 && (alloc_script[0].cycle == next || alloc_script[0].cycle == 0)) begin
       item = alloc_script.pop_front();
-      alloc_valid = 1'b1;
-      alloc_req = item.request;
+      alloc_ask_valid = 1'b1;
+      alloc_ask_kept = 1'b1;
+      alloc_ask = item.request;
       return;
     end
     if (random_alloc_rate != 0 && alloc_pool.size() != 0 && chance(random_alloc_rate)) begin
       sa_handle_t handle = alloc_pool[random_below(alloc_pool.size())];
       if (!row_free(handle.index)) return;
-      alloc_valid = 1'b1;
-      alloc_req.sa = handle;
-      alloc_req.length = 16'(40 + random_below(1460));
+      alloc_ask_valid = 1'b1;
+      alloc_ask_kept = 1'b1;
+      alloc_ask.sa = handle;
+      alloc_ask.length = 16'(40 + random_below(1460));
+      return;
+    end
+    if (refused_alloc_rate != 0 && chance(refused_alloc_rate)) begin
+      alloc_ask_valid = 1'b1;
+      alloc_ask.sa.index = SaIndexWidth'(random_below(NumSas));
+      alloc_ask.sa.gen = SaGenWidth'(random_word());
+      if (alloc_pool.size() != 0 && chance(70)) alloc_ask.sa = alloc_pool[random_below(alloc_pool.size())];
+      alloc_ask.length = 16'(40 + random_below(1460));
     end
   endfunction
 
@@ -1398,6 +1422,8 @@ module tb_seq;
     #1;
     `TB_SEQ_MASTER[index][StateCodeWidth-1:0] =
         `TB_SEQ_MASTER[index][StateCodeWidth-1:0] ^ state_change_code;
+    // back on a step boundary, where the phase helpers count from
+    step(1);
   endtask
 `else
   localparam bit HaveBackdoor = 1'b0;

@@ -1406,6 +1406,7 @@
     for (int entry = 0; entry < 6; entry++) renew_random_sa(1000 + entry, 1'b0);
     for (int entry = 0; entry < 6; entry++) renew_random_sa(2000 + entry, 1'b1);
     random_alloc_rate = 60;
+    refused_alloc_rate = 40;
     random_commit_depth = 3;
     random_check_rate = 60;
     commit_rate = 70;
