@@ -18,13 +18,22 @@ localparam int unsigned SeqFullSa = 42;
 
 // An op in any stage of the update pipeline may write its row back, and a waiting
 // command or event op will read it soon.
+// The ops behind the write stage still have their writes in the master's write tree.
 static function automatic bit seq_row_busy(input int unsigned index);
   logic [SaRowWidth-1:0] row = SaRowWidth'(index);
+  bit landing = 1'b0;
+  for (int unsigned entry = 0; entry < $bits(dut.u_seq.u_update.history_valid_q); entry++) begin
+    if (dut.u_seq.u_update.history_valid_q[entry] &&
+        dut.u_seq.u_update.history_row_q[entry] == row) begin
+      landing = 1'b1;
+    end
+  end
   return dut.u_seq.u_update.read_q.valid && dut.u_seq.u_update.read_q.index == row ||
       dut.u_seq.u_update.fetch_q.valid && dut.u_seq.u_update.fetch_q.index == row ||
+      dut.u_seq.u_update.ram_q.valid && dut.u_seq.u_update.ram_q.index == row ||
       dut.u_seq.u_update.decode_q.valid && dut.u_seq.u_update.decode_q.index == row ||
       dut.u_seq.u_update.compute_q.valid && dut.u_seq.u_update.compute_q.index == row ||
-      dut.u_seq.u_update.write_q.valid && dut.u_seq.u_update.write_q.index == row ||
+      dut.u_seq.u_update.write_q.valid && dut.u_seq.u_update.write_q.index == row || landing ||
       dut.u_seq.u_update.command_full_q || dut.u_seq.u_update.event_waiting;
 endfunction
 
