@@ -1582,6 +1582,19 @@ Tests
      - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
        with stalls of the result and response channels long enough to fill their queues,
        and commands on idle rows (read, new limits, delete and add of a stopped SA).
+       Allocations that are asked for and then dropped, as sme_act drops one that the
+       result rules refuse, on the test's SAs and on random rows. They must leave no
+       answer and no trace in the rows.
+   * - ``seq_same_sa``
+     - Two ops on one SA at every distance from 1 to the read-to-write distance of the
+       update pipeline plus 2 (10 cycles in gw4): a commit after a commit, a commit before
+       SA_OP_READ, a commit after SA_OP_DELETE, a commit before and after the scrub of its
+       row, and an allocation after an allocation that finds its row uncorrectable. The
+       model answers every op, and SA_OP_READ checks the rows afterwards. A probe of the
+       issue stage records which distances the stimulus reached, and the test fails when
+       one is missing. A commit and an SA command are never 8 cycles apart, because the
+       scrub slot lies 8 cycles from the command slot either way, so that distance is not
+       asked for.
 
 Figures
 -------

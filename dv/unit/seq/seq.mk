@@ -28,7 +28,8 @@ SEQ_TESTS := \
   seq_ecc_replica \
   seq_ecc_bits \
   seq_ecc_events \
-  seq_random
+  seq_random \
+  seq_same_sa
 
 # test.seed
 SEQ_RUNS := $(addsuffix .1,$(SEQ_TESTS)) seq_reset.2 seq_random.2 seq_random.3

@@ -903,7 +903,28 @@ module tb_seq;
     end
   end
 
+  // Issue probe: which op entered the update pipeline in which cycle. It only measures how close
+  // the stimulus brought two ops on one SA, and checks nothing of the design.
+  typedef struct {
+    longint unsigned          cycle;
+    sme_seq_pkg::upd_kind_e   kind;
+    int unsigned              index;
+  } issue_t;
+
+  issue_t issues[$];
+  bit     probe_on = 1'b0;
+
+  function automatic void probe_issue();
+    issue_t entry;
+    if (!probe_on || `TB_SEQ_ISSUE.valid !== 1'b1) return;
+    entry.cycle = cycle;
+    entry.kind  = `TB_SEQ_ISSUE.kind;
+    entry.index = `TB_SEQ_ISSUE.index;
+    issues.push_back(entry);
+  endfunction
+
   function automatic void sample ();
+    probe_issue();
     if (!rst_n) begin
       if (alloc_rsp_valid === 1'b1 || commit_rsp_valid === 1'b1 || sa_res_valid === 1'b1 ||
           op_rsp_valid === 1'b1 || evt_valid === 1'b1 || sa_credit === 1'b1) begin
@@ -1778,6 +1799,7 @@ module tb_seq;
       "seq_ecc_bits": test_ecc_bits();
       "seq_ecc_events": test_ecc_events();
       "seq_random": test_random();
+      "seq_same_sa": test_same_sa();
       default: fail_now("unknown test");
     endcase
     finish_test();

@@ -1878,3 +1878,208 @@
     stop_random();
     finish_checks();
   endtask
+
+  // -------------------------------------------------------------------------
+  // Two ops on one SA at every distance up to the read-to-write distance plus 2
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned FarthestDistance = sme_seq_pkg::ForwardSources + 2;
+
+  // The distances at which an op of the second kind followed one of the first kind on the row,
+  // with no other op on the row between them.
+  function automatic void note_distances(input sme_seq_pkg::upd_kind_e first_kind,
+                                         input sme_seq_pkg::upd_kind_e second_kind,
+                                         input int unsigned index, inout bit seen[]);
+    longint unsigned last_cycle = 0;
+    bit              have_first = 1'b0;
+    foreach (issues[entry]) begin
+      if (issues[entry].index != index) continue;
+      if (have_first && issues[entry].kind == second_kind &&
+          issues[entry].cycle - last_cycle <= FarthestDistance) begin
+        seen[issues[entry].cycle-last_cycle] = 1'b1;
+      end
+      have_first = issues[entry].kind == first_kind;
+      last_cycle = issues[entry].cycle;
+    end
+  endfunction
+
+  // A commit can never take the scrub slot, which lies 8 cycles from the command slot either way,
+  // so a commit and an SA command are never exactly 8 cycles apart.
+  localparam int unsigned CommandScrubGap = (sme_seq_pkg::ScrubSlot - sme_seq_pkg::CommandSlot) %
+      UpdateSlots;
+
+  task automatic expect_every_distance(input string what, input bit seen[],
+                                       input int unsigned skipped = 0);
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      if (distance == skipped) begin
+        $display("%s: distance %0d cannot occur and is not asked for", what, distance);
+      end else if (!seen[distance]) begin
+        note_error($sformatf("%s: the stimulus never brought the two ops %0d cycles apart", what,
+                             distance));
+      end
+    end
+  endtask
+
+  task automatic wait_for_cycle(input longint unsigned target);
+    if (cycle > target) fail_now($sformatf("stimulus late for cycle %0d", target));
+    while (cycle < target) step(1);
+  endtask
+
+  // the next cycle at or after the given one whose slot is the wanted one
+  function automatic longint unsigned slot_cycle(input int unsigned wanted,
+                                                 input longint unsigned earliest);
+    longint unsigned target = cycle + ((wanted - 32'(`TB_SEQ_SLOT)) % UpdateSlots);
+    while (target < earliest) target += UpdateSlots;
+    return target;
+  endfunction
+
+  // The commit channel stands still unless a commit is scripted, and a commit presented in a
+  // cycle with the queue empty is issued in the next one.
+  task automatic test_same_sa();
+    sa_handle_t      target;
+    sa_handle_t      filler[4];
+    sa_handle_t      stopped_sa;
+    sa_op_t          request;
+    bit              seen[];
+    longint unsigned start;
+    longint unsigned slot;
+    logic     [63:0] number;
+    int unsigned     scrub_row;
+    int unsigned     base_row;
+    sa_handle_t      scrubbed[];
+
+    start_test();
+    sync_engine();
+    commit_rate = 100;
+    commit_ready_rate = 100;
+    add_sa(700, 1'b1, 1'b0, no_limits(), target);
+    for (int entry = 0; entry < 4; entry++) begin
+      add_sa(710 + entry, 1'b1, 1'b0, no_limits(), filler[entry]);
+    end
+    number = 1;
+    probe_on = 1'b1;
+
+    // commit after commit, with commits on other SAs between them
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      for (int unsigned shift = 0; shift < 3; shift++) begin
+        step(random_below(UpdateSlots));
+        commit_now(target, number + 1);
+        for (int unsigned between = 1; between < distance; between++) begin
+          commit_now(filler[between%4], number + 64'(between));
+        end
+        commit_now(target, random_below(4) == 0 ? number + 1 : number + 2);
+        number += 2;
+        wait_quiet();
+      end
+    end
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_COMMIT, 700, seen);
+    expect_every_distance("commit after commit", seen);
+    check_row(700);
+
+    // a commit before SA_OP_READ, and SA_OP_DELETE before a commit
+    issues.delete();
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      slot = slot_cycle(sme_seq_pkg::CommandSlot, cycle + FarthestDistance + 4);
+      wait_for_cycle(slot - distance - 1);
+      commit_now(target, number + 1);
+      number += 1;
+      wait_for_cycle(slot - 1);
+      request = '0;
+      request.op = SA_OP_READ;
+      request.index = SaRowWidth'(target.index);
+      op_item = request;
+      op_done = 1'b0;
+      op_waiting = 1'b1;
+      while (!op_done) step(1);
+      op_waiting = 1'b0;
+      wait_quiet();
+
+      slot = slot_cycle(sme_seq_pkg::CommandSlot, cycle + 4);
+      wait_for_cycle(slot - 1);
+      request = '0;
+      request.op = SA_OP_DELETE;
+      request.index = SaRowWidth'(target.index);
+      request.gen = target.gen + 1;
+      op_item = request;
+      op_done = 1'b0;
+      op_waiting = 1'b1;
+      wait_for_cycle(slot + distance - 1);
+      commit_now(target, number + 1);
+      while (!op_done) step(1);
+      op_waiting = 1'b0;
+      wait_quiet();
+      add_sa(700, 1'b1, 1'b0, no_limits(), target);
+      number = 1;
+    end
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_COMMAND, 700, seen);
+    expect_every_distance("commit before SA_OP_READ", seen, CommandScrubGap);
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMAND, sme_seq_pkg::UPD_COMMIT, 700, seen);
+    expect_every_distance("SA_OP_DELETE before a commit", seen, CommandScrubGap);
+    check_row(700);
+
+    // A commit before and after the scrub of its row. Every SA is visited 32 cycles after the
+    // one before, which keeps the ops on neighbouring SAs apart.
+    issues.delete();
+    scrub_row = `TB_SEQ_SCRUB_ROW;
+    base_row = (scrub_row + 300) % NumSas;
+    if (base_row + 4 * FarthestDistance >= NumSas) base_row = 0;
+    if (base_row <= scrub_row && scrub_row <= base_row + 4 * FarthestDistance + 300) begin
+      base_row = (scrub_row + 4 * FarthestDistance + 400) % NumSas;
+    end
+    scrubbed = new[2 * FarthestDistance];
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      add_sa(base_row + 2 * entry, 1'b1, 1'b0, no_limits(), scrubbed[entry]);
+    end
+    slot = slot_cycle(sme_seq_pkg::ScrubSlot, cycle);
+    scrub_row = `TB_SEQ_SCRUB_ROW;
+    if (scrub_row > base_row) fail_now("the scrubber passed the rows before the commits");
+    start = slot + longint'(UpdateSlots) * (base_row - scrub_row);
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      longint unsigned visit = start + 2 * UpdateSlots * entry;
+      int unsigned     distance = entry / 2 + 1;
+      if (entry % 2 == 0) begin
+        wait_for_cycle(visit - distance - 1);
+      end else begin
+        wait_for_cycle(visit + distance - 1);
+      end
+      commit_now(scrubbed[entry], 5);
+    end
+    wait_quiet();
+    seen = new[FarthestDistance + 1];
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry += 2) begin
+      note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_SCRUB, base_row + 2 * entry, seen);
+    end
+    expect_every_distance("commit before the scrub", seen);
+    seen = new[FarthestDistance + 1];
+    for (int unsigned entry = 1; entry < 2 * FarthestDistance; entry += 2) begin
+      note_distances(sme_seq_pkg::UPD_SCRUB, sme_seq_pkg::UPD_COMMIT, base_row + 2 * entry, seen);
+    end
+    expect_every_distance("commit after the scrub", seen);
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      check_row(base_row + 2 * entry);
+    end
+
+    // allocation after allocation on a row that the first finds uncorrectable
+    issues.delete();
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      add_sa(800 + distance, 1'b0, 1'b0, no_limits(), stopped_sa);
+      wait_quiet();
+      inject(1'b0, 800 + distance, 1'b1);
+      start = slot_at(2'd1, 4);
+      if (phase_at(start + distance) == 2'd0) start++;
+      alloc_at(start, stopped_sa);
+      alloc_at(start + distance, stopped_sa);
+      wait_quiet();
+      check_row(800 + distance);
+    end
+    seen = new[FarthestDistance + 1];
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      note_distances(sme_seq_pkg::UPD_ALLOC, sme_seq_pkg::UPD_ALLOC, 800 + distance, seen);
+    end
+    expect_every_distance("allocation after an uncorrectable allocation", seen);
+    probe_on = 1'b0;
+    finish_checks();
+  endtask
