@@ -72,7 +72,7 @@ its result has a place to go.
      - result rules, counter update with forwarding
    * - c+17 to c+23
      - sme_act
-     - delay line, sequence number asked for at c+17 and merged at c+22; result queue written at c+23
+     - delay line, sequence number asked for at c+16, kept at c+17 and merged at c+22; result queue written at c+23
    * - c+24
      - sme_act
      - result valid at the port
@@ -391,39 +391,118 @@ The operations follow a 16-cycle schedule tied to the classifier wheel.
      - Wheel phase
      - Used by
    * - 12
-     - 1 to 3
+     - 0 to 2
      - outbound allocations, which cannot wait
    * - 2
-     - 0
+     - 3
      - commits
    * - 1
-     - 0
-     - SA commands
+     - 3
+     - SA commands (slot 7)
    * - 1
-     - 0
-     - the SA scrubber
+     - 3
+     - the SA scrubber (slot 15)
 
 Commits also take every allocation or command slot that is left unused, so with both
-selector channels at full rate they still get 2 cycles in 16. A commit is answered in the
-cycle its write lands, so a check accepted after the response sees it. Until ENGINE_SYNC
-after a reset every commit is answered ``STALE``.
+selector channels at full rate they still get 2 cycles in 16. Until ENGINE_SYNC after a
+reset every commit is answered ``STALE``.
 
-An operation runs issue, read, RAM register, ECC, compute and write, one stage a cycle. The
-compute stage and the forward mux in front of it form the loop that sets the clock, so we
-keep subtraction out of it. A commit number arrives with its window position, S+255 and
+The master is a ``sme_ram_1r1w_groups`` with four tile rows to a group. An operation takes
+one stage a cycle, counted from its issue cycle I.
+
+.. list-table:: Update pipeline stages
+   :header-rows: 1
+
+   * - Cycle
+     - Register
+     - Work
+   * - I
+     - (issue)
+     - slot choice, master read address into the group copies
+   * - I+1
+     - ``read_q``
+     - tile read, a refused allocation is dropped, and the far forward sources move on
+   * - I+2
+     - ``fetch_q``
+     - tile output, group row mux, sme_life reads the limits
+   * - I+3
+     - ``ram_q``
+     - group register, join mux, compares against the far forward sources
+   * - I+4
+     - ``decode_q``
+     - SECDED decode, far source folded in, compares against the near forward sources
+   * - I+5
+     - ``compute_q``
+     - near forward mux and compute, limit compares
+   * - I+6
+     - ``write_q``
+     - master and replica writes enter their trees, answers and events
+
+A write made at I+6 is in the master's tiles at the end of I+6+W, where W is the
+master's write latency (3 at full size, 2 at the quarter size). A younger operation issued d
+cycles later reads the tiles at I+d+1, so it sees the write only when d is at least 6+W.
+Every operation from 1 to 5+W cycles older is therefore a forward source, 8 of them at full
+size. The compute stage keeps the mux it had before the master was grouped. It chooses
+among the op in the write stage and the three behind it, which are compared in the ECC
+stage and selected one-hot. The older sources, 5 to 5+W cycles back, sit in the history
+registers behind the write stage. They are compared with the op in the group register stage,
+and the ECC stage takes the youngest match in place of the decoded word. The youngest match
+always wins, so the compute stage sees the row as every older operation left it.
+
+.. list-table:: Forward sources of an operation d cycles younger
+   :header-rows: 1
+
+   * - d
+     - Where the older op is when the younger one computes
+     - Compared in
+     - Selected in
+   * - 1
+     - write stage (its row with the event taken this cycle)
+     - ECC stage
+     - compute stage
+   * - 2 to 4
+     - history entries 0 to 2
+     - ECC stage
+     - compute stage
+   * - 5 to 5+W
+     - history entries 3 to 3+W
+     - group register stage
+     - ECC stage
+
+An uncorrectable row travels with its flag through every source, so an operation behind
+one that read it still answers ``ERROR`` or ``STOPPED`` and writes the row as poison. A
+scrub is an operation like the others and takes the forwarded row, so its write-back never
+undoes a write that landed between its read and its own write.
+
+A commit is answered only once its writes have landed in the master and the replica, 3
+cycles after the write stage at full size, so a check accepted after the response sees it.
+A command is answered in the cycle after that. The initialization sweep also ends only
+after its last write has landed, so ``init_done_o`` rises 3 cycles (full size) after the
+sweep's last row, and a commit on the last row accepted in the next cycle reads an empty,
+correctly coded row. Note that the first event of a commit is still posted from the write
+stage, up to 3 cycles ahead of the commit's answer.
+
+The compute stage and the forward mux in front of it form the loop that sets the clock, so
+we keep subtraction out of it. A commit number arrives with its window position, S+255 and
 S-255 already worked out, which leaves 64-bit compares against the window top T. The limit
 compares of sme_life assume that the operation counts, and the compute stage uses them only
-for an operation that does.
+for an operation that does. ``make test-seq-sim-seq_same_sa.1`` brings two operations on one
+SA to every distance from 1 to 7+W.
 
 Outbound allocation
 -------------------
 
-sme_act asks for a sequence number at c+17 (``AllocStage``) for every outbound result with
-reason ``MATCH`` and action protect, passing the SA handle and the packet length. Lookups are
-accepted in wheel phases 0 to 2, so these requests arrive in phases 1 to 3 and never compete
-with the phase-0 slots. The answer comes back exactly 5 cycles later (``AllocLatency``) and
-is merged into the result on its way into the last delay stage, so the result is still
-pushed at c+23.
+The master read takes two cycles more than a flat array, and the allocation path has no
+spare stage, so sme_act asks for a sequence number a cycle ahead. At c+16 it offers the SA
+handle from its action ECC register (``resolve_row_q``, the copy of the lookup's epoch) for
+every outbound lookup with a hit and action protect. The update pipeline issues the ask at
+once, in wheel phases 0 to 2. At c+17 (``AllocStage``) the result rules have been applied,
+and sme_act keeps the ask for every outbound result with reason ``MATCH`` and action protect.
+An ask that is not kept (an uncorrectable action row, an ECC error of the lookup) is dropped
+in the update pipeline's read stage, before it can spend a number. The answer comes back
+exactly 5 cycles after the keep (``AllocLatency``), from the write stage at c+22, and is
+merged into the result on its way into the last delay stage, so the result is still pushed
+at c+23.
 
 .. list-table:: Allocation answers
    :header-rows: 1
@@ -1067,6 +1146,87 @@ The SA tables add about 21 Mbit. Tiled from the kit's small two-port register fi
 master and the replica need over 1,900 macros at full size, and the gw4 synthesis counts
 2,256 macros in all (``make synth``). Placing that many is a floor-planning problem that
 layout has not been tried against.
+
+Row groups of the SA tables
+---------------------------
+
+The SA state master is built as row groups by ``sme_ram_1r1w_groups`` (see Row-grouped RAMs
+below), with four tile rows of ``fakeregfile_128x64`` to a group. Its read latency is 3 in
+every build, which the update pipeline's stage plan is built around, and its write latency
+follows from the number of groups. The check replica is still a flat ``sme_ram_1r1w`` in
+this version. Its figures below are those of ``ReplicaGroupRows`` in ``sme_seq_pkg``, which
+the commit answer and the end of the sweep already wait for. The limits table has at most
+four tiles of ``fakeram7_2048x39`` in a column per bank, so at four rows to a group it stays
+flat.
+
+.. list-table:: Row groups at the quarter size (4,096 SAs) and full size (16,384 SAs)
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Tile rows x columns
+     - Tile rows per group
+     - Groups
+     - Read latency
+     - Write latency
+     - Longest wire of a stage, in tile rows
+   * - SA state master, 513 bits
+     - quarter
+     - 32 x 9
+     - 4
+     - 8
+     - 3
+     - 2
+     - 16
+   * - SA state master
+     - full
+     - 128 x 9
+     - 4
+     - 32
+     - 3
+     - 3
+     - 64
+   * - SA check replica, 377 bits
+     - quarter
+     - 32 x 6
+     - 4
+     - 8
+     - 3
+     - 2
+     - 16
+   * - SA check replica
+     - full
+     - 128 x 6
+     - 4
+     - 32
+     - 3
+     - 3
+     - 64
+   * - SA limits, 394 bits, each of 2 banks
+     - quarter
+     - 1 x 11
+     - 4
+     - 1
+     - 1
+     - 0
+     - 1
+   * - SA limits, each of 2 banks
+     - full
+     - 4 x 11
+     - 4
+     - 1
+     - 1
+     - 0
+     - 4
+
+The wire lengths are counted along one stack of the groups, with every driver in the middle
+of the rows it reaches, and were not taken from a layout. The longest wire of the master and
+the replica is in the read path, from the issue logic to the farthest group's address copy
+and from the farthest group register to the join, half the stack in each case. The write
+tree is shorter: at full size its first level reaches 32 tile rows, its second 24 and its
+group registers 6, and a group register drives only the 4 tile rows of its own group. At
+the quarter size the write stages reach 8, 6 and 4 tile rows. A layout that folds the stack
+into several columns shortens all of these.
 
 Common blocks
 -------------
