@@ -613,10 +613,14 @@ never posts the same event again.
 Event ops take any cycle that no allocation, command, scrub or commit wants, and they also
 take the command slot. We give them that slot when no command waits, and every other one when
 a command does (``event_turn_q`` remembers who had the last one), because under a commit
-stream that never pauses there is no free cycle at all. The command slot comes every 16
-cycles, so an event op issues within 32 cycles of its row being queued and posts its event
-five cycles later, which gives the bound of 37 cycles in the specification. Commits keep
-their two slots, and a command waits at most one extra round.
+stream that never pauses there is no free cycle at all. An event op posts its event six
+cycles after it issues. Two command slots after its row was queued would come too late for
+the bound of 37 cycles in the specification, so an event op that a command has just passed
+(``event_passed_q``) takes the next scrub slot, 8 cycles after the command slot. An event op
+therefore issues within 24 cycles of its row being queued and posts within 30. The scrubber
+then visits its next row 16 cycles later, which happens at most once per command slot and
+only while events wait. Commits keep their two slots, and a command waits at most one extra
+round.
 
 For example, an outbound SA with soft and hard packet limits of 2 gets its second allocation
 answered in cycle t, with ``SA_SOFT_LIMIT`` posted and taken in t. With the selector and

@@ -126,32 +126,47 @@ module sme_seq_update
   upd_op_t                  issue_op;
 
   logic                     command_slot;
+  logic                     scrub_slot;
   logic                     event_in_command_slot;
+  logic                     event_in_scrub_slot;
   logic                     event_turn_q;
+  logic                     event_passed_q;
 
   // An event op takes the command slot when no command waits, and every other command slot when
-  // one does, so the further events of an op are bounded under a commit stream that never pauses.
+  // one does. An event op that a command has just passed takes the next scrub slot instead, so it
+  // posts within 37 cycles of its row being queued even though it posts six cycles after issue.
   assign running = !init_write_i;
   assign command_slot = running && !alloc_ask_valid_i && slot == CommandSlot;
+  assign scrub_slot = running && slot == ScrubSlot;
   assign event_in_command_slot = command_slot && event_waiting &&
                                  (!command_waiting_q || event_turn_q);
+  assign event_in_scrub_slot = scrub_slot && event_waiting && event_passed_q;
   assign issue_alloc = running && alloc_ask_valid_i;
-  assign issue_scrub = running && slot == ScrubSlot;
+  assign issue_scrub = scrub_slot && !event_in_scrub_slot;
   assign issue_command = command_slot && command_waiting_q && !event_in_command_slot;
-  assign issue_commit = running && !alloc_ask_valid_i && !issue_scrub && !command_slot &&
+  assign issue_commit = running && !alloc_ask_valid_i && !scrub_slot && !command_slot &&
                         commit_valid_i ||
                         command_slot && !issue_command && !event_in_command_slot && commit_valid_i;
-  assign issue_event = event_in_command_slot ||
-                       running && !alloc_ask_valid_i && !issue_scrub && !command_slot &&
+  assign issue_event = event_in_command_slot || event_in_scrub_slot ||
+                       running && !alloc_ask_valid_i && !scrub_slot && !command_slot &&
                        !commit_valid_i && event_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_turn_q <= 1'b0;
-    end else if (issue_command) begin
-      event_turn_q <= 1'b1;
-    end else if (event_in_command_slot) begin
-      event_turn_q <= 1'b0;
+      event_turn_q   <= 1'b0;
+      event_passed_q <= 1'b0;
+    end else begin
+      if (issue_command) begin
+        event_turn_q <= 1'b1;
+      end else if (event_in_command_slot) begin
+        event_turn_q <= 1'b0;
+      end
+
+      if (issue_event) begin
+        event_passed_q <= 1'b0;
+      end else if (issue_command && event_waiting) begin
+        event_passed_q <= 1'b1;
+      end
     end
   end
 
