@@ -8,7 +8,6 @@
 module sme_seq
   import sme_cfg_pkg::*;
   import sme_pkg::*;
-  import sme_ram_pkg::*;
   import sme_seq_pkg::*;
 (
     input  logic       clk_i,
@@ -33,7 +32,9 @@ module sme_seq
     input  logic        commit_rsp_ready_i,
     output commit_rsp_t commit_rsp_o,
 
-    // outbound allocations
+    // outbound allocations, asked a cycle ahead of AllocStage
+    input  logic       alloc_ask_valid_i,
+    input  alloc_req_t alloc_ask_i,
     input  logic       alloc_valid_i,
     input  alloc_req_t alloc_i,
     output logic       alloc_rsp_valid_o,
@@ -63,19 +64,13 @@ module sme_seq
   // Initialization sweep and wheel phase
   // ---------------------------------------------------------------------------
 
-  // The limits banks are one row group with no write tree, so the replica's tree sets how long
-  // the sweep's last write takes to land.
-  localparam int unsigned SweepLandCycles = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
-
   // flops of u_ctrl, so that no logic of sme_seq lies outside its parts
   logic                  init_busy_q;
   logic [SaRowWidth-1:0] init_row_q;
   logic                  init_done_q;
   logic [           1:0] phase_q;
 
-  sme_seq_ctrl #(
-      .LandCycles(SweepLandCycles)
-  ) u_ctrl (
+  sme_seq_ctrl u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .init_write_o(init_busy_q),
@@ -166,6 +161,8 @@ module sme_seq
       .init_row_i          (init_row_q),
       .init_done_i         (init_done_q),
       .phase_i             (phase_q),
+      .alloc_ask_valid_i   (alloc_ask_valid_i),
+      .alloc_ask_i         (alloc_ask_i),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
       .alloc_rsp_valid_o   (alloc_rsp_valid_o),

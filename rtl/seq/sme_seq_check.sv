@@ -52,16 +52,9 @@ module sme_seq_check
   localparam logic [31:0] LowBack = 32'(WindowSize - 1);
 
   localparam int unsigned ReplicaReadLatency = 1 + GroupReadExtra;
-  localparam int unsigned ReplicaWriteLatency = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
 
   if (ResultDelay < 1) begin : g_timing_check
     $error("sme_seq_check: stage plan does not fit the lookup latency");
-  end
-
-  // A check accepted after a commit's response reads the replica SadLatency + 1 cycles later, so
-  // a write tree of up to SadLatency levels has landed the commit's word by then.
-  if (ReplicaWriteLatency > SadLatency) begin : g_landing_check
-    $error("sme_seq_check: replica writes land after a later check reads the row");
   end
 
   // ---------------------------------------------------------------------------

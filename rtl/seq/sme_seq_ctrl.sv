@@ -4,10 +4,8 @@
 module sme_seq_ctrl
   import sme_cfg_pkg::*;
   import sme_pkg::*;
-#(
-    // cycles from the sweep's last write until it is in the tiles of every table
-    parameter int unsigned LandCycles = 0
-) (
+  import sme_seq_pkg::*;
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -47,32 +45,24 @@ module sme_seq_ctrl
     end
   end
 
-  // The last row's write travels down the write trees, and the sweep ends only once it has
-  // landed, so that no op reads a tile before the sweep's word is in it.
-  logic landing;
-  logic landed;
+  // The sweep's writes reach the master and replica tiles through their write trees, so the
+  // sweep counts as done only once the last of them has landed.
+  logic [LandDelay:0] sweep_landed;
 
-  if (LandCycles == 0) begin : g_land_now
-    assign landing = init_busy_q && init_last;
-    assign landed  = !init_busy_q;
-  end else begin : g_land_later
-    logic [LandCycles-1:0] land_q;
-    logic                  landed_q;
+  assign sweep_landed[0] = init_last || !init_busy_q;
+
+  if (LandDelay > 0) begin : g_sweep_tail
+    logic [LandDelay-1:0] sweep_tail_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        land_q   <= '0;
-        landed_q <= 1'b0;
+        sweep_tail_q <= '0;
       end else begin
-        land_q <= LandCycles'({land_q, init_busy_q && init_last});
-        if (land_q[LandCycles-1]) begin
-          landed_q <= 1'b1;
-        end
+        sweep_tail_q <= sweep_landed[LandDelay-1:0];
       end
     end
 
-    assign landing = land_q[LandCycles-1];
-    assign landed  = landed_q;
+    assign sweep_landed[LandDelay:1] = sweep_tail_q;
   end
 
   // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
@@ -81,7 +71,7 @@ module sme_seq_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (peer_done_i && (landing || landed)) begin
+    end else if (peer_done_i && sweep_landed[LandDelay]) begin
       init_done_q <= 1'b1;
     end
   end
@@ -116,6 +106,7 @@ module sme_seq_ctrl
   `SME_ASSERT_KNOWN(PeerDoneKnown, peer_done_i)
   `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
   `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
+  `SME_ASSERT(InitAfterLanding, init_done_o |-> $past(!init_busy_q, LandDelay))
   `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
   `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
 

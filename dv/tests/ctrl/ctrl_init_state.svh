@@ -3,9 +3,7 @@
 // The sweep writes every row of the deepest table, and the SA tables hold one row per SA. It
 // ends once its last write has come down the write tree of the SA check replica.
 localparam longint unsigned SweepRows = 64'(NumSas > NumPolicies ? NumSas : NumPolicies);
-localparam longint unsigned SweepLand = 64'(sme_ram_pkg::ram_1r1w_write_latency(
-    NumSas, sme_seq_pkg::ReplicaGroupRows
-));
+localparam longint unsigned SweepLand = 64'(sme_seq_pkg::LandDelay);
 
 // cycles after the sweep in which every accept is checked
 localparam int unsigned InitWindow = 64;
