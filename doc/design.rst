@@ -1948,10 +1948,9 @@ columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
 
 The sweep, the sweep end and the phase flop have since moved into a sixth part, sme_seq_ctrl.
 ``make pnr-split-gw4q-sme_seq`` and ``make pnr-split-gw46q-sme_seq`` then pass their parts
-check, each with 79,528 cells: sme_seq_check 31,067, sme_seq_update 28,607, sme_seq_commit
-9,002, sme_life 8,997, sme_ecc_report_merge 1,789 and sme_seq_ctrl 64, and two buffer or tie
-cells in sme_seq itself. These counts include the move of the limit compares and the event port
-into sme_seq_update.
+check (merge commit 03fec56, with the master and the replica in row groups), each with 107,514
+cells: sme_seq_update 45,767, sme_seq_check 41,498, sme_life 9,284, sme_seq_commit 9,114,
+sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in sme_seq itself.
 
 .. list-table:: Parts of sme_seq at 400 MHz on ASAP7
    :header-rows: 1
@@ -2043,8 +2042,11 @@ parts of sme_seq_check and sme_seq_update at gw46q were not run.
 
 The limit compares and the event port have since moved from sme_life into sme_seq_update (see
 Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
-leaves from a flop, and the inputs it takes from sme_seq_update are flops there. The parts have
-not been laid out again on this RTL.
+leaves from a flop, and the inputs it takes from sme_seq_update are flops there. On the merge
+commit 03fec56 ``make pnr-gw4q-sme_life`` meets in 5.7 minutes: 8,883 synthesized and 16,640
+placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
+BC setup +924.89 ps and BC hold +5.51 ps, and the routed netlist is proved equal to its RTL.
+sme_seq_check, sme_seq_update and sme_seq_ctrl were not laid out on this RTL.
 
 sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
 die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141

@@ -6,12 +6,13 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_seq_pkg.sv sme_seq_compute.sv sme_formal_seq.sv --top sme_formal_seq
+read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ram_pkg.sv sme_seq_pkg.sv sme_seq_compute.sv sme_formal_seq.sv --top sme_formal_seq
 prep -top sme_formal_seq
 
 [files]
 ../../rtl/cfg/gw4f/sme_cfg_pkg.sv
 ../../rtl/pkg/sme_pkg.sv
+../../rtl/common/sme_ram_pkg.sv
 ../../rtl/seq/sme_seq_pkg.sv
 ../../rtl/seq/sme_seq_compute.sv
 sme_formal_seq.sv
