@@ -80,6 +80,7 @@ rtl/seq/sme_seq_event.sv
 rtl/seq/sme_seq_ctrl.sv
 rtl/seq/sme_seq_check.sv
 rtl/seq/sme_seq_commit.sv
+rtl/seq/sme_seq_answer.sv
 rtl/seq/sme_seq_update.sv
 rtl/seq/sme_seq.sv
 rtl/seq/sme_seq_cmd.sv

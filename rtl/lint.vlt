@@ -17,6 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/life/sme_life.sv" -match "*'decode_op_i'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_reach.sv" -match "*'op_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_reach.sv" -match "*'state_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_update.sv" -match "*'write_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_answer.sv" -match "*'write_op_i'*"
 
 // The window check takes only the bits of T - S above the window position.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/sme_seq_check.sv" -match "*'back_low'*"

@@ -249,7 +249,7 @@ module sme_seq_update
   // Command holding register
   // ---------------------------------------------------------------------------
 
-  logic command_answer_q;
+  logic command_answer;
 
   assign sa_op_ready_o  = init_done_i && !command_full_q;
   assign command_accept = sa_op_valid_i && sa_op_ready_o;
@@ -266,7 +266,7 @@ module sme_seq_update
         if (issue_command) begin
           command_waiting_q <= 1'b0;
         end
-        if (command_answer_q) begin
+        if (command_answer) begin
           command_full_q <= 1'b0;
         end
       end
@@ -687,92 +687,23 @@ module sme_seq_update
   assign alloc_rsp_o.status = alloc_status_q;
   assign alloc_rsp_o.seq = alloc_seq_q;
 
-  // Commits and commands are answered once their writes are in the tiles of the master and the
-  // replica, so a check accepted after the answer reads the new row.
-  logic                          commit_write;
-  logic                          command_write;
-  logic                          commit_landed;
-  logic                          command_landed;
-  logic           [TagWidth-1:0] commit_landed_tag;
-  commit_status_e                commit_landed_status;
+  // commits and commands, once their writes have landed
+  sme_seq_answer u_answer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_op_i     (write_q),
+      .commit_status_i(commit_status_q),
+      .written_state_i(written_row.state),
+      .written_bad_i  (write_bad_q),
+      .commit_done_o  (commit_done_o),
+      .commit_rsp_o   (commit_rsp_o),
+      .command_done_o (command_answer),
+      .command_rsp_o  (sa_op_rsp_o)
+  );
 
-  assign commit_write  = write_q.valid && write_q.kind == UPD_COMMIT;
-  assign command_write = write_q.valid && write_q.kind == UPD_COMMAND;
+  assign sa_op_rsp_valid_o = command_answer;
 
-  if (LandDelay == 0) begin : g_landed_now
-    assign commit_landed        = commit_write;
-    assign command_landed       = command_write;
-    assign commit_landed_tag    = write_q.tag;
-    assign commit_landed_status = commit_status_q;
-  end else begin : g_landing
-    logic           [LandDelay-1:0]               commit_land_q;
-    logic           [LandDelay-1:0]               command_land_q;
-    logic           [LandDelay-1:0][TagWidth-1:0] tag_land_q;
-    commit_status_e [LandDelay-1:0]               status_land_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        commit_land_q  <= '0;
-        command_land_q <= '0;
-      end else begin
-        commit_land_q[0]  <= commit_write;
-        command_land_q[0] <= command_write;
-        for (int unsigned stage = 1; stage < LandDelay; stage++) begin
-          commit_land_q[stage]  <= commit_land_q[stage-1];
-          command_land_q[stage] <= command_land_q[stage-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      tag_land_q[0]    <= write_q.tag;
-      status_land_q[0] <= commit_status_q;
-      for (int unsigned stage = 1; stage < LandDelay; stage++) begin
-        tag_land_q[stage]    <= tag_land_q[stage-1];
-        status_land_q[stage] <= status_land_q[stage-1];
-      end
-    end
-
-    assign commit_landed        = commit_land_q[LandDelay-1];
-    assign command_landed       = command_land_q[LandDelay-1];
-    assign commit_landed_tag    = tag_land_q[LandDelay-1];
-    assign commit_landed_status = status_land_q[LandDelay-1];
-  end
-
-  assign commit_done_o = commit_landed;
-  assign commit_rsp_o.tag = commit_landed_tag;
-  assign commit_rsp_o.status = commit_landed_status;
-
-  assign sync_o = command_write && command_q.op == SA_OP_SYNC;
-
-  // a command is answered in the cycle after its writes have landed
-  sa_op_rsp_t command_rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      command_answer_q <= 1'b0;
-    end else begin
-      command_answer_q <= command_landed;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (command_write) begin
-      command_rsp_q.valid         <= written_row.state.valid;
-      command_rsp_q.dir           <= written_row.state.dir;
-      command_rsp_q.esn           <= written_row.state.esn;
-      command_rsp_q.stopped       <= written_row.state.stopped;
-      command_rsp_q.gen           <= written_row.state.gen;
-      command_rsp_q.owner         <= written_row.state.owner;
-      command_rsp_q.seq           <= written_row.state.seq;
-      command_rsp_q.packets       <= written_row.state.packets;
-      command_rsp_q.bytes         <= written_row.state.bytes;
-      command_rsp_q.uncorrectable <= write_bad_q;
-    end
-  end
-
-  assign sa_op_rsp_valid_o = command_answer_q;
-  assign sa_op_rsp_o       = command_rsp_q;
+  assign sync_o = write_q.valid && write_q.kind == UPD_COMMAND && command_q.op == SA_OP_SYNC;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -19,6 +19,7 @@ rtl/life/sme_life.sv
 rtl/seq/sme_seq_compute.sv
 rtl/seq/sme_seq_reach.sv
 rtl/seq/sme_seq_event.sv
+rtl/seq/sme_seq_answer.sv
 rtl/seq/sme_seq_update.sv
 rtl/seq/sme_seq_commit.sv
 rtl/seq/sme_seq_ctrl.sv
