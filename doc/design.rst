@@ -440,9 +440,9 @@ one stage a cycle, counted from its issue cycle I.
      - master and replica writes enter their trees, answers and events
 
 A write made at I+6 is in the master's tiles at the end of I+6+W, where W is the
-master's write latency (3 at full size, 2 at the quarter size). A younger operation issued d
+master's write latency (2 at full size, 1 at the quarter size). A younger operation issued d
 cycles later reads the tiles at I+d+1, so it sees the write only when d is at least 6+W.
-Every operation from 1 to 5+W cycles older is therefore a forward source, 8 of them at full
+Every operation from 1 to 5+W cycles older is therefore a forward source, 7 of them at full
 size. The compute stage keeps the mux it had before the master was grouped. It chooses
 among the op in the write stage and the three behind it, which are compared in the ECC
 stage and selected one-hot. The older sources, 5 to 5+W cycles back, sit in the history
@@ -475,13 +475,16 @@ one that read it still answers ``ERROR`` or ``STOPPED`` and writes the row as po
 scrub is an operation like the others and takes the forwarded row, so its write-back never
 undoes a write that landed between its read and its own write.
 
-A commit is answered only once its writes have landed in the master and the replica, 3
+A commit is answered only once its writes have landed in the master and the replica, 2
 cycles after the write stage at full size, so a check accepted after the response sees it.
-A command is answered in the cycle after that. The initialization sweep also ends only
-after its last write has landed, so ``init_done_o`` rises 3 cycles (full size) after the
-sweep's last row, and a commit on the last row accepted in the next cycle reads an empty,
-correctly coded row. Note that the first event of a commit is still posted from the write
-stage, up to 3 cycles ahead of the commit's answer.
+A command is answered in the cycle after that. Note that the first event of a commit is
+still posted from the write stage, up to 2 cycles ahead of the commit's answer.
+
+The initialization sweep writes one row a cycle through the same write trees and ends, as
+the specification requires, in the cycle after its last row. Its last rows land up to two
+cycles later. A commit or command taken in the first cycle after the sweep is issued in the
+next cycle and reads its row one cycle after that, when every sweep write has landed.
+``seq_same_sa`` takes a commit and SA_OP_READ on the last row in that first cycle.
 
 The compute stage and the forward mux in front of it form the loop that sets the clock, so
 we keep subtraction out of it. A commit number arrives with its window position, S+255 and
@@ -579,8 +582,8 @@ Events go to the event input of sme_csr. The row records an event as reported on
 the completion and event queue takes it, so an event that the queue drops is raised again by the
 next operation on the row or by the scrubber's next visit.
 
-sme_life holds the limits table. An op reads its SA's limits in the read stage, and in the ECC
-stage sme_life turns each limit into a bound for the op, the limit less the step the op would
+sme_life holds the limits table. An op reads its SA's limits in the stage after the master's
+tile read (``fetch_q``), and in the ECC stage sme_life turns each limit into a bound for the op, the limit less the step the op would
 add. The step is one for packets and the packet length for bytes. For the sequence number it is
 one for an allocation, which issues the number after the row's, and zero for a commit. A bound
 below zero is taken as zero, and a limit of 0 turns its compare off. The bounds reach the compute
@@ -1180,13 +1183,18 @@ Row groups of the SA tables
 ---------------------------
 
 The SA state master is built as row groups by ``sme_ram_1r1w_groups`` (see Row-grouped RAMs
-below), with four tile rows of ``fakeregfile_128x64`` to a group. Its read latency is 3 in
+below), with eight tile rows of ``fakeregfile_128x64`` to a group. Its read latency is 3 in
 every build, which the update pipeline's stage plan is built around, and its write latency
 follows from the number of groups. The check replica is still a flat ``sme_ram_1r1w`` in
 this version. Its figures below are those of ``ReplicaGroupRows`` in ``sme_seq_pkg``, which
-the commit answer and the end of the sweep already wait for. The limits table has at most
-four tiles of ``fakeram7_2048x39`` in a column per bank, so at four rows to a group it stays
-flat.
+the commit answer already waits for. The limits table has at most four tiles of
+``fakeram7_2048x39`` in a column per bank, so it stays flat.
+
+We chose eight tile rows to a group rather than four because of the sweep. The
+specification fixes the sweep at one cycle per row, and the first operation that can read a
+row after it does so two cycles after the sweep ends. A write tree of three levels (four rows
+to a group at full size) would land the sweep's last row a cycle too late, while two levels
+land it in time. ``sme_seq_ctrl`` stops elaboration when the trees are deeper than that.
 
 .. list-table:: Row groups at the quarter size (4,096 SAs) and full size (16,384 SAs)
    :header-rows: 1
@@ -1202,39 +1210,39 @@ flat.
    * - SA state master, 513 bits
      - quarter
      - 32 x 9
-     - 4
      - 8
+     - 4
      - 3
-     - 2
+     - 1
      - 16
    * - SA state master
      - full
      - 128 x 9
-     - 4
-     - 32
+     - 8
+     - 16
      - 3
-     - 3
+     - 2
      - 64
    * - SA check replica, 377 bits
      - quarter
      - 32 x 6
-     - 4
      - 8
+     - 4
      - 3
-     - 2
+     - 1
      - 16
    * - SA check replica
      - full
      - 128 x 6
-     - 4
-     - 32
+     - 8
+     - 16
      - 3
-     - 3
+     - 2
      - 64
    * - SA limits, 394 bits, each of 2 banks
      - quarter
      - 1 x 11
-     - 4
+     - (flat)
      - 1
      - 1
      - 0
@@ -1242,7 +1250,7 @@ flat.
    * - SA limits, each of 2 banks
      - full
      - 4 x 11
-     - 4
+     - (flat)
      - 1
      - 1
      - 0
@@ -1252,10 +1260,10 @@ The wire lengths are counted along one stack of the groups, with every driver in
 of the rows it reaches, and were not taken from a layout. The longest wire of the master and
 the replica is in the read path, from the issue logic to the farthest group's address copy
 and from the farthest group register to the join, half the stack in each case. The write
-tree is shorter: at full size its first level reaches 32 tile rows, its second 24 and its
-group registers 6, and a group register drives only the 4 tile rows of its own group. At
-the quarter size the write stages reach 8, 6 and 4 tile rows. A layout that folds the stack
-into several columns shortens all of these.
+tree is shorter: at full size its first level reaches 48 tile rows and its group registers 12,
+and a group register drives only the 8 tile rows of its own group. At the quarter size the
+group registers are the tree's only level and reach 12 tile rows. A layout that folds the
+stack into several columns shortens all of these.
 
 Common blocks
 -------------
@@ -1332,8 +1340,8 @@ caller therefore hands over the address that its issue register is about to load
 tiles are read one cycle after ``re_i``. The word is in the group register a cycle later and at
 ``rdata_o`` three cycles after ``re_i``. A tile read in the cycle in which a write lands returns
 the old word, so a read sees exactly the writes that landed before its tile cycle. For the
-master at full size (128 tile rows, ``GroupRows`` 4, 32 groups), a write made in cycle w is in
-the tile at the end of cycle w+3, and only a read requested in cycle w+3 or later sees it. A
+master at full size (128 tile rows, ``GroupRows`` 8, 16 groups), a write made in cycle w is in
+the tile at the end of cycle w+2, and only a read requested in cycle w+2 or later sees it. A
 single group may also be built with ``ReadLatency`` 3, which lets a small build keep the stage
 plan of the large ones.
 

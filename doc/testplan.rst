@@ -1596,8 +1596,10 @@ Tests
        result rules refuse, on the test's SAs and on random rows. They must leave no
        answer and no trace in the rows.
    * - ``seq_same_sa``
-     - Two ops on one SA at every distance from 1 to the read-to-write distance of the
-       update pipeline plus 2 (10 cycles in gw4): a commit after a commit, a commit before
+     - A commit and SA_OP_READ on the last row, held through the sweep and taken in its
+       first cycle after, which must find the row empty and correctly coded. Two ops on one
+       SA at every distance from 1 to the read-to-write distance of the update pipeline plus
+       2 (9 cycles in gw4): a commit after a commit, a commit before
        SA_OP_READ, a commit after SA_OP_DELETE, a commit before and after the scrub of its
        row, and an allocation after an allocation that finds its row uncorrectable. The
        model answers every op, and SA_OP_READ checks the rows afterwards. A probe of the

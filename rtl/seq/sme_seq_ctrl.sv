@@ -45,24 +45,11 @@ module sme_seq_ctrl
     end
   end
 
-  // The sweep's writes reach the master and replica tiles through their write trees, so the
-  // sweep counts as done only once the last of them has landed.
-  logic [LandDelay:0] sweep_landed;
-
-  assign sweep_landed[0] = init_last || !init_busy_q;
-
-  if (LandDelay > 0) begin : g_sweep_tail
-    logic [LandDelay-1:0] sweep_tail_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sweep_tail_q <= '0;
-      end else begin
-        sweep_tail_q <= sweep_landed[LandDelay-1:0];
-      end
-    end
-
-    assign sweep_landed[LandDelay:1] = sweep_tail_q;
+  // The sweep's writes reach the master and replica tiles through their write trees. The first
+  // op that can read a row after the sweep reads its tile SweepLandSlack cycles after the sweep
+  // ends, so the trees must be no deeper than that for the sweep to take NumSas cycles.
+  if (LandDelay > SweepLandSlack) begin : g_land_check
+    $error("sme_seq_ctrl: the SA state write trees are deeper than the sweep allows");
   end
 
   // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
@@ -71,7 +58,7 @@ module sme_seq_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (peer_done_i && sweep_landed[LandDelay]) begin
+    end else if (peer_done_i && (init_last || !init_busy_q)) begin
       init_done_q <= 1'b1;
     end
   end
@@ -106,7 +93,7 @@ module sme_seq_ctrl
   `SME_ASSERT_KNOWN(PeerDoneKnown, peer_done_i)
   `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
   `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
-  `SME_ASSERT(InitAfterLanding, init_done_o |-> $past(!init_busy_q, LandDelay))
+  `SME_ASSERT(SweepLandsInTime, LandDelay <= SweepLandSlack)
   `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
   `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
 

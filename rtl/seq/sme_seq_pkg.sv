@@ -8,19 +8,23 @@ package sme_seq_pkg;
   localparam int unsigned CountWidth = 64;
   localparam int unsigned WindowPosWidth = $clog2(WindowSize);
 
-  // SA state master, in groups of four tile rows. Its read latency is the same in every build,
+  // SA state master, in groups of eight tile rows. Its read latency is the same in every build,
   // so the stage plan below holds for all of them.
-  localparam int unsigned MasterGroupRows = 4;
+  localparam int unsigned MasterGroupRows = 8;
   localparam int unsigned MasterReadLatency = 3;
   localparam int unsigned MasterWriteLatency = ram_1r1w_write_latency(NumSas, MasterGroupRows);
 
   // check replica, written from the same write stage
-  localparam int unsigned ReplicaGroupRows = 4;
+  localparam int unsigned ReplicaGroupRows = 8;
   localparam int unsigned ReplicaWriteLatency = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
 
   // cycles from the write stage until both SA state writes are in their tiles
   localparam int unsigned LandDelay = MasterWriteLatency > ReplicaWriteLatency ?
       MasterWriteLatency : ReplicaWriteLatency;
+
+  // The sweep ends in the cycle after its last row, and an op taken then reads its row two
+  // cycles later, so the sweep's writes may land up to two cycles late.
+  localparam int unsigned SweepLandSlack = 2;
 
   // The update pipeline: tile read, tile output, group register, ECC, compute and write after
   // the issue cycle. An op's tile read sees a write only once that write is in the tile.

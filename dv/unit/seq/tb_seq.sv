@@ -8,7 +8,7 @@ module tb_seq;
   import sme_pkg::*;
 
   localparam int unsigned ScrubPass = NumSas * UpdateSlots;
-  localparam int unsigned OwnSweepCycles = NumSas + sme_seq_pkg::LandDelay;
+  localparam int unsigned OwnSweepCycles = NumSas;
   localparam int unsigned HistoryDepth = 512;
   localparam int unsigned OpTimeout = 4000;
   localparam int unsigned EventPrompt = 64;

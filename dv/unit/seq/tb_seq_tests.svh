@@ -2111,10 +2111,34 @@
     int unsigned     base_row;
     sa_handle_t      scrubbed[];
 
-    start_test();
-    sync_engine();
+    // A commit and SA_OP_READ on the last row wait through the sweep and are taken in its first
+    // cycle after. The sweep's last writes must have landed when they read the row.
     commit_rate = 100;
     commit_ready_rate = 100;
+    pick_peer_delay();
+    peer_delay = 0;
+    reset_cycles_left = 3;
+    while (rst_n) step(1);
+    while (!rst_n) step(1);
+    target.index = SaIndexWidth'(NumSas - 1);
+    target.gen = '0;
+    commit_now(target, 1);
+    request = '0;
+    request.op = SA_OP_READ;
+    request.index = SaRowWidth'(NumSas - 1);
+    op_item = request;
+    op_done = 1'b0;
+    op_waiting = 1'b1;
+    wait_init();
+    while (!op_done) step(1);
+    op_waiting = 1'b0;
+    if (op_accepted != init_cycle || last_commit_accept != init_cycle) begin
+      note_error($sformatf("the ops on the last row were taken in cycles %0d and %0d, not %0d",
+                           op_accepted, last_commit_accept, init_cycle));
+    end
+    wait_quiet();
+
+    sync_engine();
     add_sa(700, 1'b1, 1'b0, no_limits(), target);
     for (int entry = 0; entry < 4; entry++) begin
       add_sa(710 + entry, 1'b1, 1'b0, no_limits(), filler[entry]);
