@@ -652,9 +652,10 @@ Initialization and errors
 -------------------------
 
 sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
-the block's sweep. Its flop ``init_done_q`` rises once the last row of its own sweep has landed
-in the master and the replica (``LandDelay``, 2 cycles in the quarter builds and 3 at full size),
-and the other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The
+the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
+other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The sweep's
+last rows are still in the write trees of the master and the replica then, for up to two
+cycles, which the first operation after the sweep never sees (see The update pipeline). The
 block's ``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
 no path from an input port. The SA table is the deepest in every build (4,096 rows in the
 quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
