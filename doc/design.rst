@@ -72,7 +72,7 @@ its result has a place to go.
      - result rules, counter update with forwarding
    * - c+17 to c+23
      - sme_act
-     - delay line, sequence number asked for at c+17 and merged at c+22; result queue written at c+23
+     - delay line, sequence number asked for at c+16, kept at c+17 and merged at c+22; result queue written at c+23
    * - c+24
      - sme_act
      - result valid at the port
@@ -321,7 +321,8 @@ The SA side
 Three units hold the SAs. sme_sad is the SA hash, which maps an inbound key (VRF, family,
 outer destination, SPI) to an SA index. sme_seq keeps the state of every SA and runs two
 pipelines over it, the SA check pipeline for SA lookups and the SA update pipeline for
-everything that changes a row. Its limit compares and lifetime events sit in sme_life.
+everything that changes a row. sme_life holds the SA limits, and the limit compares and
+lifetime events sit in the update pipeline.
 sme_seq_cmd runs the SA commands as short sequences of operations on the other two.
 
 .. code-block:: text
@@ -354,8 +355,9 @@ loop of 26 cycles with room to spare. The hash, the read of both ways and the
 slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
 found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
 generation, owning policy, window top T and the 256-bit map), infers the high half of the
-number and tests the window. The inference and the window test take two stages each,
-because their 64-bit compares are split into 32-bit halves to fit the clock. The verdict
+number and tests the window. The replica is built of row groups (see Row-grouped RAMs), so the
+row comes back three cycles after the hit. The inference and the window test take two stages
+each, because their 64-bit compares are split into 32-bit halves to fit the clock. The verdict
 waits in a delay line and is pushed so that it is valid 24 cycles after acceptance, the same
 latency as a classifier lookup.
 
@@ -382,7 +384,7 @@ The update pipeline
 sme_seq owns the SA state master, a two-port RAM with one read and one write a cycle, and the
 write port of the check replica. One operation a cycle reads its row, takes the newer value
 from every older operation on the same SA whose write lands after that read, computes, checks
-the limits in sme_life and writes the master back, and the replica as well for an inbound SA.
+the limits and writes the master back, and the replica as well for an inbound SA.
 The operations follow a 16-cycle schedule tied to the classifier wheel.
 
 .. list-table:: Update slots in 16 cycles
@@ -392,39 +394,123 @@ The operations follow a 16-cycle schedule tied to the classifier wheel.
      - Wheel phase
      - Used by
    * - 12
-     - 1 to 3
+     - 0 to 2
      - outbound allocations, which cannot wait
    * - 2
-     - 0
+     - 3
      - commits
    * - 1
-     - 0
-     - SA commands
+     - 3
+     - SA commands (slot 7)
    * - 1
-     - 0
-     - the SA scrubber
+     - 3
+     - the SA scrubber (slot 15)
 
 Commits also take every allocation or command slot that is left unused, so with both
-selector channels at full rate they still get 2 cycles in 16. A commit is answered in the
-cycle its write lands, so a check accepted after the response sees it. Until ENGINE_SYNC
-after a reset every commit is answered ``STALE``.
+selector channels at full rate they still get 2 cycles in 16. Until ENGINE_SYNC after a
+reset every commit is answered ``STALE``.
 
-An operation runs issue, read, RAM register, ECC, compute and write, one stage a cycle. The
-compute stage and the forward mux in front of it form the loop that sets the clock, so we
-keep subtraction out of it. A commit number arrives with its window position, S+255 and
-S-255 already worked out, which leaves 64-bit compares against the window top T. The limit
-compares of sme_life assume that the operation counts, and the compute stage uses them only
-for an operation that does.
+The master is a ``sme_ram_1r1w_groups`` with four tile rows to a group. An operation takes
+one stage a cycle, counted from its issue cycle I.
+
+.. list-table:: Update pipeline stages
+   :header-rows: 1
+
+   * - Cycle
+     - Register
+     - Work
+   * - I
+     - (issue)
+     - slot choice, master read address into the group copies
+   * - I+1
+     - ``read_q``
+     - tile read, a refused allocation is dropped, and the far forward sources move on
+   * - I+2
+     - ``fetch_q``
+     - tile output, group row mux, sme_life reads the limits
+   * - I+3
+     - ``ram_q``
+     - group register, join mux, compares against the far forward sources
+   * - I+4
+     - ``decode_q``
+     - SECDED decode, far source folded in, compares against the near forward sources
+   * - I+5
+     - ``compute_q``
+     - near forward mux and compute, limit compares
+   * - I+6
+     - ``write_q``
+     - master and replica writes enter their trees, answers and events
+
+A write made at I+6 is in the master's tiles at the end of I+6+W, where W is the
+master's write latency (2 at full size, 1 at the quarter size). A younger operation issued d
+cycles later reads the tiles at I+d+1, so it sees the write only when d is at least 6+W.
+Every operation from 1 to 5+W cycles older is therefore a forward source, 7 of them at full
+size. The compute stage keeps the mux it had before the master was grouped. It chooses
+among the op in the write stage and the three behind it, which are compared in the ECC
+stage and selected one-hot. The older sources, 5 to 5+W cycles back, sit in the history
+registers behind the write stage. They are compared with the op in the group register stage,
+and the ECC stage takes the youngest match in place of the decoded word. The youngest match
+always wins, so the compute stage sees the row as every older operation left it.
+
+.. list-table:: Forward sources of an operation d cycles younger
+   :header-rows: 1
+
+   * - d
+     - Where the older op is when the younger one computes
+     - Compared in
+     - Selected in
+   * - 1
+     - write stage (its row with the event taken this cycle)
+     - ECC stage
+     - compute stage
+   * - 2 to 4
+     - history entries 0 to 2
+     - ECC stage
+     - compute stage
+   * - 5 to 5+W
+     - history entries 3 to 3+W
+     - group register stage
+     - ECC stage
+
+An uncorrectable row travels with its flag through every source, so an operation behind
+one that read it still answers ``ERROR`` or ``STOPPED`` and writes the row as poison. A
+scrub is an operation like the others and takes the forwarded row, so its write-back never
+undoes a write that landed between its read and its own write.
+
+A commit is answered only once its writes have landed in the master and the replica, 2
+cycles after the write stage at full size, so a check accepted after the response sees it.
+A command is answered in the cycle after that. Note that the first event of a commit is
+still posted from the write stage, up to 2 cycles ahead of the commit's answer.
+
+The initialization sweep writes one row a cycle through the same write trees and ends, as
+the specification requires, in the cycle after its last row. Its last rows land up to two
+cycles later. A commit or command taken in the first cycle after the sweep is issued in the
+next cycle and reads its row one cycle after that, when every sweep write has landed.
+``seq_same_sa`` takes a commit and SA_OP_READ on the last row in that first cycle.
+
+The compute stage and the forward mux in front of it form the loop that sets the clock, so
+we keep subtraction out of it. A commit number arrives with its window position, S+255 and
+S-255 already worked out, which leaves 64-bit compares against the window top T. The limits
+arrive the same way, as bounds that sme_life has worked out a stage earlier (see Lifetimes and
+events). sme_life reads the limits table with the operation in ``fetch_q``, a stage after the
+master's tile read, so that its bounds meet the operation in the compute stage.
+``make test-seq-sim-seq_same_sa.1`` brings two operations on one SA to every distance from 1
+to 7+W.
 
 Outbound allocation
 -------------------
 
-sme_act asks for a sequence number at c+17 (``AllocStage``) for every outbound result with
-reason ``MATCH`` and action protect, passing the SA handle and the packet length. Lookups are
-accepted in wheel phases 0 to 2, so these requests arrive in phases 1 to 3 and never compete
-with the phase-0 slots. The answer comes back exactly 5 cycles later (``AllocLatency``) and
-is merged into the result on its way into the last delay stage, so the result is still
-pushed at c+23.
+The master read takes two cycles more than a flat array, and the allocation path has no
+spare stage, so sme_act asks for a sequence number a cycle ahead. At c+16 it offers the SA
+handle from its action ECC register (``resolve_row_q``, the copy of the lookup's epoch) for
+every outbound lookup with a hit and action protect. The update pipeline issues the ask at
+once, in wheel phases 0 to 2. At c+17 (``AllocStage``) the result rules have been applied,
+and sme_act keeps the ask for every outbound result with reason ``MATCH`` and action protect.
+An ask that is not kept (an uncorrectable action row, an ECC error of the lookup) is dropped
+in the update pipeline's read stage, before it can spend a number. The answer comes back
+exactly 5 cycles after the keep (``AllocLatency``), from the write stage at c+22, and is
+merged into the result on its way into the last delay stage, so the result is still pushed
+at c+23.
 
 .. list-table:: Allocation answers
    :header-rows: 1
@@ -492,27 +578,49 @@ one command at a time, so a handle check never meets an SA command.
 Lifetimes and events
 --------------------
 
-Packets and bytes are counted at an outbound allocation and at an accepted inbound commit.
-sme_life compares the counts and the sequence number against the SA's limits. A soft limit
-posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``. Events
-go to the limit event input of sme_csr. The row records an event as reported only in the cycle
-the completion and event queue takes it, so an event that the queue drops is raised again by
-the next operation on the row or by the scrubber's next visit.
+Packets and bytes are counted at an outbound allocation and at an accepted inbound commit. A
+soft limit posts ``SA_SOFT_LIMIT``, and a hard limit stops the SA and posts ``SA_HARD_LIMIT``.
+Events go to the event input of sme_csr. The row records an event as reported only in the cycle
+the completion and event queue takes it, so an event that the queue drops is raised again by the
+next operation on the row or by the scrubber's next visit.
 
-The write stage can post one event a cycle, and its row is written in that same cycle. When
-an op owes more than one event, we post the first (soft before hard before exhausted) and,
-if the queue takes it, the row goes to an 8-entry FIFO in the update pipeline. The
-pipeline then issues an event op (``UPD_EVENT``) on that row. It reads the row like any other
-op, forwarding included, and owes whatever is still crossed and not reported, so it posts the
-next event and records it in its own write. An op that still owes more after that queues its
-row again.
+sme_life holds the limits table. An op reads its SA's limits in the stage after the master's
+tile read (``fetch_q``), and in the ECC stage sme_life turns each limit into a bound for the op,
+the limit less the step the op would add. The step is one for packets and the packet length for bytes. For the sequence number it is
+one for an allocation, which issues the number after the row's, and zero for a commit. A bound
+below zero is taken as zero, and a limit of 0 turns its compare off. The bounds reach the compute
+stage from a register, and sme_seq_reach in the update pipeline compares the row from the
+forward mux with them, so each compare is a plain 64-bit magnitude compare. A commit leaves the
+top at the higher of T and its own number, so its number limits are reached when either one
+reaches the bound. For example, with a hard byte limit of 2,000, an allocation of 950 bytes has
+the bound 1,050 and stops an SA that has counted 1,100 bytes.
+
+The compares stay in the compute stage, and their result is never registered. Take a hard packet
+limit of 100 and a count of 99. Allocation A crosses the limit in the compute stage in cycle t,
+and allocation B on the same SA computes in t+1 from A's row, forwarded from the write stage.
+B is refused only because A's stop is already in that row. With the flag registered, A's row
+would be written unstopped and B would be answered with number 101. ``seq_limit_pairs`` in
+``make test-seq`` runs this case, and soft, hard and byte limits crossed by allocations and by
+commits in consecutive cycles. sme_life and sme_seq_update meet only through flops. Every
+output of sme_life comes from a register, and sme_seq_update sends it only its own registers
+(the ops in the read and ECC stages and the held command).
+
+The event port (sme_seq_event) sits in the write stage of the update pipeline. It can post one
+event a cycle, and the row is written in that same cycle. When an op owes more than one event,
+we post the first (soft before hard before exhausted) and, if the queue takes it, hand the row
+to an 8-entry FIFO. The pipeline then issues an event op (``UPD_EVENT``) on that row. It reads
+the row like any other op, forwarding included, and owes whatever is still crossed and not
+reported, so it posts the next event and records it in its own write. An op that still owes
+more after that queues its row again. The take comes back in the cycle of the offer and is
+added to the row in the master write and in the copy forwarded to the op behind, so that op
+never posts the same event again.
 
 The take has to be known in the offer cycle. Suppose op A offers ``SA_SOFT_LIMIT`` in its write
 stage in cycle t while op B on the same SA forwards A's row. Were the take known only in
 t + 1, A would either have written the event as reported before knowing that it was dropped,
 so that no rekey event is ever raised, or not, so that B offers it again and it is queued
-twice. sme_life therefore only offers: it drives the event (``evt_o``), the one-hot choice
-(``post_o``) and whether more stays owed (``more_o``), all from its write-stage flops.
+twice. The event port therefore only offers. It drives the event (``evt_o``), the one-hot
+choice (``post_o``) and whether more stays owed (``more_o``), all from its write-stage flops.
 sme_seq_update applies the answer of sme_csr, which comes from flops there (see Control path).
 It ORs ``post_o`` into the written row's reported flags when ``evt_ready_i`` is high, and pushes
 the row into the FIFO when the event was taken with more owed or when ``evt_yield_i`` says that
@@ -521,10 +629,14 @@ it gave way.
 Event ops take any cycle that no allocation, command, scrub or commit wants, and they also
 take the command slot. We give them that slot when no command waits, and every other one when
 a command does (``event_turn_q`` remembers who had the last one), because under a commit
-stream that never pauses there is no free cycle at all. The command slot comes every 16
-cycles, so an event op issues within 32 cycles of its row being queued and posts its event
-five cycles later, which gives the bound of 37 cycles in the specification. Commits keep
-their two slots, and a command waits at most one extra round.
+stream that never pauses there is no free cycle at all. An event op posts its event six
+cycles after it issues. Two command slots after its row was queued would come too late for
+the bound of 37 cycles in the specification, so an event op that a command has just passed
+(``event_passed_q``) takes the next scrub slot, 8 cycles after the command slot. An event op
+therefore issues within 24 cycles of its row being queued and posts within 30. The scrubber
+then visits its next row 16 cycles later, which happens at most once per command slot and
+only while events wait. Commits keep their two slots, and a command waits at most one extra
+round.
 
 For example, an outbound SA with soft and hard packet limits of 2 gets its second allocation
 answered in cycle t, with ``SA_SOFT_LIMIT`` posted and taken in t. With the selector and
@@ -554,8 +666,10 @@ Initialization and errors
 
 sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
 the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
-other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The block's
-``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
+other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The sweep's
+last rows are still in the write trees of the master and the replica then, for up to two
+cycles, which the first operation after the sweep never sees (see The update pipeline). The
+block's ``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
 no path from an input port. The SA table is the deepest in every build (4,096 rows in the
 quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
 Were another sweep to end later, the block's sweep would end in the cycle after it.
@@ -581,7 +695,10 @@ read, corrected or poisoned and written back, the replica row is rewritten from 
 limits word is read and checked. The limits table is built as two banks, even SA indices in
 one and odd in the other. A corrected or poisoned limits word goes back in the first cycle in
 which no op reads its bank, and the scrub op of the next row always reads the other bank, so
-the correction never needs a scrub slot of its own.
+the correction never needs a scrub slot of its own. Each bank is a single row group
+(``LimitsGroupRows`` is 8, and a bank takes one tile row of ``fakeram7_2048x39`` in the quarter
+builds and four at full size), so its reads keep the one-cycle latency that the stage plan needs
+and its writes land at once. sme_life stops elaboration for a bank of more groups.
 
 .. list-table:: Scrub passes in gw4
    :header-rows: 1
@@ -1124,6 +1241,92 @@ master and the replica need over 1,900 macros at full size, and the gw4 synthesi
 2,256 macros in all (``make synth``). Placing that many is a floor-planning problem that
 layout has not been tried against.
 
+Row groups of the SA tables
+---------------------------
+
+The SA state master is built as row groups by ``sme_ram_1r1w_groups`` (see Row-grouped RAMs
+below), with eight tile rows of ``fakeregfile_128x64`` to a group. Its read latency is 3 in
+every build, which the update pipeline's stage plan is built around, and its write latency
+follows from the number of groups. The check replica is still a flat ``sme_ram_1r1w`` in
+this version. Its figures below are those of ``ReplicaGroupRows`` in ``sme_seq_pkg``, which
+the commit answer already waits for. The limits table has at most four tiles of
+``fakeram7_2048x39`` in a column per bank, so it stays flat.
+
+We chose eight tile rows to a group rather than four because of the sweep. The
+specification fixes the sweep at one cycle per row, and the first operation that can read a
+row after it does so two cycles after the sweep ends. A write tree of three levels (four rows
+to a group at full size) would land the sweep's last row a cycle too late, while two levels
+land it in time. ``sme_seq_ctrl`` stops elaboration when the trees are deeper than that.
+
+.. list-table:: Row groups at the quarter size (4,096 SAs) and full size (16,384 SAs)
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Tile rows x columns
+     - Tile rows per group
+     - Groups
+     - Read latency
+     - Write latency
+     - Longest wire of a stage, in tile rows
+   * - SA state master, 513 bits
+     - quarter
+     - 32 x 9
+     - 8
+     - 4
+     - 3
+     - 1
+     - 16
+   * - SA state master
+     - full
+     - 128 x 9
+     - 8
+     - 16
+     - 3
+     - 2
+     - 64
+   * - SA check replica, 377 bits
+     - quarter
+     - 32 x 6
+     - 8
+     - 4
+     - 3
+     - 1
+     - 16
+   * - SA check replica
+     - full
+     - 128 x 6
+     - 8
+     - 16
+     - 3
+     - 2
+     - 64
+   * - SA limits, 394 bits, each of 2 banks
+     - quarter
+     - 1 x 11
+     - (flat)
+     - 1
+     - 1
+     - 0
+     - 1
+   * - SA limits, each of 2 banks
+     - full
+     - 4 x 11
+     - (flat)
+     - 1
+     - 1
+     - 0
+     - 4
+
+The wire lengths are counted along one stack of the groups, with every driver in the middle
+of the rows it reaches, and were not taken from a layout. The longest wire of the master and
+the replica is in the read path, from the issue logic to the farthest group's address copy
+and from the farthest group register to the join, half the stack in each case. The write
+tree is shorter: at full size its first level reaches 48 tile rows and its group registers 12,
+and a group register drives only the 8 tile rows of its own group. At the quarter size the
+group registers are the tree's only level and reach 12 tile rows. A layout that folds the
+stack into several columns shortens all of these.
+
 Common blocks
 -------------
 
@@ -1154,6 +1357,63 @@ alone.
 A caller of ``sme_ram_1r1w`` that needs the word written in the same cycle must forward it
 itself. The wrappers use the tiles only with ``SME_ASAP7_MACROS`` defined and for arrays over
 4,096 bits, and hold a behavioural array otherwise.
+
+Row-grouped RAMs
+~~~~~~~~~~~~~~~~
+
+A table of many tile rows cannot be built flat. One write register would drive every tile's
+pins and one read mux would join every tile row, and the SA tables at full size have 128 tile
+rows. ``sme_ram_1r1w_groups`` and ``sme_ram_1rw_groups`` therefore split the tile rows into
+groups of ``GroupRows`` rows, each with its own registers beside it. A write travels to the
+groups through a registered tree in which a register feeds at most four registers of the next
+level, and the last level holds one register per group, so no register drives the pins of two
+groups. A read goes through the group's row mux into the group's register, and a one-hot mux
+at the port joins the group registers. The caller registers the joined word in its own RAM
+register.
+
+.. list-table:: Parameters of the grouped wrappers
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Rule
+   * - ``Width``, ``Depth``
+     - word width and rows
+     - ``Depth`` a power of two
+   * - ``GroupRows``
+     - tile rows per group
+     - 1, 2, 4 or 8
+   * - ``WriteLatency``
+     - cycles from ``we_i`` until the word is in the tile
+     - the levels of the tree, ``ceil(log4(groups))``, 0 for one group
+   * - ``ReadLatency``
+     - cycles from the read request until ``rdata_o``
+     - 1r1w: 3, or 1 for one group. 1rw: ``WriteLatency + 2``, or 1 for one group
+
+The groups are counted from the tile geometry whether the macros are used or not, and the
+behavioural array of a simulation build has the same stages as the macro build. A test
+therefore runs with the timing of the layout. Each instance states both latencies, worked out
+by the functions of ``sme_ram_pkg`` from its depth, and the wrapper stops elaboration (and
+asserts in simulation) when they do not match the rules.
+
+In ``sme_ram_1r1w_groups`` with ``ReadLatency`` 3 the read address is taken into one register
+per group in the cycle after ``re_i``, which is where the caller's issue register would sit. The
+caller therefore hands over the address that its issue register is about to load, and the
+tiles are read one cycle after ``re_i``. The word is in the group register a cycle later and at
+``rdata_o`` three cycles after ``re_i``. A tile read in the cycle in which a write lands returns
+the old word, so a read sees exactly the writes that landed before its tile cycle. For the
+master at full size (128 tile rows, ``GroupRows`` 8, 16 groups), a write made in cycle w is in
+the tile at the end of cycle w+2, and only a read requested in cycle w+2 or later sees it. A
+single group may also be built with ``ReadLatency`` 3, which lets a small build keep the stage
+plan of the large ones.
+
+``sme_ram_1rw_groups`` sends reads and writes through the same tree, so they reach the tiles
+in the order they were made and a read never misses an earlier write. Its read data comes
+``WriteLatency + 2`` cycles after the request. Both wrappers hold the read data until the next
+read, like the flat ones, and have a reset for the enables of the tree and the read stages.
+``make test-common-ram_groups`` and ``make test-common-ram_groups_macro`` check both wrappers
+against a model that lands each write and samples each read in its own cycle, for one to 32
+groups and reads at every distance behind a write.
 
 The ping-pong wrapper alternates its copies with a parity flop. Lookups read copy 0 in even
 cycles and copy 1 in odd ones, and maintenance reads whichever copy is free. A write is taken
@@ -1332,10 +1592,11 @@ Units and the parts of a split unit are laid out apart, each under the port budg
 layout constraints, which give each side of a boundary 30% of the period. These budgets compose
 only when a signal that another part uses in the same cycle leaves from a flop or from a short
 gate after one, and does not depend on an input of its own part. The event take used to break
-this. sme_life's offer passed through the merge to the queue, and the queue's answer came back
-through the merge and sme_life into the write stage of sme_seq_update, all in one cycle. Now
-the queue's room and the log's turn are flops in sme_csr, sme_life only offers, and the answer
-is applied where it is used (see Control path and Lifetimes and events).
+this. The offer passed through the merge to the queue, and the queue's answer came back
+through the merge and the event port into the write stage of sme_seq_update, all in one cycle.
+Now the queue's room and the log's turn are flops in sme_csr, the event port (sme_seq_event,
+inside sme_seq_update) only offers, and the answer is applied where it is used (see Control path
+and Lifetimes and events).
 
 The table lists the outputs on the paths of the take and the offer that still leave through
 gates. Each of them must settle within the input delay that its receiver assumes, 750 ps after
@@ -1355,15 +1616,12 @@ The constraints set an output delay of 750 ps on every output today, which lets 
    * - sme_csr ``log_read_index_o``
      - subtract of the window base from the read address register
      - sme_ecc_log
-   * - sme_life ``evt_valid_o``, ``post_o``
+   * - sme_seq_update ``evt_valid_o`` (``post_o`` of sme_seq_event)
      - priority pick of the three owed flags (two levels), and their OR
-     - sme_csr, sme_ecc_log (``evt_contend_i``), sme_seq_update
-   * - sme_life ``evt_o``
+     - sme_csr, sme_ecc_log (``evt_contend_i``)
+   * - sme_seq_update ``evt_o``
      - 3:1 kind mux selected by the pick, data straight from flops
      - sme_csr
-   * - sme_life ``more_o``
-     - the pick, AND NOT with the owed flags, OR of three bits, AND
-     - sme_seq_update
    * - sme_ecc_log ``evt_valid_o``
      - OR of the 16 pending flops
      - sme_csr
@@ -1371,16 +1629,16 @@ The constraints set an output delay of 750 ps on every output today, which lets 
      - level decode, priority encoder over 16 flags, 16:1 mux of table and address
      - sme_csr
 
-``log_evt_turn_o`` of sme_csr and ``again_row_o`` of sme_life are flops. Paths from these
+``log_evt_turn_o`` of sme_csr is a flop. Paths from these
 outputs into the receiving part end in flops or RAM write pins there: the merge and the stage
 of the queue in sme_csr, the pending flags of the log, and the written row, the row code and the
 event FIFO of sme_seq_update.
 
-Two paths that are not part of the event take still run from an input to an output. The log's
+One path that is not part of the event take still runs from an input to an output. The log's
 read port muxes its entries with ``read_index_i`` onto ``read_*_o``, which sme_csr samples
 into its read data in the same cycle, so sme_csr and sme_ecc_log form a loop through that
-port. sme_life's ``soft_reach_o`` and ``hard_reach_o`` compare the compute stage's operands,
-which are inputs, against the limits, and sme_seq_update uses them in the same cycle.
+port. The limit compares no longer cross a boundary. They sit in the compute stage of
+sme_seq_update, and sme_life hands over registered bounds.
 
 Layout
 ------
@@ -1503,10 +1761,10 @@ these budgets until their RTL changes:
   sme_ecc_report_merge from the reports of the same cycle, so that part also runs from
   ``src_valid_i`` to ``drop_count_o`` where it is laid out alone. They need registers at the
   ports (Layout results).
-* The read words and refusal of a bank of sme_tss, gated by the operation from ``op_i``, and
-  the reach flags of sme_life (``soft_reach_o`` from ``seq_i``). These need the operation
-  registered again in each bank, and the limit compares in the update part, after which they
-  leave from registers within the 600 ps.
+* The read words and refusal of a bank of sme_tss, gated by the operation from ``op_i``. These
+  need the operation registered again in each bank, after which they leave from registers
+  within the 600 ps. The reach flags that sme_life once drove from ``seq_i`` are gone, since the
+  limit compares now sit in the update pipeline.
 
 An output that leaves a register through a deeper cone than a gate or two, with no input in
 it, needs an output budget equal to its own arrival, and its taker an input delay of that
@@ -2055,6 +2313,12 @@ sme_seq_update from ``forward_q`` through sme_seq_compute to ``write_row_q`` mis
 by 81.5 ps at ideal clocks, before any repair. The check and update parts place their tiles in
 columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
 
+The sweep, the sweep end and the phase flop have since moved into a sixth part, sme_seq_ctrl.
+``make pnr-split-gw4q-sme_seq`` and ``make pnr-split-gw46q-sme_seq`` then pass their parts
+check (merge commit 03fec56, with the master and the replica in row groups), each with 107,514
+cells: sme_seq_update 45,767, sme_seq_check 41,498, sme_life 9,284, sme_seq_commit 9,114,
+sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in sme_seq itself.
+
 .. list-table:: Parts of sme_seq at 400 MHz on ASAP7
    :header-rows: 1
 
@@ -2142,6 +2406,14 @@ wires over the tiles of ``u_replica``. sme_seq_update ended its clock tree 660.2
 setup at WC (TNS -156,953 ps), after hold repair had reached its buffer cap with hold still
 short, and the flow then stopped when a copy of its database failed (the log holds no cause). The
 parts of sme_seq_check and sme_seq_update at gw46q were not run.
+
+The limit compares and the event port have since moved from sme_life into sme_seq_update (see
+Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
+leaves from a flop, and the inputs it takes from sme_seq_update are flops there. On the merge
+commit 03fec56 ``make pnr-gw4q-sme_life`` meets in 5.7 minutes: 8,883 synthesized and 16,640
+placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
+BC setup +924.89 ps and BC hold +5.51 ps, and the routed netlist is proved equal to its RTL.
+sme_seq_check, sme_seq_update and sme_seq_ctrl were not laid out on this RTL.
 
 sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
 die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141

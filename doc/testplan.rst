@@ -1625,6 +1625,16 @@ Tests
        traffic (model case ``model_dropped_expiry.txt``). New limits below the counts act
        at the next counted operation only, and new limits issued while allocations or
        commits stream on the SA stop it at exactly the new hard limit.
+   * - ``seq_limit_pairs``
+     - Limits crossed by ops on one SA in consecutive cycles. With a hard packet limit of
+       100 and a count of 99, two allocations in back to back cycles get number 100 and
+       ``STOPPED``, with exactly one SA_HARD_LIMIT. Three allocations cross the soft and the
+       hard packet limit and are refused, and the same with byte limits. A first packet
+       longer than the hard byte limit is allocated and stops the SA. Runs of commits
+       answered in consecutive cycles cross the soft and hard packet, byte and number
+       limits, the soft number limit by the commit's own number. Each case expects one
+       SA_SOFT_LIMIT where a soft limit is set and one SA_HARD_LIMIT, and the counts the
+       bench's model gives.
    * - ``seq_sync``
      - Commits are STALE until SA_OP_SYNC after every reset, while checks and allocations
        work. Back to back commits while SA_OP_SYNC runs are STALE up to one of them and
@@ -1696,6 +1706,21 @@ Tests
      - 6 outbound and 6 inbound SAs with random limits, all channels at random rates
        with stalls of the result and response channels long enough to fill their queues,
        and commands on idle rows (read, new limits, delete and add of a stopped SA).
+       Allocations that are asked for and then dropped, as sme_act drops one that the
+       result rules refuse, on the test's SAs and on random rows. They must leave no
+       answer and no trace in the rows.
+   * - ``seq_same_sa``
+     - A commit and SA_OP_READ on the last row, held through the sweep and taken in its
+       first cycle after, which must find the row empty and correctly coded. Two ops on one
+       SA at every distance from 1 to the read-to-write distance of the update pipeline plus
+       2 (9 cycles in gw4): a commit after a commit, a commit before
+       SA_OP_READ, a commit after SA_OP_DELETE, a commit before and after the scrub of its
+       row, and an allocation after an allocation that finds its row uncorrectable. The
+       model answers every op, and SA_OP_READ checks the rows afterwards. A probe of the
+       issue stage records which distances the stimulus reached, and the test fails when
+       one is missing. A commit and an SA command are never 8 cycles apart, because the
+       scrub slot lies 8 cycles from the command slot either way, so that distance is not
+       asked for.
 
 Figures
 -------
@@ -1737,9 +1762,9 @@ Figures
 Status
 ------
 
-All 23 runs of ``make test-seq`` passed in Verilator, and the first seed of each of its 20
-tests in the simulator, on the code that added ``seq_event_yield_full``, after the take of a
-limit event moved from sme_life into sme_seq_update.
+All 23 runs of ``make test-seq`` passed in the simulator and in Verilator on the code that
+added ``seq_limit_pairs``, after the limit compares and the event port moved from sme_life into
+the update pipeline.
 
 Limits
 ------
@@ -3220,11 +3245,11 @@ assumptions of a harness are asserted on the side that drives them:
    * - The event port reports at most one bit, and only one that the op in the write stage
        owes.
      - ``seqfwd``
-     - ``OneEventPosted`` in ``sme_life`` for the single bit. The rest is read:
-       ``sme_seq_update`` reports ``post_o`` while ``evt_ready_i`` is high, and ``post`` is
-       picked from ``owed_q``, which ``sme_life`` loads from ``owed_o`` of the op in the
-       compute stage. The harness assumes the same of ``post_i`` and that the ready and the
-       log's turn are never high together.
+     - ``OneEventPosted`` in ``sme_seq_event`` for the single bit. The rest is read:
+       ``sme_seq_update`` reports ``post_o`` of ``sme_seq_event`` while ``evt_ready_i`` is
+       high, and ``post`` is picked from ``owed_q``, which ``sme_seq_event`` loads from
+       ``owed_o`` of the op in the compute stage. The harness assumes only that the ready and
+       the log's turn are never high together.
    * - The master RAM holds only what the sweep and the write stage put there, and the
        codecs are exact on code words.
      - ``seqfwd``
@@ -3258,7 +3283,8 @@ assumptions of a harness are asserted on the side that drives them:
 
 Every other input of ``seqfwd`` is free in every cycle: the commit queue head (any SA,
 generation, number, ICV result and sync flag, so commits arrive in any order), SA commands
-and their arguments, the limit compares of ``sme_life`` and the rows it asks events for.
+and their arguments, the bounds of the limit compares from ``sme_life``, and the take or
+give-way of each event on offer.
 The SA command channel may also accept a command during the sweep, which the design does
 not do. Nothing issues before the sweep ends, so this only widens what is proved. The
 event row FIFO's read of an empty entry is undriven in the proof model and reads as a free
@@ -3277,7 +3303,7 @@ tests:
   ``err_sa_state`` and ``err_table_master``.
 * The rest of ``sme_seq`` around the update pipeline: the commit queue, ENGINE_SYNC (the
   sync flag is a free input of ``seqfwd``), the check replica and ``sme_seq_check``, and the
-  limit compares of ``sme_life``, which are free inputs of ``seqfwd``.
+  limits table of ``sme_life``, whose bounds are free inputs of ``seqfwd``.
 * A discard on an uncorrectable action row. The ``act`` proofs inject no errors, and after
   the sweep every action word is written through the encoder, so the ``ECC`` answer for a
   bad row is in the expected result but is not reached from reset. The ``ECC`` answer for a

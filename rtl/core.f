@@ -5,8 +5,11 @@ rtl/ins/sme_ins_pkg.sv
 rtl/tss/sme_tss_pkg.sv
 rtl/ecc/sme_secded_enc.sv
 rtl/ecc/sme_secded_dec.sv
+rtl/common/sme_ram_pkg.sv
 rtl/common/sme_ram_1rw.sv
 rtl/common/sme_ram_1r1w.sv
+rtl/common/sme_ram_1rw_groups.sv
+rtl/common/sme_ram_1r1w_groups.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_fifo_ram.sv
 rtl/common/sme_rr_arb.sv
@@ -74,8 +77,12 @@ rtl/sad/sme_sad.sv
 rtl/seq/sme_seq_pkg.sv
 rtl/life/sme_life.sv
 rtl/seq/sme_seq_compute.sv
+rtl/seq/sme_seq_reach.sv
+rtl/seq/sme_seq_event.sv
+rtl/seq/sme_seq_ctrl.sv
 rtl/seq/sme_seq_check.sv
 rtl/seq/sme_seq_commit.sv
+rtl/seq/sme_seq_answer.sv
 rtl/seq/sme_seq_update.sv
 rtl/seq/sme_seq.sv
 rtl/seq/sme_seq_cmd.sv

@@ -15,11 +15,7 @@ module sme_formal_seqfwd
     input logic                           sa_op_valid_i,
     input sa_op_t                         sa_op_i,
     input logic                           limits_bad_i,
-    input logic                           soft_reach_i,
-    input logic                           hard_reach_i,
-    input event_set_t                     post_i,
-    input logic                           more_i,
-    input logic          [SaRowWidth-1:0] again_row_i,
+    input sa_bounds_t                     bounds_i,
     input logic                           evt_ready_i,
     input logic                           evt_yield_i,
     input logic          [SaRowWidth-1:0] pick_row_i,
@@ -73,17 +69,9 @@ module sme_formal_seqfwd
   logic           replica_poison;
   upd_op_t        read_op;
   sa_op_t         command;
-  logic           compute_valid;
-  dir_e           compute_dir;
-  logic [SeqWidth-1:0] compute_seq;
-  logic [CountWidth-1:0] compute_packets;
-  logic [CountWidth-1:0] compute_bytes;
-  logic [LengthWidth-1:0] compute_length;
-  logic [SeqWidth-1:0] compute_commit_seq;
-  logic           compute_advance;
-  event_set_t     owed;
-  logic [SaRowWidth-1:0] owed_index;
-  logic [SaGenWidth-1:0] owed_gen;
+  upd_op_t        decode_op;
+  logic           evt_valid;
+  evt_t           evt;
   logic           report_valid;
   logic [SaRowWidth-1:0] report_row;
 
@@ -115,23 +103,11 @@ module sme_formal_seqfwd
       .replica_poison_o    (replica_poison),
       .read_op_o           (read_op),
       .command_o           (command),
-      .compute_valid_o     (compute_valid),
-      .compute_dir_o       (compute_dir),
-      .compute_seq_o       (compute_seq),
-      .compute_packets_o   (compute_packets),
-      .compute_bytes_o     (compute_bytes),
-      .compute_length_o    (compute_length),
-      .compute_commit_seq_o(compute_commit_seq),
-      .compute_advance_o   (compute_advance),
+      .decode_op_o         (decode_op),
       .limits_bad_i        (limits_bad_i),
-      .soft_reach_i        (soft_reach_i),
-      .hard_reach_i        (hard_reach_i),
-      .owed_o              (owed),
-      .owed_index_o        (owed_index),
-      .owed_gen_o          (owed_gen),
-      .post_i              (post_i),
-      .more_i              (more_i),
-      .again_row_i         (again_row_i),
+      .bounds_i            (bounds_i),
+      .evt_valid_o         (evt_valid),
+      .evt_o               (evt),
       .evt_ready_i         (evt_ready_i),
       .evt_yield_i         (evt_yield_i),
       .report_valid_o      (report_valid),
@@ -142,24 +118,16 @@ module sme_formal_seqfwd
   // channel may open early, which lets a command wait for the first command slot.
   always_comb assume (!alloc_valid_i || (phase_q != 2'd0 && !init_busy_q));
 
-  // The event port of sme_life offers one bit of what the op in the write stage owes, so the
-  // reported bit is never one the row already holds and the linear code update stays exact.
-  // The queue's ready and the log's turn are never high together.
+  // The queue's ready and the log's turn are never high together, and either may be high with no
+  // event on offer. The limits and their bounds are left free, since the proof is about
+  // forwarding.
+  always_comb assume (!(evt_ready_i && evt_yield_i));
+
   logic       owed_valid_q;
   event_set_t owed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_valid_q <= 1'b0;
-    else owed_valid_q <= compute_valid;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (compute_valid) owed_q <= owed;
-  end
-
-  always_comb assume ((post_i & (post_i - 1'b1)) == '0 && (post_i & ~owed_q) == '0 &&
-                      (owed_valid_q || post_i == '0));
-  always_comb assume (!(evt_ready_i && evt_yield_i));
+  assign owed_valid_q = u_update.u_event.owed_valid_q;
+  assign owed_q       = u_update.u_event.owed_q;
 
   // Pipeline as the proof reads it
   upd_op_t        compute_op;

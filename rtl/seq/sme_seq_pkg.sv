@@ -3,23 +3,57 @@ package sme_seq_pkg;
 
   import sme_cfg_pkg::*;
   import sme_pkg::*;
+  import sme_ram_pkg::*;
 
   localparam int unsigned CountWidth = 64;
   localparam int unsigned WindowPosWidth = $clog2(WindowSize);
 
-  // the update pipeline: read, RAM register, ECC, compute and write after the issue cycle
+  // SA state master, in groups of eight tile rows. Its read latency is the same in every build,
+  // so the stage plan below holds for all of them.
+  localparam int unsigned MasterGroupRows = 8;
+  localparam int unsigned MasterReadLatency = 3;
+  localparam int unsigned MasterWriteLatency = ram_1r1w_write_latency(NumSas, MasterGroupRows);
+
+  // check replica, written from the same write stage
+  localparam int unsigned ReplicaGroupRows = 8;
+  localparam int unsigned ReplicaWriteLatency = ram_1r1w_write_latency(NumSas, ReplicaGroupRows);
+
+  // cycles from the write stage until both SA state writes are in their tiles
+  localparam int unsigned LandDelay = MasterWriteLatency > ReplicaWriteLatency ?
+      MasterWriteLatency : ReplicaWriteLatency;
+
+  // The sweep ends in the cycle after its last row, and an op taken then reads its row two
+  // cycles later, so the sweep's writes may land up to two cycles late.
+  localparam int unsigned SweepLandSlack = 2;
+
+  // The update pipeline: tile read, tile output, group register, ECC, compute and write after
+  // the issue cycle. An op's tile read sees a write only once that write is in the tile.
   localparam int unsigned ReadStage = 1;
-  localparam int unsigned ComputeStage = 4;
-  localparam int unsigned WriteStage = 5;
+  localparam int unsigned RamStage = ReadStage + MasterReadLatency - 1;
+  localparam int unsigned DecodeStage = RamStage + 1;
+  localparam int unsigned ComputeStage = DecodeStage + 1;
+  localparam int unsigned WriteStage = ComputeStage + 1;
+  localparam int unsigned LandStage = WriteStage + MasterWriteLatency;
 
   // older ops whose write lands after a read, counted back from the op before
-  localparam int unsigned ForwardSources = WriteStage - ReadStage;
+  localparam int unsigned ForwardSources = LandStage - ReadStage;
 
-  // 16-slot schedule. Allocations never arrive in the phase-0 slots 0, 4, 8 and 12, so slot 4
-  // goes to the SA command and slot 12 to the scrubber, and commits take 0, 8 and any slot left.
+  // The compute stage chooses among the four nearest of them. The farther ones are compared a
+  // stage ahead and folded into the RAM word in the ECC stage.
+  localparam int unsigned NearSources = 4;
+  localparam int unsigned FarSources = ForwardSources - NearSources;
+
+  // 16-slot schedule. Allocations are issued a cycle ahead of AllocStage and never in the
+  // phase-3 slots 3, 7, 11 and 15, so slot 7 goes to the SA command and slot 15 to the
+  // scrubber, and commits take 3, 11 and any slot left.
   localparam int unsigned SlotWidth = $clog2(UpdateSlots);
-  localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(4);
-  localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(12);
+  localparam logic [SlotWidth-1:0] CommandSlot = SlotWidth'(7);
+  localparam logic [SlotWidth-1:0] ScrubSlot = SlotWidth'(15);
+  localparam logic [1:0] FreePhase = 2'd3;
+
+  // The limits table is one row group in every build, so its reads keep the one-cycle latency
+  // that the stage plan needs.
+  localparam int unsigned LimitsGroupRows = 8;
 
   // limit events, one flag pair each
   localparam int unsigned NumLimitEvents = 3;
@@ -136,6 +170,48 @@ package sme_seq_pkg;
     aux.position = window_onehot(seq[WindowPosWidth-1:0]);
     aux.below    = window_below(seq[WindowPosWidth-1:0]);
     return aux;
+  endfunction
+
+  // Limits as the compute stage compares them. A count reaches its limit when it is at or above
+  // the bound, which is the limit less the op's step, and never when the limit is 0.
+  typedef struct packed {
+    logic        on;
+    logic [63:0] value;
+  } limit_bound_t;
+
+  typedef struct packed {
+    limit_bound_t packets;
+    limit_bound_t bytes;
+    limit_bound_t seq;
+  } limit_bounds_t;
+
+  typedef struct packed {
+    limit_bounds_t soft_bounds;
+    limit_bounds_t hard_bounds;
+  } sa_bounds_t;
+
+  // count + step reaches limit when count >= limit - step, and always when step >= limit
+  function automatic limit_bound_t bound_of(logic [63:0] limit, logic [LengthWidth-1:0] step);
+    limit_bound_t bound;
+    bound.on    = limit != '0;
+    bound.value = limit > 64'(step) ? limit - 64'(step) : '0;
+    return bound;
+  endfunction
+
+  // An allocation issues the number after the row's, and a commit leaves the top at the higher
+  // of the two, so only an allocation steps the number.
+  function automatic sa_bounds_t bounds_of(sa_limits_t limits, logic alloc,
+                                           logic [LengthWidth-1:0] length);
+    sa_bounds_t                   bounds;
+    logic       [LengthWidth-1:0] seq_step;
+    seq_step                   = alloc ? LengthWidth'(1) : '0;
+    bounds.soft_bounds.packets = bound_of(limits.soft_packets, LengthWidth'(1));
+    bounds.soft_bounds.bytes   = bound_of(limits.soft_bytes, length);
+    bounds.soft_bounds.seq     = bound_of(limits.soft_seq, seq_step);
+    bounds.hard_bounds.packets = bound_of(limits.hard_packets, LengthWidth'(1));
+    bounds.hard_bounds.bytes   = bound_of(limits.hard_bytes, length);
+    bounds.hard_bounds.seq     = bound_of(limits.hard_seq, seq_step);
+    return bounds;
   endfunction
 
   function automatic sa_replica_t replica_of(sa_row_t row);

@@ -1,8 +1,9 @@
 // SA update pipeline: slot schedule, SA state master, forwarding and write-back
 //
-// One op a cycle runs issue, read, RAM register, ECC, compute and write. An op reads the master
-// before the ops ahead of it have written, so the compute stage forwards from the op in the write
-// stage and from the three that wrote in the cycles before.
+// One op a cycle runs issue, tile read, tile output, group register, ECC, compute and write. An
+// op reads the master before the ops ahead of it have landed their writes through the master's
+// write tree, so it takes the newest row from every one of them: the compute stage chooses among
+// the four nearest, and the ECC stage folds the farther ones into the RAM word.
 `include "sme_assert.svh"
 
 module sme_seq_update
@@ -20,7 +21,9 @@ module sme_seq_update
     input logic                  init_done_i,
     input logic [           1:0] phase_i,
 
-    // outbound allocations
+    // outbound allocations, asked at issue and kept or dropped a cycle later
+    input  logic       alloc_ask_valid_i,
+    input  alloc_req_t alloc_ask_i,
     input  logic       alloc_valid_i,
     input  alloc_req_t alloc_i,
     output logic       alloc_rsp_valid_o,
@@ -48,27 +51,17 @@ module sme_seq_update
     output logic                         replica_poison_o,
 
     // sme_life
-    output upd_op_t                      read_op_o,
-    output sa_op_t                       command_o,
-    output logic                         compute_valid_o,
-    output dir_e                         compute_dir_o,
-    output logic       [   SeqWidth-1:0] compute_seq_o,
-    output logic       [ CountWidth-1:0] compute_packets_o,
-    output logic       [ CountWidth-1:0] compute_bytes_o,
-    output logic       [LengthWidth-1:0] compute_length_o,
-    output logic       [   SeqWidth-1:0] compute_commit_seq_o,
-    output logic                         compute_advance_o,
-    input  logic                         limits_bad_i,
-    input  logic                         soft_reach_i,
-    input  logic                         hard_reach_i,
-    output event_set_t                   owed_o,
-    output logic       [ SaRowWidth-1:0] owed_index_o,
-    output logic       [ SaGenWidth-1:0] owed_gen_o,
-    input  event_set_t                   post_i,
-    input  logic                         more_i,
-    input  logic       [ SaRowWidth-1:0] again_row_i,
-    input  logic                         evt_ready_i,
-    input  logic                         evt_yield_i,
+    output upd_op_t    read_op_o,
+    output sa_op_t     command_o,
+    output upd_op_t    decode_op_o,
+    input  logic       limits_bad_i,
+    input  sa_bounds_t bounds_i,
+
+    // lifetime events
+    output logic evt_valid_o,
+    output evt_t evt_o,
+    input  logic evt_ready_i,
+    input  logic evt_yield_i,
 
     // uncorrectable master rows met by ops
     output logic                  report_valid_o,
@@ -82,7 +75,6 @@ module sme_seq_update
   );
   localparam int unsigned WindowCodeWidth = WindowSegments * SegmentCodeWidth;
   localparam int unsigned MasterCodeWidth = StateCodeWidth + WindowCodeWidth;
-  localparam int unsigned HistoryDepth = ForwardSources - 1;
 
   localparam logic [StateCodeWidth-1:0] StatePoison = StateCodeWidth'(secded_poison(StateWidth));
   localparam logic [WindowCodeWidth-1:0] WindowPoison =
@@ -90,7 +82,12 @@ module sme_seq_update
       WindowSegmentWidth
   ))}};
 
-  if (ForwardSources != 4 || ComputeStage != 4 || WriteStage != AllocLatency) begin : g_plan_check
+  // Ops behind the write stage that are kept: rows for the compares, data for the sources
+  localparam int unsigned HistoryRows = FarSources + 1;
+  localparam int unsigned HistoryDepth = FarSources + NearSources - 2;
+
+  if (NearSources != 4 || FarSources < 1 || WriteStage != ReadStage + AllocLatency ||
+      ForwardSources != NearSources + FarSources) begin : g_plan_check
     $error("sme_seq_update: stage plan does not match the forwarding sources");
   end
 
@@ -129,32 +126,47 @@ module sme_seq_update
   upd_op_t                  issue_op;
 
   logic                     command_slot;
+  logic                     scrub_slot;
   logic                     event_in_command_slot;
+  logic                     event_in_scrub_slot;
   logic                     event_turn_q;
+  logic                     event_passed_q;
 
   // An event op takes the command slot when no command waits, and every other command slot when
-  // one does, so the further events of an op are bounded under a commit stream that never pauses.
+  // one does. An event op that a command has just passed takes the next scrub slot instead, so it
+  // posts within 37 cycles of its row being queued even though it posts six cycles after issue.
   assign running = !init_write_i;
-  assign command_slot = running && !alloc_valid_i && slot == CommandSlot;
+  assign command_slot = running && !alloc_ask_valid_i && slot == CommandSlot;
+  assign scrub_slot = running && slot == ScrubSlot;
   assign event_in_command_slot = command_slot && event_waiting &&
                                  (!command_waiting_q || event_turn_q);
-  assign issue_alloc = running && alloc_valid_i;
-  assign issue_scrub = running && slot == ScrubSlot;
+  assign event_in_scrub_slot = scrub_slot && event_waiting && event_passed_q;
+  assign issue_alloc = running && alloc_ask_valid_i;
+  assign issue_scrub = scrub_slot && !event_in_scrub_slot;
   assign issue_command = command_slot && command_waiting_q && !event_in_command_slot;
-  assign issue_commit = running && !alloc_valid_i && !issue_scrub && !command_slot &&
+  assign issue_commit = running && !alloc_ask_valid_i && !scrub_slot && !command_slot &&
                         commit_valid_i ||
                         command_slot && !issue_command && !event_in_command_slot && commit_valid_i;
-  assign issue_event = event_in_command_slot ||
-                       running && !alloc_valid_i && !issue_scrub && !command_slot &&
+  assign issue_event = event_in_command_slot || event_in_scrub_slot ||
+                       running && !alloc_ask_valid_i && !scrub_slot && !command_slot &&
                        !commit_valid_i && event_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_turn_q <= 1'b0;
-    end else if (issue_command) begin
-      event_turn_q <= 1'b1;
-    end else if (event_in_command_slot) begin
-      event_turn_q <= 1'b0;
+      event_turn_q   <= 1'b0;
+      event_passed_q <= 1'b0;
+    end else begin
+      if (issue_command) begin
+        event_turn_q <= 1'b1;
+      end else if (event_in_command_slot) begin
+        event_turn_q <= 1'b0;
+      end
+
+      if (issue_event) begin
+        event_passed_q <= 1'b0;
+      end else if (issue_command && event_waiting) begin
+        event_passed_q <= 1'b1;
+      end
     end
   end
 
@@ -163,10 +175,10 @@ module sme_seq_update
     issue_op.valid = issue_alloc || issue_command || issue_scrub || issue_commit || issue_event;
     if (issue_alloc) begin
       issue_op.kind     = UPD_ALLOC;
-      issue_op.index    = SaRowWidth'(alloc_i.sa.index);
-      issue_op.index_ok = 32'(alloc_i.sa.index) < NumSas;
-      issue_op.gen      = alloc_i.sa.gen;
-      issue_op.length   = alloc_i.length;
+      issue_op.index    = SaRowWidth'(alloc_ask_i.sa.index);
+      issue_op.index_ok = 32'(alloc_ask_i.sa.index) < NumSas;
+      issue_op.gen      = alloc_ask_i.sa.gen;
+      issue_op.length   = alloc_ask_i.length;
     end else if (issue_command) begin
       issue_op.kind     = UPD_COMMAND;
       issue_op.index    = command_q.index;
@@ -212,19 +224,21 @@ module sme_seq_update
   // is harmless.
   localparam int unsigned EventRows = 8;
 
+  event_set_t                           post;
+  logic                                 more;
+  logic       [         SaRowWidth-1:0] again_row;
+  event_set_t                           reported;
+  logic                                 again;
+  logic                                 unused_event_room;
+  logic       [$clog2(EventRows+1)-1:0] unused_event_count;
+
   // The queue's answer comes from its flops and the merge's turn flop, so the event offered by
-  // sme_life is marked reported in the cycle it is taken. A taken event asks for the next one.
-  // One that gave way asks for itself again, because it was neither queued nor dropped. After a
-  // drop the rest waits for the row's next op or scrub visit, so a full queue is not asked again
+  // the write stage is marked reported in the cycle it is taken. A taken event asks for the next
+  // one. One that gave way asks for itself again, because it was neither queued nor dropped. After
+  // a drop the rest waits for the row's next op or scrub visit, so a full queue is not asked again
   // every few cycles.
-  event_set_t reported;
-  logic       again;
-
-  assign reported = evt_ready_i ? post_i : '0;
-  assign again    = (evt_ready_i && more_i) || (evt_yield_i && post_i != '0);
-
-  logic                           unused_event_room;
-  logic [$clog2(EventRows+1)-1:0] unused_event_count;
+  assign reported = evt_ready_i ? post : '0;
+  assign again    = (evt_ready_i && more) || (evt_yield_i && post != '0);
 
   sme_fifo #(
       .Width(SaRowWidth),
@@ -234,7 +248,7 @@ module sme_seq_update
       .rst_ni      (rst_ni),
       .push_valid_i(again),
       .push_ready_o(unused_event_room),
-      .push_data_i (again_row_i),
+      .push_data_i (again_row),
       .pop_valid_o (event_waiting),
       .pop_ready_i (issue_event),
       .pop_data_o  (event_row),
@@ -245,7 +259,7 @@ module sme_seq_update
   // Command holding register
   // ---------------------------------------------------------------------------
 
-  logic command_answer_q;
+  logic command_answer;
 
   assign sa_op_ready_o  = init_done_i && !command_full_q;
   assign command_accept = sa_op_valid_i && sa_op_ready_o;
@@ -262,7 +276,7 @@ module sme_seq_update
         if (issue_command) begin
           command_waiting_q <= 1'b0;
         end
-        if (command_answer_q) begin
+        if (command_answer) begin
           command_full_q <= 1'b0;
         end
       end
@@ -282,46 +296,67 @@ module sme_seq_update
   // ---------------------------------------------------------------------------
 
   upd_op_t read_q;
+  upd_op_t read_kept;
   upd_op_t fetch_q;
+  upd_op_t ram_q;
   upd_op_t decode_q;
   upd_op_t compute_q;
   upd_op_t write_q;
+
+  // An allocation that the result rules refused is dropped here, before it can spend a number.
+  always_comb begin
+    read_kept = read_q;
+    if (read_q.kind == UPD_ALLOC && !alloc_valid_i) begin
+      read_kept.valid = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q    <= '0;
       fetch_q   <= '0;
+      ram_q     <= '0;
       decode_q  <= '0;
       compute_q <= '0;
       write_q   <= '0;
     end else begin
       read_q    <= issue_op;
-      fetch_q   <= read_q;
-      decode_q  <= fetch_q;
+      fetch_q   <= read_kept;
+      ram_q     <= fetch_q;
+      decode_q  <= ram_q;
       compute_q <= decode_q;
       write_q   <= compute_q;
     end
   end
 
-  assign read_op_o = read_q;
+  // sme_life reads the limits a stage after the tile read, so that its bounds meet the op in
+  // the compute stage
+  assign read_op_o   = fetch_q;
+  assign decode_op_o = decode_q;
 
   // ---------------------------------------------------------------------------
   // Master
   // ---------------------------------------------------------------------------
 
+  // The master takes the issue cycle's address into its own per-group copies of the read stage
+  // register, and its group registers feed decode_code_q.
   logic                       master_we;
   logic [     SaRowWidth-1:0] master_wrow;
   logic [MasterCodeWidth-1:0] master_wcode;
   logic [MasterCodeWidth-1:0] master_rcode;
   logic [MasterCodeWidth-1:0] decode_code_q;
 
-  sme_ram_1r1w #(
-      .Width(MasterCodeWidth),
-      .Depth(NumSas)
+  sme_ram_1r1w_groups #(
+      .Width       (MasterCodeWidth),
+      .Depth       (NumSas),
+      .GroupRows   (MasterGroupRows),
+      .ReadLatency (MasterReadLatency),
+      .WriteLatency(MasterWriteLatency)
   ) u_master (
       .clk_i  (clk_i),
-      .re_i   (read_q.valid),
-      .raddr_i(read_q.index),
+      .rst_ni (rst_ni),
+      .re_i   (issue_op.valid),
+      .raddr_i(issue_op.index),
       .rdata_o(master_rcode),
       .we_i   (master_we),
       .waddr_i(master_wrow),
@@ -329,7 +364,7 @@ module sme_seq_update
   );
 
   always_ff @(posedge clk_i) begin
-    if (fetch_q.valid) begin
+    if (ram_q.valid) begin
       decode_code_q <= master_rcode;
     end
   end
@@ -369,41 +404,81 @@ module sme_seq_update
   logic unused_single;
   assign unused_single = state_single ^ (^window_single);
 
-  // Ops behind the write stage, youngest first. The oldest keeps no row or valid bit, because
-  // it was compared with the ECC stage a cycle earlier.
-  logic        [  HistoryDepth-2:0]                 history_valid_q;
-  logic        [  HistoryDepth-2:0][SaRowWidth-1:0] history_row_q;
-  sa_row_t     [  HistoryDepth-1:0]                 history_data_q;
-  logic        [  HistoryDepth-1:0]                 history_bad_q;
+  // Ops behind the write stage, youngest first
+  logic    [ HistoryRows-1:0]                 history_valid_q;
+  logic    [ HistoryRows-1:0][SaRowWidth-1:0] history_row_q;
+  sa_row_t [HistoryDepth-1:0]                 history_data_q;
+  logic    [HistoryDepth-1:0]                 history_bad_q;
 
-  sa_row_t                                          operand_ram_q;
-  logic                                             operand_ram_bad_q;
-  logic        [ForwardSources-1:0]                 forward_q;
-  logic        [ForwardSources-1:0]                 match;
-  logic        [ForwardSources-1:0]                 forward;
-  commit_aux_t                                      aux_q;
+  // Far sources, compared in the group register stage. An op there meets them next cycle at
+  // history entries 2 and on, and the ECC stage takes the youngest in place of the RAM word.
+  logic    [  FarSources-1:0]                 far_match;
+  logic    [  FarSources-1:0]                 far_forward;
+  logic    [  FarSources-1:0]                 far_forward_q;
+  sa_row_t                                    far_row;
+  logic                                       far_bad;
 
-  // the sources of the compute stage next cycle are the ops now one stage further on
+  for (genvar source = 0; source < FarSources; source++) begin : g_far_match
+    assign far_match[source] = history_valid_q[source+1] && history_row_q[source+1] == ram_q.index;
+  end
+
+  always_comb begin
+    far_forward = '0;
+    for (int unsigned source = 0; source < FarSources; source++) begin
+      far_forward[source] = far_match[source] && !(|far_forward);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_q.valid) begin
+      far_forward_q <= far_forward;
+    end
+  end
+
+  always_comb begin
+    far_row = '0;
+    far_bad = 1'b0;
+    for (int unsigned source = 0; source < FarSources; source++) begin
+      if (far_forward_q[source]) begin
+        far_row = history_data_q[source+2];
+        far_bad = history_bad_q[source+2];
+      end
+    end
+  end
+
+  sa_row_t                       operand_ram_q;
+  logic                          operand_ram_bad_q;
+  logic        [NearSources-1:0] forward_q;
+  logic        [NearSources-1:0] match;
+  logic        [NearSources-1:0] forward;
+  commit_aux_t                   aux_q;
+
+  // the near sources of the compute stage next cycle are the ops now one stage further on
   assign match[0] = compute_q.valid && compute_q.index == decode_q.index;
   assign match[1] = write_q.valid && write_q.index == decode_q.index;
-  for (genvar source = 2; source < ForwardSources; source++) begin : g_match
+  for (genvar source = 2; source < NearSources; source++) begin : g_match
     assign match[source] = history_valid_q[source-2] && history_row_q[source-2] == decode_q.index;
   end
 
   // youngest source wins, chosen here so that the compute stage starts from a one-hot select
   always_comb begin
     forward = '0;
-    for (int unsigned source = 0; source < ForwardSources; source++) begin
+    for (int unsigned source = 0; source < NearSources; source++) begin
       forward[source] = match[source] && !(|forward);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (decode_q.valid) begin
-      operand_ram_q     <= '{state: decoded_state, window: decoded_window};
-      operand_ram_bad_q <= state_double || |window_double;
-      forward_q         <= forward;
-      aux_q             <= commit_aux(decode_q.seq);
+      if (|far_forward_q) begin
+        operand_ram_q     <= far_row;
+        operand_ram_bad_q <= far_bad;
+      end else begin
+        operand_ram_q     <= '{state: decoded_state, window: decoded_window};
+        operand_ram_bad_q <= state_double || |window_double;
+      end
+      forward_q <= forward;
+      aux_q     <= commit_aux(decode_q.seq);
     end
   end
 
@@ -411,13 +486,13 @@ module sme_seq_update
   // Compute stage
   // ---------------------------------------------------------------------------
 
-  sa_row_t                      write_row_q;
-  logic                         write_bad_q;
-  sa_row_t                      written_row;
-  sa_row_t [ForwardSources-1:0] source_row;
-  logic    [ForwardSources-1:0] source_bad;
-  sa_row_t                      operand;
-  logic                         operand_bad;
+  sa_row_t                   write_row_q;
+  logic                      write_bad_q;
+  sa_row_t                   written_row;
+  sa_row_t [NearSources-1:0] source_row;
+  logic    [NearSources-1:0] source_bad;
+  sa_row_t                   operand;
+  logic                      operand_bad;
 
   // the write stage's row as it lands, with the event taken this cycle
   always_comb begin
@@ -427,7 +502,7 @@ module sme_seq_update
 
   assign source_row[0] = written_row;
   assign source_bad[0] = write_bad_q;
-  for (genvar source = 1; source < ForwardSources; source++) begin : g_source
+  for (genvar source = 1; source < NearSources; source++) begin : g_source
     assign source_row[source] = history_data_q[source-1];
     assign source_bad[source] = history_bad_q[source-1];
   end
@@ -435,7 +510,7 @@ module sme_seq_update
   always_comb begin
     operand     = operand_ram_q;
     operand_bad = operand_ram_bad_q;
-    for (int unsigned source = 0; source < ForwardSources; source++) begin
+    for (int unsigned source = 0; source < NearSources; source++) begin
       if (forward_q[source]) begin
         operand     = source_row[source];
         operand_bad = source_bad[source];
@@ -449,9 +524,21 @@ module sme_seq_update
   logic                  next_replica_write;
   logic                  next_poison;
   logic                  next_counted;
+  logic                  next_advance;
+  logic                  soft_reach;
+  logic                  hard_reach;
+  event_set_t            owed;
   alloc_status_e         alloc_status;
   logic           [63:0] alloc_seq;
   commit_status_e        commit_status;
+
+  sme_seq_reach u_reach (
+      .op_i        (compute_q),
+      .state_i     (operand.state),
+      .bounds_i    (bounds_i),
+      .soft_reach_o(soft_reach),
+      .hard_reach_o(hard_reach)
+  );
 
   sme_seq_compute u_compute (
       .op_i           (compute_q),
@@ -460,33 +547,38 @@ module sme_seq_update
       .operand_i      (operand),
       .operand_bad_i  (operand_bad),
       .limits_bad_i   (limits_bad_i),
-      .soft_reach_i   (soft_reach_i),
-      .hard_reach_i   (hard_reach_i),
-      .advance_o      (compute_advance_o),
+      .soft_reach_i   (soft_reach),
+      .hard_reach_i   (hard_reach),
+      .advance_o      (next_advance),
       .counted_o      (next_counted),
       .next_o         (next_row),
       .next_bad_o     (next_bad),
       .write_o        (next_write),
       .replica_write_o(next_replica_write),
       .poison_o       (next_poison),
-      .owed_o         (owed_o),
+      .owed_o         (owed),
       .alloc_status_o (alloc_status),
       .alloc_seq_o    (alloc_seq),
       .commit_status_o(commit_status)
   );
 
-  assign compute_valid_o      = compute_q.valid;
-  assign compute_dir_o        = operand.state.dir;
-  assign compute_seq_o        = operand.state.seq;
-  assign compute_packets_o    = operand.state.packets;
-  assign compute_bytes_o      = operand.state.bytes;
-  assign compute_length_o     = compute_q.length;
-  assign compute_commit_seq_o = compute_q.seq;
-  assign owed_index_o         = compute_q.index;
-  assign owed_gen_o           = operand.state.gen;
+  logic unused_compute;
+  assign unused_compute = next_counted ^ next_advance;
 
-  logic unused_counted;
-  assign unused_counted = next_counted;
+  // write stage offers what the op owes
+  sme_seq_event u_event (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .compute_valid_i(compute_q.valid),
+      .owed_i         (owed),
+      .owed_index_i   (compute_q.index),
+      .owed_gen_i     (operand.state.gen),
+      .evt_valid_o    (evt_valid_o),
+      .evt_o          (evt_o),
+      .post_o         (post),
+      .more_o         (more),
+      .again_row_o    (again_row)
+  );
 
   // ---------------------------------------------------------------------------
   // Write stage
@@ -574,7 +666,10 @@ module sme_seq_update
     if (!rst_ni) begin
       history_valid_q <= '0;
     end else begin
-      history_valid_q <= {history_valid_q[HistoryDepth-3:0], write_q.valid};
+      history_valid_q[0] <= write_q.valid;
+      for (int unsigned entry = 1; entry < HistoryRows; entry++) begin
+        history_valid_q[entry] <= history_valid_q[entry-1];
+      end
     end
   end
 
@@ -582,85 +677,71 @@ module sme_seq_update
     history_row_q[0]  <= write_q.index;
     history_data_q[0] <= written_row;
     history_bad_q[0]  <= write_bad_q;
-    for (int unsigned source = 1; source < HistoryDepth; source++) begin
-      if (source < HistoryDepth - 1) begin
-        history_row_q[source] <= history_row_q[source-1];
-      end
-      history_data_q[source] <= history_data_q[source-1];
-      history_bad_q[source]  <= history_bad_q[source-1];
+    for (int unsigned entry = 1; entry < HistoryRows; entry++) begin
+      history_row_q[entry] <= history_row_q[entry-1];
+    end
+    for (int unsigned entry = 1; entry < HistoryDepth; entry++) begin
+      history_data_q[entry] <= history_data_q[entry-1];
+      history_bad_q[entry]  <= history_bad_q[entry-1];
     end
   end
 
   // An op that met an uncorrectable row, read or forwarded, reports it from the write stage.
   assign report_valid_o = report_q;
-  assign report_row_o   = write_q.index;
+  assign report_row_o = write_q.index;
 
   // Answers
   assign alloc_rsp_valid_o = write_q.valid && write_q.kind == UPD_ALLOC;
   assign alloc_rsp_o.status = alloc_status_q;
   assign alloc_rsp_o.seq = alloc_seq_q;
 
-  assign commit_done_o = write_q.valid && write_q.kind == UPD_COMMIT;
-  assign commit_rsp_o.tag = write_q.tag;
-  assign commit_rsp_o.status = commit_status_q;
+  // commits and commands, once their writes have landed
+  sme_seq_answer u_answer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_op_i     (write_q),
+      .commit_status_i(commit_status_q),
+      .written_state_i(written_row.state),
+      .written_bad_i  (write_bad_q),
+      .commit_done_o  (commit_done_o),
+      .commit_rsp_o   (commit_rsp_o),
+      .command_done_o (command_answer),
+      .command_rsp_o  (sa_op_rsp_o)
+  );
+
+  assign sa_op_rsp_valid_o = command_answer;
 
   assign sync_o = write_q.valid && write_q.kind == UPD_COMMAND && command_q.op == SA_OP_SYNC;
-
-  // a command is answered in the cycle after its writes
-  sa_op_rsp_t command_rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      command_answer_q <= 1'b0;
-    end else begin
-      command_answer_q <= write_q.valid && write_q.kind == UPD_COMMAND;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (write_q.valid && write_q.kind == UPD_COMMAND) begin
-      command_rsp_q.valid         <= written_row.state.valid;
-      command_rsp_q.dir           <= written_row.state.dir;
-      command_rsp_q.esn           <= written_row.state.esn;
-      command_rsp_q.stopped       <= written_row.state.stopped;
-      command_rsp_q.gen           <= written_row.state.gen;
-      command_rsp_q.owner         <= written_row.state.owner;
-      command_rsp_q.seq           <= written_row.state.seq;
-      command_rsp_q.packets       <= written_row.state.packets;
-      command_rsp_q.bytes         <= written_row.state.bytes;
-      command_rsp_q.uncorrectable <= write_bad_q;
-    end
-  end
-
-  assign sa_op_rsp_valid_o = command_answer_q;
-  assign sa_op_rsp_o       = command_rsp_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SME_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
+  `SME_ASSERT_KNOWN(AllocValidKnown, {alloc_ask_valid_i, alloc_valid_i})
   `SME_ASSERT_KNOWN(PhaseKnown, phase_i)
-  `SME_ASSERT(AllocKnown, alloc_valid_i |-> !$isunknown(alloc_i))
-  `SME_ASSERT(NoAllocInPhase0, alloc_valid_i |-> phase_i != 2'd0)
-  `SME_ASSERT(NoAllocDuringInit, alloc_valid_i |-> !init_write_i)
+  `SME_ASSERT(AllocKnown, alloc_ask_valid_i |-> !$isunknown(alloc_ask_i))
+  `SME_ASSERT(NoAllocInFreePhase, alloc_ask_valid_i |-> phase_i != FreePhase)
+  `SME_ASSERT(NoAllocDuringInit, alloc_ask_valid_i |-> !init_write_i)
+  `SME_ASSERT(AllocKeptOnlyWhenAsked, alloc_valid_i |-> read_q.valid && read_q.kind == UPD_ALLOC)
+  `SME_ASSERT(AllocKeptAsAsked, alloc_valid_i |-> alloc_i == $past(alloc_ask_i))
   // The release edge itself is not checked, because disable iff sees the new reset value there
   // while the wheel still holds its reset phase.
   `SME_ASSERT(PhaseCounts, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
-  `SME_ASSERT(OneIssue, $onehot0({issue_alloc, issue_command, issue_scrub, issue_commit,
-                                  issue_event}))
+  `SME_ASSERT(OneIssue, $onehot0(
+                            {issue_alloc, issue_command, issue_scrub, issue_commit, issue_event}))
   `SME_ASSERT(AllocLatencyFixed, alloc_valid_i |-> ##(AllocLatency) alloc_rsp_valid_o)
   `SME_ASSERT(AllocAnsweredOnlyWhenAsked, alloc_rsp_valid_o |-> $past(alloc_valid_i, AllocLatency))
-  `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage) commit_done_o)
-  `SME_ASSERT(CommandLatencyFixed, issue_command |-> ##(WriteStage+1) sa_op_rsp_valid_o)
+  `SME_ASSERT(CommitLatencyFixed, commit_pop_o |-> ##(WriteStage+LandDelay) commit_done_o)
+  `SME_ASSERT(CommandLatencyFixed, issue_command |-> ##(WriteStage+LandDelay+1) sa_op_rsp_valid_o)
   `SME_ASSERT(CommandHeld, sa_op_valid_i && !sa_op_ready_o |=> sa_op_valid_i && $stable(sa_op_i))
   `SME_ASSERT(OneForwardSource, compute_q.valid |-> $onehot0(forward_q))
+  `SME_ASSERT(OneFarSource, decode_q.valid |-> $onehot0(far_forward_q))
   `SME_ASSERT(NoWriteDuringInit, init_write_i |-> !write_en_q && !replica_en_q)
   `SME_ASSERT(ReplicaWithMaster, replica_en_q |-> write_en_q)
   `SME_ASSERT(CommitKnown, commit_pop_o |-> !$isunknown(commit_i))
   `SME_ASSERT(OpIndexKnown, read_q.valid |-> !$isunknown(read_q.index))
   `SME_ASSERT(AnswersKnown, write_q.valid |-> !$isunknown({alloc_status_q, commit_status_q}))
-  `SME_ASSERT(EventAnswersKnown, post_i != '0 |-> !$isunknown({evt_ready_i, evt_yield_i}))
+  `SME_ASSERT(EventAnswersKnown, post != '0 |-> !$isunknown({evt_ready_i, evt_yield_i}))
   `SME_ASSERT(ReadyOrYield, !(evt_ready_i && evt_yield_i))
 
 endmodule

@@ -620,6 +620,169 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // Limits crossed by ops on one SA in consecutive cycles
+  // -------------------------------------------------------------------------
+
+  // allocations in the three allocation cycles of one wheel turn, one length each
+  function automatic void alloc_turn(input sa_handle_t handle, input int unsigned lengths[$]);
+    longint unsigned target = slot_at(2'd1, 4);
+    if (lengths.size() > 3) note_error("a wheel turn has three allocation cycles");
+    foreach (lengths[k]) alloc_at(target + k, handle, lengths[k]);
+  endfunction
+
+  // The model owes every event it expects, so a second post of one is already an error. The counts
+  // here also catch an event that never came.
+  task automatic expect_limit_events(input int unsigned index, input int unsigned soft_count,
+                                     input int unsigned hard_count, input string what);
+    step(EventPrompt);
+    if (posts_of(index, EVENT_SA_SOFT_LIMIT) != soft_count ||
+        takes_of(index, EVENT_SA_SOFT_LIMIT) != soft_count ||
+        posts_of(index, EVENT_SA_HARD_LIMIT) != hard_count ||
+        takes_of(index, EVENT_SA_HARD_LIMIT) != hard_count) begin
+      note_error($sformatf(
+                 "%s: SA %0d posted %0d and took %0d SA_SOFT_LIMIT, posted %0d and took %0d SA_HARD_LIMIT, expected %0d and %0d",
+                 what,
+                 index,
+                 posts_of(index, EVENT_SA_SOFT_LIMIT),
+                 takes_of(index, EVENT_SA_SOFT_LIMIT),
+                 posts_of(index, EVENT_SA_HARD_LIMIT),
+                 takes_of(index, EVENT_SA_HARD_LIMIT),
+                 soft_count,
+                 hard_count
+                 ));
+    end
+    if (hard_count != 0 && !row_of(index).stopped) begin
+      note_error($sformatf("%s: the model left SA %0d running", what, index));
+    end
+  endtask
+
+  // the last count commits of an SA were answered in consecutive cycles
+  function automatic bit answers_consecutive(input int unsigned index, input int unsigned count);
+    int unsigned size;
+    if (!commit_answers.exists(index)) return 1'b0;
+    size = commit_answers[index].size();
+    if (size < count) return 1'b0;
+    for (int unsigned k = size - count + 1; k < size; k++) begin
+      if (commit_answers[index][k] != commit_answers[index][k-1] + 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Commits on a fresh inbound SA: the lead-in numbers first, then the run, which must reach the
+  // write stage in consecutive cycles. The scrub slot can split the run, so it is tried again on
+  // another SA, a few cycles later each time.
+  task automatic commit_run(input int unsigned index, input sa_limits_t limits,
+                            input logic [63:0] lead[$], input logic [63:0] run[$],
+                            input int unsigned lengths[$], input string what,
+                            output int unsigned used);
+    sa_handle_t handle;
+    for (int unsigned attempt = 0; attempt < 4; attempt++) begin
+      used = index + 100 * attempt;
+      add_sa(used, 1'b1, 1'b0, limits, handle);
+      foreach (lead[k]) commit_now(handle, lead[k]);
+      wait_quiet();
+      step(3 * attempt);
+      foreach (run[k]) commit_now(handle, run[k], 1'b1, lengths[k]);
+      wait_quiet();
+      if (answers_consecutive(used, run.size())) return;
+      $display("%s: the run on SA %0d was split, trying again", what, used);
+    end
+    note_error($sformatf("%s: no run of %0d commits answered in consecutive cycles", what,
+                         run.size()));
+  endtask
+
+  task automatic test_limit_pairs();
+    sa_handle_t  handle;
+    sa_limits_t  limits;
+    int unsigned used;
+    start_test();
+    sync_engine();
+    commit_rate = 100;
+    commit_ready_rate = 100;
+
+    // Hard packet limit 100 at a count of 99: the first allocation takes number 100 and stops
+    // the SA, and the second, one cycle behind it, is refused.
+    limits = '0;
+    limits.hard_packets = 100;
+    add_sa(420, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 99);
+    wait_quiet();
+    alloc_turn(handle, '{100, 100});
+    wait_quiet();
+    expect_alloc_count(420, 100);
+    expect_limit_events(420, 0, 1, "hard packet limit, two allocations");
+
+    // soft then hard packet limit, then a refusal, in three cycles
+    limits = '0;
+    limits.soft_packets = 10;
+    limits.hard_packets = 11;
+    add_sa(421, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 9);
+    wait_quiet();
+    alloc_turn(handle, '{100, 100, 100});
+    wait_quiet();
+    expect_alloc_count(421, 11);
+    expect_limit_events(421, 1, 1, "packet limits, three allocations");
+
+    // soft then hard byte limit at 900 bytes (1,100 then 2,050), then a refusal
+    limits = '0;
+    limits.soft_bytes = 1000;
+    limits.hard_bytes = 2000;
+    add_sa(422, 1'b0, 1'b0, limits, handle);
+    alloc_burst(handle, 9, 100);
+    wait_quiet();
+    alloc_turn(handle, '{200, 950, 40});
+    wait_quiet();
+    expect_alloc_count(422, 11);
+    expect_limit_events(422, 1, 1, "byte limits, three allocations");
+
+    // a first packet longer than the hard byte limit
+    limits = '0;
+    limits.hard_bytes = 500;
+    add_sa(423, 1'b0, 1'b0, limits, handle);
+    alloc_turn(handle, '{600, 100});
+    wait_quiet();
+    expect_alloc_count(423, 1);
+    expect_limit_events(423, 0, 1, "packet over the hard byte limit");
+
+    // commits: soft then hard packet limit, then a refusal
+    limits = '0;
+    limits.soft_packets = 3;
+    limits.hard_packets = 4;
+    commit_run(424, limits, '{1, 2}, '{3, 4, 5}, '{100, 100, 100}, "packet limits, commits", used);
+    expect_limit_events(used, 1, 1, "packet limits, three commits");
+    if (row_of(used).packets != 4) begin
+      note_error($sformatf("SA %0d: the model counted %0d commits, the case expects 4", used,
+                           row_of(used).packets));
+    end
+
+    // commits: soft then hard byte limit at 200 bytes (300 then 550), then a refusal
+    limits = '0;
+    limits.soft_bytes = 250;
+    limits.hard_bytes = 500;
+    commit_run(425, limits, '{1, 2}, '{3, 4, 5}, '{100, 250, 100}, "byte limits, commits", used);
+    expect_limit_events(used, 1, 1, "byte limits, three commits");
+    if (row_of(used).bytes != 550) begin
+      note_error($sformatf("SA %0d: the model counted %0d bytes, the case expects 550", used,
+                           row_of(used).bytes));
+    end
+
+    // Commits: the soft number limit reached by a commit's own number, a commit below the top,
+    // the hard number limit, then a refusal.
+    limits = '0;
+    limits.soft_seq = 100;
+    limits.hard_seq = 200;
+    commit_run(426, limits, '{50}, '{150, 120, 210, 211}, '{100, 100, 100, 100},
+               "number limits, commits", used);
+    expect_limit_events(used, 1, 1, "number limits, four commits");
+    if (row_of(used).seq != 210) begin
+      note_error($sformatf("SA %0d: the model's top is %0d, the case expects 210", used,
+                           row_of(used).seq));
+    end
+    finish_checks();
+  endtask
+
+  // -------------------------------------------------------------------------
   // Several events owed by one op
   // -------------------------------------------------------------------------
 
@@ -1406,6 +1569,7 @@
     for (int entry = 0; entry < 6; entry++) renew_random_sa(1000 + entry, 1'b0);
     for (int entry = 0; entry < 6; entry++) renew_random_sa(2000 + entry, 1'b1);
     random_alloc_rate = 60;
+    refused_alloc_rate = 40;
     random_commit_depth = 3;
     random_check_rate = 60;
     commit_rate = 70;
@@ -1942,5 +2106,234 @@
              posts_of(700, EVENT_SA_SOFT_LIMIT), takes_of(700, EVENT_SA_SOFT_LIMIT));
 
     stop_random();
+    finish_checks();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Two ops on one SA at every distance up to the read-to-write distance plus 2
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned FarthestDistance = sme_seq_pkg::ForwardSources + 2;
+
+  // The distances at which an op of the second kind followed one of the first kind on the row,
+  // with no other op on the row between them.
+  function automatic void note_distances(input sme_seq_pkg::upd_kind_e first_kind,
+                                         input sme_seq_pkg::upd_kind_e second_kind,
+                                         input int unsigned index, inout bit seen[]);
+    longint unsigned last_cycle = 0;
+    bit              have_first = 1'b0;
+    foreach (issues[entry]) begin
+      if (issues[entry].index != index) continue;
+      if (have_first && issues[entry].kind == second_kind &&
+          issues[entry].cycle - last_cycle <= FarthestDistance) begin
+        seen[issues[entry].cycle-last_cycle] = 1'b1;
+      end
+      have_first = issues[entry].kind == first_kind;
+      last_cycle = issues[entry].cycle;
+    end
+  endfunction
+
+  // A commit can never take the scrub slot, which lies 8 cycles from the command slot either way,
+  // so a commit and an SA command are never exactly 8 cycles apart.
+  localparam int unsigned CommandScrubGap = (sme_seq_pkg::ScrubSlot - sme_seq_pkg::CommandSlot) %
+      UpdateSlots;
+
+  task automatic expect_every_distance(input string what, input bit seen[],
+                                       input int unsigned skipped = 0);
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      if (distance == skipped) begin
+        $display("%s: distance %0d cannot occur and is not asked for", what, distance);
+      end else if (!seen[distance]) begin
+        note_error($sformatf("%s: the stimulus never brought the two ops %0d cycles apart", what,
+                             distance));
+      end
+    end
+  endtask
+
+  task automatic wait_for_cycle(input longint unsigned target);
+    if (cycle > target) fail_now($sformatf("stimulus late for cycle %0d", target));
+    while (cycle < target) step(1);
+  endtask
+
+  // the next cycle at or after the given one whose slot is the wanted one
+  function automatic longint unsigned slot_cycle(input int unsigned wanted,
+                                                 input longint unsigned earliest);
+    longint unsigned target = cycle + ((wanted - 32'(`TB_SEQ_SLOT)) % UpdateSlots);
+    while (target < earliest) target += UpdateSlots;
+    return target;
+  endfunction
+
+  // The commit channel stands still unless a commit is scripted, and a commit presented in a
+  // cycle with the queue empty is issued in the next one.
+  task automatic test_same_sa();
+    sa_handle_t      target;
+    sa_handle_t      filler[4];
+    sa_handle_t      stopped_sa;
+    sa_op_t          request;
+    bit              seen[];
+    longint unsigned start;
+    longint unsigned slot;
+    logic     [63:0] number;
+    int unsigned     scrub_row;
+    int unsigned     base_row;
+    sa_handle_t      scrubbed[];
+
+    // A commit and SA_OP_READ on the last row wait through the sweep and are taken in its first
+    // cycle after. The sweep's last writes must have landed when they read the row.
+    commit_rate = 100;
+    commit_ready_rate = 100;
+    pick_peer_delay();
+    peer_delay = 0;
+    reset_cycles_left = 3;
+    while (rst_n) step(1);
+    while (!rst_n) step(1);
+    target.index = SaIndexWidth'(NumSas - 1);
+    target.gen = '0;
+    commit_now(target, 1);
+    request = '0;
+    request.op = SA_OP_READ;
+    request.index = SaRowWidth'(NumSas - 1);
+    op_item = request;
+    op_done = 1'b0;
+    op_waiting = 1'b1;
+    wait_init();
+    while (!op_done) step(1);
+    op_waiting = 1'b0;
+    if (op_accepted != init_cycle || last_commit_accept != init_cycle) begin
+      note_error($sformatf("the ops on the last row were taken in cycles %0d and %0d, not %0d",
+                           op_accepted, last_commit_accept, init_cycle));
+    end
+    wait_quiet();
+
+    sync_engine();
+    add_sa(700, 1'b1, 1'b0, no_limits(), target);
+    for (int entry = 0; entry < 4; entry++) begin
+      add_sa(710 + entry, 1'b1, 1'b0, no_limits(), filler[entry]);
+    end
+    number = 1;
+    probe_on = 1'b1;
+
+    // commit after commit, with commits on other SAs between them
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      for (int unsigned shift = 0; shift < 3; shift++) begin
+        step(random_below(UpdateSlots));
+        commit_now(target, number + 1);
+        for (int unsigned between = 1; between < distance; between++) begin
+          commit_now(filler[between%4], number + 64'(between));
+        end
+        commit_now(target, random_below(4) == 0 ? number + 1 : number + 2);
+        number += 2;
+        wait_quiet();
+      end
+    end
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_COMMIT, 700, seen);
+    expect_every_distance("commit after commit", seen);
+    check_row(700);
+
+    // a commit before SA_OP_READ, and SA_OP_DELETE before a commit
+    issues.delete();
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      slot = slot_cycle(sme_seq_pkg::CommandSlot, cycle + FarthestDistance + 4);
+      wait_for_cycle(slot - distance - 1);
+      commit_now(target, number + 1);
+      number += 1;
+      wait_for_cycle(slot - 1);
+      request = '0;
+      request.op = SA_OP_READ;
+      request.index = SaRowWidth'(target.index);
+      op_item = request;
+      op_done = 1'b0;
+      op_waiting = 1'b1;
+      while (!op_done) step(1);
+      op_waiting = 1'b0;
+      wait_quiet();
+
+      slot = slot_cycle(sme_seq_pkg::CommandSlot, cycle + 4);
+      wait_for_cycle(slot - 1);
+      request = '0;
+      request.op = SA_OP_DELETE;
+      request.index = SaRowWidth'(target.index);
+      request.gen = target.gen + 1;
+      op_item = request;
+      op_done = 1'b0;
+      op_waiting = 1'b1;
+      wait_for_cycle(slot + distance - 1);
+      commit_now(target, number + 1);
+      while (!op_done) step(1);
+      op_waiting = 1'b0;
+      wait_quiet();
+      add_sa(700, 1'b1, 1'b0, no_limits(), target);
+      number = 1;
+    end
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_COMMAND, 700, seen);
+    expect_every_distance("commit before SA_OP_READ", seen, CommandScrubGap);
+    seen = new[FarthestDistance + 1];
+    note_distances(sme_seq_pkg::UPD_COMMAND, sme_seq_pkg::UPD_COMMIT, 700, seen);
+    expect_every_distance("SA_OP_DELETE before a commit", seen, CommandScrubGap);
+    check_row(700);
+
+    // A commit before and after the scrub of its row. Every SA is visited 32 cycles after the
+    // one before, which keeps the ops on neighbouring SAs apart.
+    issues.delete();
+    scrub_row = `TB_SEQ_SCRUB_ROW;
+    base_row = (scrub_row + 300) % NumSas;
+    if (base_row + 4 * FarthestDistance >= NumSas) base_row = 0;
+    if (base_row <= scrub_row && scrub_row <= base_row + 4 * FarthestDistance + 300) begin
+      base_row = (scrub_row + 4 * FarthestDistance + 400) % NumSas;
+    end
+    scrubbed = new[2 * FarthestDistance];
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      add_sa(base_row + 2 * entry, 1'b1, 1'b0, no_limits(), scrubbed[entry]);
+    end
+    slot = slot_cycle(sme_seq_pkg::ScrubSlot, cycle);
+    scrub_row = `TB_SEQ_SCRUB_ROW;
+    if (scrub_row > base_row) fail_now("the scrubber passed the rows before the commits");
+    start = slot + longint'(UpdateSlots) * (base_row - scrub_row);
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      longint unsigned visit = start + 2 * UpdateSlots * entry;
+      int unsigned     distance = entry / 2 + 1;
+      if (entry % 2 == 0) begin
+        wait_for_cycle(visit - distance - 1);
+      end else begin
+        wait_for_cycle(visit + distance - 1);
+      end
+      commit_now(scrubbed[entry], 5);
+    end
+    wait_quiet();
+    seen = new[FarthestDistance + 1];
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry += 2) begin
+      note_distances(sme_seq_pkg::UPD_COMMIT, sme_seq_pkg::UPD_SCRUB, base_row + 2 * entry, seen);
+    end
+    expect_every_distance("commit before the scrub", seen);
+    seen = new[FarthestDistance + 1];
+    for (int unsigned entry = 1; entry < 2 * FarthestDistance; entry += 2) begin
+      note_distances(sme_seq_pkg::UPD_SCRUB, sme_seq_pkg::UPD_COMMIT, base_row + 2 * entry, seen);
+    end
+    expect_every_distance("commit after the scrub", seen);
+    for (int unsigned entry = 0; entry < 2 * FarthestDistance; entry++) begin
+      check_row(base_row + 2 * entry);
+    end
+
+    // allocation after allocation on a row that the first finds uncorrectable
+    issues.delete();
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      add_sa(800 + distance, 1'b0, 1'b0, no_limits(), stopped_sa);
+      wait_quiet();
+      inject(1'b0, 800 + distance, 1'b1);
+      start = slot_at(2'd1, 4);
+      if (phase_at(start + distance) == 2'd0) start++;
+      alloc_at(start, stopped_sa);
+      alloc_at(start + distance, stopped_sa);
+      wait_quiet();
+      check_row(800 + distance);
+    end
+    seen = new[FarthestDistance + 1];
+    for (int unsigned distance = 1; distance <= FarthestDistance; distance++) begin
+      note_distances(sme_seq_pkg::UPD_ALLOC, sme_seq_pkg::UPD_ALLOC, 800 + distance, seen);
+    end
+    expect_every_distance("allocation after an uncorrectable allocation", seen);
+    probe_on = 1'b0;
     finish_checks();
   endtask
