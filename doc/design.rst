@@ -652,10 +652,9 @@ Initialization and errors
 -------------------------
 
 sme_tss, sme_act, sme_sad and sme_seq each run their own sweep after reset, and sme_seq ends
-the block's sweep. Its flop ``init_done_q`` rises once the last row of its own sweep has landed
-in the master and the replica (``LandDelay``, 2 cycles in the quarter builds and 3 at full size),
-and the other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The
-block's ``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
+the block's sweep. Its flop ``init_done_q`` rises with the last row of its own sweep, once the
+other three (``peer_done_i``, their AND in sme_top) were done in the cycle before. The block's
+``init_done`` is therefore a flop, and the SA and commit channels take their ready from it with
 no path from an input port. The SA table is the deepest in every build (4,096 rows in the
 quarter builds against 1,024 policies), so the other sweeps end first and this costs no cycle.
 Were another sweep to end later, the block's sweep would end in the cycle after it.
@@ -2051,8 +2050,8 @@ parts of sme_seq_check and sme_seq_update at gw46q were not run.
 The limit compares and the event port have since moved from sme_life into sme_seq_update (see
 Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
 leaves from a flop, and the inputs it takes from sme_seq_update are flops there. On the merge
-commit 03fec56 ``make pnr-gw4q-sme_life`` meets in 5.7 minutes: 8,883 synthesized and 16,640
-placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
+commit 03fec56 ``make pnr-gw4q-sme_life`` and ``make pnr-gw46q-sme_life`` meet in 5.7 and 6.6
+minutes with the same netlist: 8,883 synthesized and 16,640 placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
 BC setup +924.89 ps and BC hold +5.51 ps, and the routed netlist is proved equal to its RTL.
 sme_seq_check, sme_seq_update and sme_seq_ctrl were not laid out on this RTL.
 

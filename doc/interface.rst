@@ -1548,8 +1548,7 @@ Reset and initialization
 completion or response is produced for a request that was in flight at the reset. After
 reset an initialization sweep writes every table row empty and correctly encoded, so all
 tables are empty, the epoch is 0, and the tuples hold their reset values. The sweep takes
-as many cycles as the deepest table has rows, and up to three more while its last writes reach
-the RAM. ``STATUS.INIT_DONE`` rises when it ends.
+as many cycles as the deepest table has rows. ``STATUS.INIT_DONE`` rises when it ends.
 
 ``rst_ni`` is released inside through a two-stage synchronizer, so the block leaves reset
 on the second rising clock edge after ``rst_ni`` rises. The AXI4-Lite port answers from

@@ -332,8 +332,7 @@ tests were made independent of the build, every run of ``make test-ctrl-sim`` an
        asserted and released between edges, and the third is cut by a second reset half-way
        through the sweep. The block leaves reset on the second rising edge that sees
        ``rst_ni`` high and sweeps for as many cycles as the SA tables have rows (16,384 in
-       both builds), and 3 more while the last writes come down the replica's write tree,
-       which fixes E, the first cycle after the sweep. No ready is high before
+       both builds), which fixes E, the first cycle after the sweep. No ready is high before
        E. The SA and commit channels take their first request in E, and the SA channel one
        in every one of the 64 cycles from E. The selector channels take their first lookup
        in E, or in E + 1 when E is the wheel's maintenance cycle, and then one lookup in

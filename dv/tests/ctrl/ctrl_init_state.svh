@@ -1,9 +1,7 @@
 // Exact readiness after a reset: request streams and their monitor for the init tests
 
-// The sweep writes every row of the deepest table, and the SA tables hold one row per SA. It
-// ends once its last write has come down the write tree of the SA check replica.
+// The sweep writes every row of the deepest table, and the SA tables hold one row per SA.
 localparam longint unsigned SweepRows = 64'(NumSas > NumPolicies ? NumSas : NumPolicies);
-localparam longint unsigned SweepLand = 64'(sme_seq_pkg::LandDelay);
 
 // cycles after the sweep in which every accept is checked
 localparam int unsigned InitWindow = 64;
@@ -19,7 +17,7 @@ bit init_stream = 1'b0;
 
 // Release of the reset. init_ready_at is the first cycle after the sweep, counted from the
 // first rising edge that sees rst_ni high: the block leaves reset on the next edge, then
-// sweeps for SweepRows cycles and waits SweepLand more.
+// sweeps for SweepRows cycles.
 bit init_released = 1'b0;
 longint unsigned init_high_edge = 0;
 longint unsigned init_ready_at = NoCycle;
@@ -144,7 +142,7 @@ always @(posedge clk) begin
   if (rst_n && !init_released) begin
     init_released = 1'b1;
     init_high_edge = cycle + 1;
-    init_ready_at = cycle + 2 + SweepRows + SweepLand;
+    init_ready_at = cycle + 2 + SweepRows;
     init_first_ob = NoCycle;
     init_first_ib = NoCycle;
     init_first_sa = NoCycle;
