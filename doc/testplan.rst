@@ -1524,7 +1524,10 @@ Tests
        answered in consecutive cycles cross the soft and hard packet, byte and number
        limits, the soft number limit by the commit's own number. Each case expects one
        SA_SOFT_LIMIT where a soft limit is set and one SA_HARD_LIMIT, and the counts the
-       bench's model gives.
+       bench's model gives. A copy of the design with registered reach flags fails the
+       three-allocation packet case. The two-allocation case alone did not catch that copy,
+       because the flag left over from the cycle before happened to stop the first
+       allocation.
    * - ``seq_sync``
      - Commits are STALE until SA_OP_SYNC after every reset, while checks and allocations
        work. Back to back commits while SA_OP_SYNC runs are STALE up to one of them and
