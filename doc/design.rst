@@ -2410,8 +2410,8 @@ parts of sme_seq_check and sme_seq_update at gw46q were not run.
 The limit compares and the event port have since moved from sme_life into sme_seq_update (see
 Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
 leaves from a flop, and the inputs it takes from sme_seq_update are flops there. On the merge
-commit 03fec56 ``make pnr-gw4q-sme_life`` meets in 5.7 minutes: 8,883 synthesized and 16,640
-placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
+commit 03fec56 ``make pnr-gw4q-sme_life`` and ``make pnr-gw46q-sme_life`` meet in 5.7 and 6.6
+minutes with the same netlist: 8,883 synthesized and 16,640 placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
 BC setup +924.89 ps and BC hold +5.51 ps, and the routed netlist is proved equal to its RTL.
 sme_seq_check, sme_seq_update and sme_seq_ctrl were not laid out on this RTL.
 
