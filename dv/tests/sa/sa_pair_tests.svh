@@ -160,6 +160,8 @@ static function automatic int unsigned events_of(input event_e kind, input sa_ha
   return count;
 endfunction
 
+localparam int unsigned PairLeadVrf = 45;
+
 // The two lookups that reach and pass the limit, sent in one step behind `lead` lookups on
 // an SA without limits, so that the pair meets every phase of the wheel. The second must be
 // accepted in the classifier's next accepting cycle. Returns the gap between the two.
@@ -178,7 +180,6 @@ endtask
 // A hard limit stops the SA after number 100 with one SA_HARD_LIMIT, and a soft limit
 // posts one SA_SOFT_LIMIT and lets later packets pass.
 localparam int unsigned Kinds = 3;
-localparam int unsigned PairLeadVrf = 45;
 
 static task automatic test_limit_consecutive();
   sa_handle_t burst[Kinds];
