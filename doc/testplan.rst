@@ -1765,9 +1765,10 @@ Figures
 Status
 ------
 
-All 23 runs of ``make test-seq`` passed in the simulator and in Verilator on the code that
-added ``seq_limit_pairs``, after the limit compares and the event port moved from sme_life into
-the update pipeline.
+All 25 runs of ``make test-seq`` passed in Verilator, and the first seed of each of its 22
+tests in the simulator, on the code that joined the row-grouped update pipeline with the event
+take from the receivers' registers. That code has ``seq_event_yield_full``, ``seq_limit_pairs``
+and ``seq_same_sa``.
 
 Limits
 ------
@@ -2877,12 +2878,12 @@ wall-clock limit of 600 s, and prints one ``PASS`` or ``FAIL`` line per proof an
 ``N passed, N failed`` line. A proof passes only when SymbiYosys answers ``PASS``. A
 counterexample, an unknown answer, a tool error or a time-out fails. ``make formal`` is
 part of ``make ci``. A single proof is ``dv/formal/prove NAME``, and its files land in
-``build/formal/proofs/NAME``. In the last run all 24 proofs passed, and ``make formal`` took
-about 6 minutes on the 8-core machine beside ``make formal-faults`` and other jobs. The
-longest proofs were ``seqfwd`` (83 s), ``match`` (79 s), ``seqfwd_bmc`` (63 s),
-``act_result`` (61 s) and ``report_merge`` (55 s). ``make formal-faults`` ran its 36 faults
-in the same minutes, each proof failing on its fault, the slowest ``act_other_generation``
-(149 s).
+``build/formal/proofs/NAME``. In the last run all 25 proofs passed, with the update pipeline in
+row groups, on 4 cores shared with unit tests. The longest proofs were ``match`` (70 s),
+``seqfwd`` (62 s), ``seqfwd_bmc`` (58 s), ``act_result`` (55 s) and ``report_merge`` (36 s).
+Of ``make formal-faults``, only the three ``seqfwd`` faults were run on that code, and each
+proof failed on its fault. The other 33 faults were last run on the code before it, each
+proof failing on its fault, the slowest ``act_other_generation`` (149 s).
 
 Proofs
 ------
@@ -2958,13 +2959,13 @@ Proofs
    * - ``seqfwd_bmc``
      - as ``seqfwd``
      - The same assertions from reset, for the planted faults.
-     - smtbmc with bitwuzla, bounded, depth 14
+     - smtbmc with bitwuzla, bounded, depth 15
    * - ``seqfwd_cover``
      - as ``seqfwd``
-     - Within 14 cycles of reset, an allocation on the watched row is answered OK after the
+     - Within 15 cycles of reset, an allocation on the watched row is answered OK after the
        watched number was, and the watched number is committed again after its commit was
        answered OK, so neither uniqueness check holds for want of a second op.
-     - smtbmc with bitwuzla, cover, depth 14
+     - smtbmc with bitwuzla, cover, depth 15
    * - ``seqwin``
      - ``sme_seq_compute``
      - Say a row holds a number when the number is at or below its top T and either T is
@@ -3116,14 +3117,21 @@ one after 90 s, where bitwuzla takes about a minute.
 
 A depth-2 induction has a base case of two cycles, in which the design is still in reset
 and the sweep, so a planted fault shows up only as a failed induction step, which the
-solver answers as undecided. ``seqfwd_bmc`` therefore checks the same harness for 14 cycles
-from reset. That reaches an SA_ADD in the first command slot and ops on its row a few cycles
-apart, and the faults of the pipeline fail there at cycles 12 and 13. The bound serves the
+solver answers as undecided. ``seqfwd_bmc`` therefore checks the same harness for 15 cycles
+from reset, one more than before the master moved into row groups, because an op now passes
+six stages from its tile read to its write (read, tile output, group register, ECC, compute
+and write). That reaches an SA_ADD in the first command slot and ops on its row a few cycles
+apart, and the faults of the pipeline fail there at cycles 13 and 14. The bound serves the
 faults only, and the proof of the properties is ``seqfwd``. With the real codecs and without
 the rules of ``seqwin``, the run from reset passed cycle 12 but had not finished cycle 13
 after 5 minutes. A row starts at number 0, so no run from reset reaches the end of the
 number space, and the wrap checks of ``seqfwd`` have no planted fault of their own. The same
 checks on one compute stage fail on ``seq_wrap32`` in the ``seq`` proof.
+
+For the induction the harness keeps its own list of the rows written behind the write stage,
+as deep as the oldest read in flight. It asserts the master's read address and group
+registers, the forward selects and the ECC stage's word against the reference rows that no
+younger write has changed.
 
 The match proof checks the candidates as they enter the output register of
 ``sme_tss_match``, which loads them on every lookup and holds nothing else, so one time frame
@@ -3286,8 +3294,9 @@ assumptions of a harness are asserted on the side that drives them:
 
 Every other input of ``seqfwd`` is free in every cycle: the commit queue head (any SA,
 generation, number, ICV result and sync flag, so commits arrive in any order), SA commands
-and their arguments, the bounds of the limit compares from ``sme_life``, and the take or
-give-way of each event on offer.
+and their arguments, the bounds of the limit compares from ``sme_life``, whether an
+allocation asked in the issue cycle is kept or dropped in the read stage, and the queue's
+ready and the log's turn at the event port, which are never high together.
 The SA command channel may also accept a command during the sweep, which the design does
 not do. Nothing issues before the sweep ends, so this only widens what is proved. The
 event row FIFO's read of an empty entry is undriven in the proof model and reads as a free
@@ -3453,18 +3462,18 @@ miter ... was asserted in frame N``) counts as a failed proof.
      - every history source hands over the youngest history row, so an op two or three
        ahead on the same row is forwarded from the wrong stage
      - ``seqfwd_bmc``
-     - proof fails, cycle 13, the operand is not the reference row
+     - proof fails, cycle 14, the operand is not the reference row
    * - ``seqfwd_alloc_not_written``
      - ``sme_seq_update.sv``
      - the write enable drops allocations, so the master keeps the number from before and
        only the forwarding passes the new one on
      - ``seqfwd_bmc``
-     - proof fails, cycle 12, the operand is not the reference row
+     - proof fails, cycle 13, an allocation's row left unwritten differs from its reference row
    * - ``seqfwd_window_half``
      - ``sme_seq_update.sv``
      - the upper half of the window is written back from the lower half
      - ``seqfwd_bmc``
-     - proof fails, cycle 12, a master word is not the code of its reference row
+     - proof fails, cycle 13, a master word is not the code of its reference row
    * - ``act_push_early``
      - ``sme_act.sv``
      - the outbound push taps the delay line one stage short, so an outbound result is pushed

@@ -7,15 +7,15 @@ cover
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 15
 cover: mode cover
-cover: depth 14
+cover: depth 15
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_ram_pkg.sv sme_seq_pkg.sv sme_fifo.sv sme_ram_1r1w.sv sme_ram_1r1w_groups.sv sme_formal_codec.sv sme_seq_compute.sv sme_seq_reach.sv sme_seq_event.sv sme_seq_update.sv sme_formal_seqfwd.sv --top sme_formal_seqfwd
+read_slang -D SYNTHESIS -D FORMAL sme_cfg_pkg.sv sme_pkg.sv sme_ecc_pkg.sv sme_ram_pkg.sv sme_seq_pkg.sv sme_fifo.sv sme_ram_1r1w.sv sme_ram_1r1w_groups.sv sme_formal_codec.sv sme_seq_compute.sv sme_seq_reach.sv sme_seq_event.sv sme_seq_answer.sv sme_seq_update.sv sme_formal_seqfwd.sv --top sme_formal_seqfwd
 prep -top sme_formal_seqfwd
 memory_map
 opt -fast
@@ -33,6 +33,7 @@ opt -fast
 ../../rtl/seq/sme_seq_compute.sv
 ../../rtl/seq/sme_seq_reach.sv
 ../../rtl/seq/sme_seq_event.sv
+../../rtl/seq/sme_seq_answer.sv
 ../../rtl/seq/sme_seq_update.sv
 sme_formal_codec.sv
 sme_formal_seqfwd.sv

@@ -8,8 +8,9 @@ module sme_formal_seqfwd
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           init_done_i,
-    input logic                           alloc_valid_i,
-    input alloc_req_t                     alloc_i,
+    input logic                           alloc_ask_valid_i,
+    input alloc_req_t                     alloc_ask_i,
+    input logic                           alloc_keep_i,
     input logic                           commit_valid_i,
     input commit_entry_t                  commit_i,
     input logic                           sa_op_valid_i,
@@ -54,6 +55,8 @@ module sme_formal_seqfwd
   end
 
   // Unit under proof
+  logic           alloc_valid;
+  alloc_req_t     alloc;
   logic           alloc_rsp_valid;
   alloc_rsp_t     alloc_rsp;
   logic           commit_pop;
@@ -82,8 +85,10 @@ module sme_formal_seqfwd
       .init_row_i          (init_row_q),
       .init_done_i         (init_done_i),
       .phase_i             (phase_q),
-      .alloc_valid_i       (alloc_valid_i),
-      .alloc_i             (alloc_i),
+      .alloc_ask_valid_i   (alloc_ask_valid_i),
+      .alloc_ask_i         (alloc_ask_i),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_i             (alloc),
       .alloc_rsp_valid_o   (alloc_rsp_valid),
       .alloc_rsp_o         (alloc_rsp),
       .commit_valid_i      (commit_valid_i),
@@ -114,9 +119,19 @@ module sme_formal_seqfwd
       .report_row_o        (report_row)
   );
 
-  // Driving side. An allocation never comes in phase 0 or during the sweep. The SA command
-  // channel may open early, which lets a command wait for the first command slot.
-  always_comb assume (!alloc_valid_i || (phase_q != 2'd0 && !init_busy_q));
+  // Driving side. An allocation is never asked in the free phase or during the sweep, and an
+  // ask in the read stage is kept or dropped freely a cycle later. The SA command channel may
+  // open early, which lets a command wait for the first command slot.
+  always_comb assume (!alloc_ask_valid_i || (phase_q != FreePhase && !init_busy_q));
+
+  alloc_req_t alloc_ask_q;
+
+  always_ff @(posedge clk_i) begin
+    alloc_ask_q <= alloc_ask_i;
+  end
+
+  assign alloc_valid = alloc_keep_i && u_update.read_q.valid && u_update.read_q.kind == UPD_ALLOC;
+  assign alloc       = alloc_ask_q;
 
   // The queue's ready and the log's turn are never high together, and either may be high with no
   // event on offer. The limits and their bounds are left free, since the proof is about
@@ -153,15 +168,18 @@ module sme_formal_seqfwd
   assign written_row   = u_update.written_row;
 
   // Ops in every stage, read to write
-  upd_op_t stage_op[5];
+  localparam int unsigned Stages = WriteStage - ReadStage + 1;
+
+  upd_op_t stage_op[Stages];
   assign stage_op[0] = u_update.read_q;
   assign stage_op[1] = u_update.fetch_q;
-  assign stage_op[2] = u_update.decode_q;
-  assign stage_op[3] = compute_op;
-  assign stage_op[4] = write_op;
+  assign stage_op[2] = u_update.ram_q;
+  assign stage_op[3] = u_update.decode_q;
+  assign stage_op[4] = compute_op;
+  assign stage_op[5] = write_op;
 
-  logic [4:0] command_in_flight;
-  for (genvar stage = 0; stage < 5; stage++) begin : g_command
+  logic [Stages-1:0] command_in_flight;
+  for (genvar stage = 0; stage < Stages; stage++) begin : g_command
     assign command_in_flight[stage] = stage_op[stage].valid && stage_op[stage].kind == UPD_COMMAND;
   end
 
@@ -289,20 +307,36 @@ module sme_formal_seqfwd
   assign watched = shadow_q[watched_row_q];
   assign write_keeps_watched = write_op.valid && write_op.index == watched_row_q && !renewal;
 
-  // Ops behind the write stage, and which stages a row read now would forward from
-  logic [1:0]                 history_valid;
-  logic [1:0][SaRowWidth-1:0] history_row;
-  sa_row_t [2:0]              history_data;
-  logic [2:0]                 history_bad;
+  // Ops behind the write stage, kept here as deep as the oldest read in flight. The unit keeps
+  // the rows only as far as its far sources reach, one entry short of its data.
+  localparam int unsigned Ages = WriteStage - ReadStage;
+  localparam int unsigned DataAges = FarSources + NearSources - 2;
+  localparam int unsigned RowAges = FarSources + 1;
 
-  assign history_valid = u_update.history_valid_q;
-  assign history_row   = u_update.history_row_q;
-  assign history_data  = u_update.history_data_q;
-  assign history_bad   = u_update.history_bad_q;
+  logic    [    Ages-1:0]                 history_valid;
+  logic    [    Ages-1:0][SaRowWidth-1:0] history_row;
+  sa_row_t [DataAges-1:0]                 history_data;
+  logic    [DataAges-1:0]                 history_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid <= '0;
+    end else begin
+      history_valid <= {history_valid[Ages-2:0], write_op.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_row <= {history_row[Ages-2:0], write_op.index};
+  end
+
+  assign history_data = u_update.history_data_q;
+  assign history_bad  = u_update.history_bad_q;
 
   function automatic logic written_since(logic [SaRowWidth-1:0] index, logic write_valid,
                                          logic [SaRowWidth-1:0] write_index, int unsigned ages,
-                                         logic [1:0] valid, logic [1:0][SaRowWidth-1:0] rows);
+                                         logic [Ages-1:0] valid,
+                                         logic [Ages-1:0][SaRowWidth-1:0] rows);
     logic found;
     found = write_valid && write_index == index;
     for (int unsigned age = 0; age < ages; age++) begin
@@ -311,19 +345,43 @@ module sme_formal_seqfwd
     return found;
   endfunction
 
-  logic fetch_fresh;
-  logic decode_fresh;
-  logic history0_fresh;
-  logic history1_fresh;
+  logic                fetch_fresh;
+  logic                ram_fresh;
+  logic                decode_fresh;
+  logic [DataAges-1:0] history_fresh;
 
   assign fetch_fresh = !written_since(u_update.fetch_q.index, write_op.valid, write_op.index, 1,
                                       history_valid, history_row);
-  assign decode_fresh = !written_since(u_update.decode_q.index, write_op.valid, write_op.index, 2,
+  assign ram_fresh = !written_since(u_update.ram_q.index, write_op.valid, write_op.index, 2,
+                                    history_valid, history_row);
+  assign decode_fresh = !written_since(u_update.decode_q.index, write_op.valid, write_op.index, 3,
                                        history_valid, history_row);
-  assign history0_fresh = !written_since(history_row[0], write_op.valid, write_op.index, 0,
-                                         history_valid, history_row);
-  assign history1_fresh = !written_since(history_row[1], write_op.valid, write_op.index, 1,
-                                         history_valid, history_row);
+  // forward selects the ops in the ECC and compute stages must hold, youngest first
+  logic [FarSources-1:0] far_expected;
+  logic [NearSources-1:0] near_expected;
+  logic compute_fresh;
+
+  always_comb begin
+    far_expected = '0;
+    for (int unsigned source = 0; source < FarSources; source++) begin
+      far_expected[source] = history_valid[source+2] &&
+                             history_row[source+2] == u_update.decode_q.index && !(|far_expected);
+    end
+    near_expected    = '0;
+    near_expected[0] = write_op.valid && write_op.index == compute_op.index;
+    for (int unsigned source = 1; source < NearSources; source++) begin
+      near_expected[source] = history_valid[source-1] &&
+                              history_row[source-1] == compute_op.index && !(|near_expected);
+    end
+  end
+
+  assign compute_fresh = !written_since(compute_op.index, write_op.valid, write_op.index, 3,
+                                        history_valid, history_row);
+
+  for (genvar age = 0; age < DataAges; age++) begin : g_history_fresh
+    assign history_fresh[age] = !written_since(history_row[age], write_op.valid, write_op.index,
+                                               age, history_valid, history_row);
+  end
 
   // Properties
   always_ff @(posedge clk_i) begin
@@ -354,16 +412,16 @@ module sme_formal_seqfwd
         end
       end
       if (init_busy_q) begin
-        assert (!u_update.read_q.valid && !u_update.fetch_q.valid && !u_update.decode_q.valid &&
-                !compute_op.valid && !write_op.valid && u_update.history_valid_q == '0);
+        for (int unsigned stage = 0; stage < Stages; stage++) assert (!stage_op[stage].valid);
+        assert (u_update.history_valid_q == '0 && history_valid == '0);
         assert (!allocated_q && !committed_q);
       end
       assert (!u_update.command_waiting_q || u_update.command_full_q);
-      assert ($countones({command_in_flight, u_update.command_answer_q}) <= 1);
-      if (u_update.command_answer_q) begin
+      assert ($countones({command_in_flight, u_update.u_answer.command_done_q}) <= 1);
+      if (u_update.u_answer.command_done_q) begin
         assert (u_update.command_full_q && !u_update.command_waiting_q);
       end
-      for (int unsigned stage = 0; stage < 5; stage++) begin
+      for (int unsigned stage = 0; stage < Stages; stage++) begin
         if (stage_op[stage].valid) begin
           assert (stage_op[stage].kind inside {UPD_ALLOC, UPD_COMMIT, UPD_COMMAND, UPD_SCRUB,
                                                UPD_EVENT});
@@ -377,13 +435,30 @@ module sme_formal_seqfwd
 
       // reads in flight hold the master word of their row, unless a younger write will be
       // forwarded over it
+      if (u_update.read_q.valid) begin
+        assert (u_update.u_master.g_array.g_address.re_q);
+        assert (u_update.u_master.g_array.g_address.raddr_q == u_update.read_q.index);
+      end
+      if (u_update.fetch_q.valid) assert (u_update.u_master.g_array.g_group_register.group_read_q);
       if (u_update.fetch_q.valid && fetch_fresh) begin
-        assert (u_update.u_master.g_array.rdata_q == shadow_code[u_update.fetch_q.index]);
+        assert (u_update.u_master.g_array.tile_q == shadow_code[u_update.fetch_q.index]);
+      end
+      if (u_update.ram_q.valid && ram_fresh) begin
+        assert (u_update.u_master.g_array.g_group_register.group_q ==
+                shadow_code[u_update.ram_q.index]);
       end
       if (u_update.decode_q.valid && decode_fresh) begin
         assert (u_update.decode_code_q == shadow_code[u_update.decode_q.index]);
       end
-      if (compute_op.valid) assert (u_update.aux_q == commit_aux(compute_op.seq));
+      if (u_update.decode_q.valid) assert (u_update.far_forward_q == far_expected);
+      if (compute_op.valid) begin
+        assert (u_update.aux_q == commit_aux(compute_op.seq));
+        assert (u_update.forward_q == near_expected);
+        if (compute_fresh) begin
+          assert (!u_update.operand_ram_bad_q);
+          assert (u_update.operand_ram_q == shadow_q[compute_op.index]);
+        end
+      end
 
       // rows in the write stage and behind it
       assert (!write_en || (write_op.valid && !u_update.poison_q));
@@ -393,13 +468,15 @@ module sme_formal_seqfwd
         assert (!u_update.write_bad_q);
         if (!write_en) assert (written_row == shadow_q[write_op.index]);
       end
-      if (history_valid[0]) begin
-        assert (!history_bad[0]);
-        if (history0_fresh) assert (history_data[0] == shadow_q[history_row[0]]);
+      for (int unsigned age = 0; age < DataAges; age++) begin
+        if (history_valid[age]) begin
+          assert (!history_bad[age]);
+          if (history_fresh[age]) assert (history_data[age] == shadow_q[history_row[age]]);
+        end
       end
-      if (history_valid[1]) begin
-        assert (!history_bad[1]);
-        if (history1_fresh) assert (history_data[1] == shadow_q[history_row[1]]);
+      for (int unsigned age = 0; age < RowAges; age++) begin
+        assert (u_update.history_valid_q[age] == history_valid[age]);
+        if (history_valid[age]) assert (u_update.history_row_q[age] == history_row[age]);
       end
 
       // answers in the write stage are what the row took
