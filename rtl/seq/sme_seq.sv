@@ -32,7 +32,9 @@ module sme_seq
     input  logic        commit_rsp_ready_i,
     output commit_rsp_t commit_rsp_o,
 
-    // outbound allocations
+    // outbound allocations, asked a cycle ahead of AllocStage
+    input  logic       alloc_ask_valid_i,
+    input  alloc_req_t alloc_ask_i,
     input  logic       alloc_valid_i,
     input  alloc_req_t alloc_i,
     output logic       alloc_rsp_valid_o,
@@ -59,52 +61,27 @@ module sme_seq
 );
 
   // ---------------------------------------------------------------------------
-  // Initialization sweep
+  // Initialization sweep and wheel phase
   // ---------------------------------------------------------------------------
 
+  // flops of u_ctrl, so that no logic of sme_seq lies outside its parts
   logic                  init_busy_q;
   logic [SaRowWidth-1:0] init_row_q;
-  logic                  init_last;
   logic                  init_done_q;
+  logic [           1:0] phase_q;
 
-  assign init_last = init_row_q == SaRowWidth'(NumSas - 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_row_q  <= '0;
-    end else if (init_busy_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_last) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  // The block's sweep ends in this flop, which waits for the other units' sweeps as well. The
-  // channels' ready then comes from a flop, not from the AND of four units in sme_top. The SA
-  // table is the deepest in every build, so the others finish first and this costs no cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else if (peer_done_i && (init_last || !init_busy_q)) begin
-      init_done_q <= 1'b1;
-    end
-  end
+  sme_seq_ctrl u_ctrl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_write_o(init_busy_q),
+      .init_row_o  (init_row_q),
+      .peer_done_i (peer_done_i),
+      .init_done_o (init_done_q),
+      .phase_i     (phase_i),
+      .phase_o     (phase_q)
+  );
 
   assign init_done_o = init_done_q;
-
-  // The wheel counts from the same reset, so a flop one step ahead holds the phase of this cycle,
-  // and the slot logic starts from a flop rather than from an input port.
-  logic [1:0] phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= phase_i + 2'd1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Check pipeline
@@ -169,23 +146,9 @@ module sme_seq
 
   upd_op_t                      read_op;
   sa_op_t                       command;
-  logic                         compute_valid;
-  dir_e                         compute_dir;
-  logic       [   SeqWidth-1:0] compute_seq;
-  logic       [ CountWidth-1:0] compute_packets;
-  logic       [ CountWidth-1:0] compute_bytes;
-  logic       [LengthWidth-1:0] compute_length;
-  logic       [   SeqWidth-1:0] compute_commit_seq;
-  logic                         compute_advance;
+  upd_op_t                      decode_op;
   logic                         limits_bad;
-  logic                         soft_reach;
-  logic                         hard_reach;
-  event_set_t                   owed;
-  logic       [ SaRowWidth-1:0] owed_index;
-  logic       [ SaGenWidth-1:0] owed_gen;
-  event_set_t                   post;
-  logic                         more;
-  logic       [ SaRowWidth-1:0] again_row;
+  sa_bounds_t                   bounds;
   logic                         master_report;
   logic       [ SaRowWidth-1:0] master_report_row;
   logic                         limits_report;
@@ -198,6 +161,8 @@ module sme_seq
       .init_row_i          (init_row_q),
       .init_done_i         (init_done_q),
       .phase_i             (phase_q),
+      .alloc_ask_valid_i   (alloc_ask_valid_i),
+      .alloc_ask_i         (alloc_ask_i),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
       .alloc_rsp_valid_o   (alloc_rsp_valid_o),
@@ -219,23 +184,11 @@ module sme_seq
       .replica_poison_o    (replica_poison),
       .read_op_o           (read_op),
       .command_o           (command),
-      .compute_valid_o     (compute_valid),
-      .compute_dir_o       (compute_dir),
-      .compute_seq_o       (compute_seq),
-      .compute_packets_o   (compute_packets),
-      .compute_bytes_o     (compute_bytes),
-      .compute_length_o    (compute_length),
-      .compute_commit_seq_o(compute_commit_seq),
-      .compute_advance_o   (compute_advance),
+      .decode_op_o         (decode_op),
       .limits_bad_i        (limits_bad),
-      .soft_reach_i        (soft_reach),
-      .hard_reach_i        (hard_reach),
-      .owed_o              (owed),
-      .owed_index_o        (owed_index),
-      .owed_gen_o          (owed_gen),
-      .post_i              (post),
-      .more_i              (more),
-      .again_row_i         (again_row),
+      .bounds_i            (bounds),
+      .evt_valid_o         (evt_valid_o),
+      .evt_o               (evt_o),
       .evt_ready_i         (evt_ready_i),
       .evt_yield_i         (evt_yield_i),
       .report_valid_o      (master_report),
@@ -249,25 +202,9 @@ module sme_seq
       .init_row_i         (init_row_q),
       .read_op_i          (read_op),
       .command_i          (command),
-      .compute_valid_i    (compute_valid),
-      .dir_i              (compute_dir),
-      .seq_i              (compute_seq),
-      .packets_i          (compute_packets),
-      .bytes_i            (compute_bytes),
-      .length_i           (compute_length),
-      .commit_seq_i       (compute_commit_seq),
-      .advance_i          (compute_advance),
+      .decode_op_i        (decode_op),
       .limits_bad_o       (limits_bad),
-      .soft_reach_o       (soft_reach),
-      .hard_reach_o       (hard_reach),
-      .owed_i             (owed),
-      .owed_index_i       (owed_index),
-      .owed_gen_i         (owed_gen),
-      .evt_valid_o        (evt_valid_o),
-      .evt_o              (evt_o),
-      .post_o             (post),
-      .more_o             (more),
-      .again_row_o        (again_row),
+      .bounds_o           (bounds),
       .report_valid_o     (limits_report),
       .report_row_o       (limits_report_row)
   );
@@ -295,16 +232,10 @@ module sme_seq
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SME_ASSERT_KNOWN(InitDoneKnown, init_done_o)
   `SME_ASSERT_KNOWN(ValidsKnown, {sa_res_valid_o, commit_req_ready_o, commit_rsp_valid_o,
                                   alloc_rsp_valid_o, sa_op_ready_o, sa_op_rsp_valid_o, evt_valid_o})
   `SME_ASSERT(NoHitBeforeInit, hit_valid_i |-> init_done_o)
-  `SME_ASSERT_KNOWN(PeerDoneKnown, peer_done_i)
-  `SME_ASSERT(PeerDoneHeld, peer_done_i |=> peer_done_i)
   `SME_ASSERT(ChannelsWaitForInit, !init_done_o |-> !commit_req_ready_o && !sa_op_ready_o)
-  `SME_ASSERT(InitAfterOwnSweep, init_done_o |-> !init_busy_q)
-  `SME_ASSERT(InitAfterPeers, init_done_o |-> $past(peer_done_i))
-  `SME_ASSERT(PhaseTracksWheel, phase_q == phase_i)
   `SME_ASSERT(AllocRspKnown, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o))
   `SME_ASSERT(OpRspKnown, sa_op_rsp_valid_o |-> !$isunknown(sa_op_rsp_o))
   `SME_ASSERT(CommitRspKnown, commit_rsp_valid_o |-> !$isunknown(commit_rsp_o))
