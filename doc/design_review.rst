@@ -150,12 +150,11 @@ readers outside the work.
 Row-grouped SA tables
 =====================
 
-The SA state tables are being rebuilt as row groups, which lengthens the reads and writes of
-the SA update pipeline, so more older operations write after a younger one has read, and
-cuts the same-cycle paths between parts. A review of that change found the cases below. The
-Fix column states what the specification requires of the design, and the row-grouped
-design's own fix is added to it when the change is made. Each test named here passes on the
-current design, in the simulator on seeds 1 to 3 and in Verilator on gw4 seed 1.
+The SA state master and check replica are built as row groups, which lengthens the reads and
+writes of the SA update pipeline, so more older operations write after a younger one has read,
+and the same-cycle paths between parts are cut. A review of that change found the cases below.
+Each test named here passed on the design before the change (simulator, seeds 1 to 3, and
+Verilator, gw4 seed 1), and passes on the changed design in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -167,17 +166,17 @@ current design, in the simulator on seeds 1 to 3 and in Verilator on gw4 seed 1.
      - Covered by
    * - Protect results miss the fixed 24-cycle latency. An outbound lookup accepted in cycle c has its allocation asked for at c+17 and answered at c+22 with no spare stage, and a group register and a final registered multiplexer move the answer to c+23 and the result to c+25, or a read-address tree to c+26.
      - high
-     - A lookup accepted in cycle c has its result in cycle c+24 when its result queue was empty and its ready high, a protect result with its number included, and the outbound channel alone is accepted in 3 of every 4 cycles (Latency and throughput).
-     - Top level: ``sa_protect_latency`` (1,200 protect results, each exactly 24 cycles after acceptance, numbers 1 to 1,200 in request order).
+     - Fixed. sme_act asks for the allocation at c+16 with the SA handle from its action ECC register and keeps or drops the ask at c+17, so an allocation that the result rules refuse dies in the read stage before a number is spent. The master's read address comes from per-group copies of the issue register, and its row groups add one read cycle. The older operations that the longer read adds are compared a stage ahead, so the compute stage's forward mux keeps four sources.
+     - Top level: ``sa_protect_latency`` (1,200 protect results, each exactly 24 cycles after acceptance, numbers 1 to 1,200 in request order), on gw4 and gw46. Unit: ``seq_same_sa`` (two operations on one SA at every distance up to the read-to-write distance plus 2), dropped asks in ``seq_random``.
    * - A registered limit flag lets an allocation pass a hard limit. With a hard packet limit of 100 and a count of 99, allocation A reaches the limit at compute in cycle t, its stop flag leaves a register at t+1, and allocation B on the same SA computes at t+1 from A's row, not yet stopped, and is given number 101.
      - medium
-     - The allocation that reaches a hard limit completes and stops the SA, and every later allocation on it is refused with ``SA_STOPPED``, so no number past the limit is issued (SA state).
-     - Top level: ``sa_limit_consecutive`` (the allocation that reaches 100 and one in the next accepting cycle, for hard, soft and both limits), ``sa_pair_distance`` (a hard limit set below the count under allocations and commits).
+     - Fixed. sme_life hands each limit over from a register as a bound (limit minus one, limit minus length), and the compares sit in the compute stage of the update pipeline (sme_seq_reach), so the reach flags are never registered and the next operation on the SA forwards a row that is already stopped.
+     - Top level: ``sa_limit_consecutive`` (the allocation that reaches 100 and one in the next accepting cycle, for hard, soft and both limits), ``sa_pair_distance`` (a hard limit set below the count under allocations and commits). Unit: ``seq_limit_pairs``.
    * - A registered event take loses or doubles events. A offers ``SA_SOFT_LIMIT`` in its write stage in cycle t while B on the same SA forwards A's row, and the take is known only at t+1. If A writes the event as reported and the take failed, the rekey event is never raised, and if not, B offers it again and it is queued twice.
      - medium
-     - An SA records a limit event as reported only once it is queued. An event that is dropped for want of room, or that gives way to an error log event, stays owed and is raised again by the SA's next operation or scrub visit, and every crossed limit is queued exactly once (Lifetime events, Completion and event queue).
-     - Top level: ``err_limit_full_merge`` (pairs of commits on one SA into the queue at its event share, beside error log events that win the merge, then exactly one event per SA once there is room), ``sa_limit_consecutive`` (one event per limit with allocations back to back).
+     - Fixed. The take stays in the offer cycle but comes from the receiver's flops only: the queue works out its room a cycle ahead from its registered counts, and the error log's turn at the merge is a flop set a cycle ahead when its event loses a round. The write stage marks the event reported in the cycle it is taken.
+     - Top level: ``err_limit_full_merge`` (pairs of commits on one SA into the queue at its event share, beside error log events that win the merge, then exactly one event per SA once there is room), ``sa_limit_consecutive`` (one event per limit with allocations back to back). Unit: ``seq_event_yield_full``. Proofs: ``evt_merge``, ``evq``, ``evq_wait``.
    * - The sweep can end before its last writes land. Through a write tree deeper than the read path, the sweep's write of the last row lands after ``INIT_DONE``, and a commit on that index accepted in the next cycle reads the row first, so its write-back lands after the sweep's word.
      - low
-     - When ``INIT_DONE`` rises every table row is empty and correctly encoded, and the SA and commit channels accept from the first cycle after the sweep, so the first operation on the last row finds it empty like any other row (Reset and initialization).
-     - Top level: ``sa_last_row`` on gw4 and gw46 (a commit and a check on the last SA row taken in the first cycle after the sweep, and SA_READ, ENGINE_SYNC and SA_ADD of that row pushed during it).
+     - Fixed. The master and replica are grouped in eight tile rows, so their write tree is one register deep at the quarter size and two at full size, and the sweep's last write lands before ``INIT_DONE`` with the sweep still one cycle a row, as the specification gives it.
+     - Top level: ``sa_last_row`` on gw4 and gw46 (a commit and a check on the last SA row taken in the first cycle after the sweep, and SA_READ, ENGINE_SYNC and SA_ADD of that row pushed during it). Unit: ``seq_same_sa`` (a commit and a read on the last row in the first cycle after the sweep).
