@@ -1323,7 +1323,7 @@ Tests
        acceptance, as logged by the driver and the sink, and carry ``MATCH`` with the SA's
        next number, so the numbers run 1 to 1,200 in request order. Alone, the outbound
        channel must be accepted in at least 3 of every 4 cycles from its first acceptance to
-       its last.
+       its last. Also runs on gw46.
      - Latency and throughput, Outbound allocation
    * - ``sa_limit_consecutive``
      - Outbound SAs with a hard packet limit of 100, a soft one of 100, and both. One SA of
