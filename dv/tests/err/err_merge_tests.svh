@@ -418,13 +418,20 @@ static task automatic test_merge_clear();
     $display("trial %0d: entry made at +%0d, clear landed at +%0d, %0d clears with an event waiting so far", trial,
              merge_fill_cycle > start ? merge_fill_cycle - start : 0, merge_clear_cycle - start,
              merge_clear_hazards);
-    repeat (MergeWait) @(posedge clk);
-
-    entries.delete();
-    take_queue(entries);
     // A report of the address that reaches the emptied log makes a second entry, with an
-    // event of its own, so we expect one event for every entry made.
-    made = merge_made.exists({4'(TABLE_BANK), address}) ? merge_made[{4'(TABLE_BANK), address}] : 0;
+    // event of its own, so we expect one event for every entry made. A scrub can make that
+    // entry while the queue is read, so we read again until no entry was made during the wait
+    // and the read before it.
+    entries.delete();
+    begin
+      int unsigned made_before;
+      do begin
+        made_before = merge_made.exists({4'(TABLE_BANK), address}) ? merge_made[{4'(TABLE_BANK), address}] : 0;
+        repeat (MergeWait) @(posedge clk);
+        take_queue(entries);
+        made = merge_made.exists({4'(TABLE_BANK), address}) ? merge_made[{4'(TABLE_BANK), address}] : 0;
+      end while (made != made_before);
+    end
     if (made > 1) $display("trial %0d: %0d entries made for bank word 0x%08x", trial, made, address);
     check(made >= 1, $sformatf("trial %0d: no entry made for bank word 0x%08x", trial, address));
     check(count_events(entries, EVENT_ECC_UNCORRECTABLE, TABLE_BANK, address, 1'b1) == made, $sformatf(
