@@ -3594,8 +3594,12 @@ The table gives each part of two runs. "Two cores, before" is a run pinned to tw
 code ahead of the changes below (1 h 47 min 48 s, 11,697 s of CPU). "Eight cores, after" is a
 run on all eight cores of the machine, with nothing else running, on the code of this release
 with the changes below (35 min 0 s, 13,222 s of CPU). The wall times of a group add up
-its runs, so they overlap. A part's CPU time on eight cores is close to its time on two, except
-that a top-level build there takes four compile jobs instead of one.
+its runs, so they overlap. A part takes more CPU on eight cores than on two, 10% to 40% in the
+parts that did not change, because a top-level build there takes four compile jobs instead of
+one and the mutant rows four at a time. Every step of the eight-core run ran to its end, and one
+run failed, ``err_merge_clear`` on gw46: its check read the queue while a scrub could still make
+the second entry of the trial's word after the clear. The check now reads the queue again until
+no entry was made during the wait and the read, and that run passes alone.
 
 .. list-table:: CPU and wall-clock seconds of each part of make ci
    :header-rows: 1
