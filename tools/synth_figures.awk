@@ -1,4 +1,5 @@
-# Figures of a synthesis timing report; a missing or unparsed one fails
+# Figures of a synthesis timing report; a missing or unparsed one fails, and so does a worst
+# slack below min_slack_ps when that variable is given
 
 /^cells /                { figure["synth_cells"] = $2 }
 /^area /                 { figure["synth_area_um2"] = $2 }
@@ -16,6 +17,10 @@ END {
       continue
     }
     printf "FIGURE %s %s\n", names[i], value
+  }
+  if (min_slack_ps != "" && figure["synth_wns_ps"] ~ /^-?[0-9]/ && figure["synth_wns_ps"] + 0 < min_slack_ps + 0) {
+    print "synthesis report " FILENAME ": worst slack " figure["synth_wns_ps"] " ps, below " min_slack_ps " ps"
+    failed = 1
   }
   exit failed
 }

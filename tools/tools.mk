@@ -40,6 +40,8 @@ SYNTH_RUN = TMPDIR=/tmp SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_DEFINES='$(3)' SYN
   SYNTH_PATHS=$(SYNTH_PATHS) SYNTH_ENDPOINTS=$(SYNTH_ENDPOINTS) SYNTH_UNIT_PATHS=$(SYNTH_UNIT_PATHS) \
   $(SYNTH) tools/synth.tcl > $(5)/$(1).log 2>&1 || (tail -20 $(5)/$(1).log; false)
 
-# SYNTH_CHECK <output folder>/<top>: a constraint that did not run, or a missing figure, fails
-SYNTH_CHECK = ! grep -E '(Warning|ERROR): \[SDC-' $(1).log && awk -f tools/synth_figures.awk $(1).timing.rpt
+# SYNTH_FIGURES <output folder>/<top>: a constraint that did not run, or a missing figure, fails
+SYNTH_FIGURES = ! grep -E '(Warning|ERROR): \[SDC-' $(1).log && awk $(2) -f tools/synth_figures.awk $(1).timing.rpt
+# SYNTH_CHECK <output folder>/<top>: the same, and negative setup slack fails too
+SYNTH_CHECK = $(call SYNTH_FIGURES,$(1),-v min_slack_ps=0)
 include tools/pnr.mk
