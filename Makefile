@@ -82,7 +82,9 @@ elab-%:
 
 # ---------------------------------------------------------------------------
 # synth: the gw4 top at the slow corner, arrays over 4,096 bits in macros;
-# synth-unit-NAME takes one unit as top under the same constraints
+# synth-unit-NAME takes one unit as top under the same constraints. Negative setup slack fails
+# these and synth-gw46. The cell counts, the gate-level netlist and the synthesis of a layout
+# check only that every figure is there, because the layout's own report judges timing.
 # ---------------------------------------------------------------------------
 
 synth: synth-unit-$(TOP)
@@ -150,7 +152,7 @@ pnr-split-%: PNR_PART_KEEP = $(PNR_PARTS_$(call pnr_unit,$*))
 pnr-split-%:
 	@mkdir -p $(PNR_DIR)/split-$*
 	$(call PNR_PART_COUNT,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/split-$*,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
-	@$(call SYNTH_CHECK,$(PNR_DIR)/split-$*/$(call pnr_unit,$*))
+	@$(call SYNTH_FIGURES,$(PNR_DIR)/split-$*/$(call pnr_unit,$*))
 	syn/pnr/parts --parts '$(PNR_PARTS_$(call pnr_unit,$*))' $(PNR_DIR)/split-$*/$(call pnr_unit,$*).cells.rpt \
 	  $(PNR_DIR)/split-$*/$(call pnr_unit,$*).v $(call pnr_unit,$*) | tee $(PNR_DIR)/split-$*/parts.txt; \
 	  exit $${PIPESTATUS[0]}
@@ -160,14 +162,14 @@ synth-units-%: SYNTH_THREADS = $(PNR_THREADS)
 synth-units-%:
 	@mkdir -p $(PNR_DIR)/units-$*
 	$(call PNR_UNIT_COUNT,$(TOP),$(FILELIST_$*),$(PNR_UNITS),$(PNR_DIR)/units-$*)
-	@$(call SYNTH_CHECK,$(PNR_DIR)/units-$*/$(TOP))
+	@$(call SYNTH_FIGURES,$(PNR_DIR)/units-$*/$(TOP))
 
 # synth-parts-BUILD-UNIT: one unit with its submodules kept whole, and the cells of each part
 synth-parts-%: SYNTH_THREADS = $(PNR_THREADS)
 synth-parts-%:
 	@mkdir -p $(PNR_DIR)/parts-$*
 	$(call PNR_PART_COUNT,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/parts-$*,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
-	@$(call SYNTH_CHECK,$(PNR_DIR)/parts-$*/$(call pnr_unit,$*))
+	@$(call SYNTH_FIGURES,$(PNR_DIR)/parts-$*/$(call pnr_unit,$*))
 	syn/pnr/parts $(PNR_DIR)/parts-$*/$(call pnr_unit,$*).cells.rpt $(PNR_DIR)/parts-$*/$(call pnr_unit,$*).v \
 	  $(call pnr_unit,$*) | tee $(PNR_DIR)/parts-$*/parts.txt
 
@@ -186,7 +188,7 @@ pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/flow
 	@date +%s > $(PNR_DIR)/$*/started
 	$(call PNR_SYNTH,$(call pnr_unit,$*),$(FILELIST_$(call pnr_build,$*)),$(PNR_DIR)/$*/syn,$(PNR_PARAMETERS_$(call pnr_unit,$*)))
-	@status=0; $(call SYNTH_CHECK,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*)) > $(PNR_DIR)/$*/synth.figures \
+	@status=0; $(call SYNTH_FIGURES,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*)) > $(PNR_DIR)/$*/synth.figures \
 	  || status=$$?; cat $(PNR_DIR)/$*/synth.figures; exit $$status
 	$(call PNR_FLOW,$(PNR_DIR)/$*/flow,$(call pnr_unit,$*),$*,$(PNR_DIR)/$*/syn/$(call pnr_unit,$*).v)
 	$(pnr_finish)
@@ -213,7 +215,7 @@ $(GATE_NETLIST): SYNTH_THREADS = $(PNR_THREADS)
 $(GATE_NETLIST):
 	@mkdir -p $(GATE_DIR)
 	$(call SYNTH_RUN,$(TOP),$(FILELIST_gw4q),SME_ASAP7_MACROS,syn/sme_top.sdc,$(GATE_DIR))
-	@$(call SYNTH_CHECK,$(GATE_DIR)/$(TOP))
+	@$(call SYNTH_FIGURES,$(GATE_DIR)/$(TOP))
 
 gate-sim: $(GATE_NETLIST)
 	@mkdir -p $(LOG_DIR)
