@@ -1,8 +1,9 @@
 // SA channel lookups: credits, hash, bucket read, ECC, slot compare and the hit
 //
 // A request is taken in every cycle with init_done_i high and a credit left, and both of its
-// buckets are read in the same cycle. An uncorrectable slot in either bucket sets uncorrectable
-// in the hit, even when the key was found in another slot.
+// buckets are read in the same cycle. A credit comes back in the cycle its result leaves the
+// result queue of sme_seq. An uncorrectable slot in either bucket sets uncorrectable in the hit,
+// even when the key was found in another slot.
 `include "sme_assert.svh"
 
 module sme_sad_lookup
@@ -17,7 +18,10 @@ module sme_sad_lookup
     input  logic    sa_req_valid_i,
     output logic    sa_req_ready_o,
     input  sa_req_t sa_req_i,
-    input  logic    sa_credit_i,
+
+    // results leaving the block
+    input logic sa_res_valid_i,
+    input logic sa_res_ready_i,
 
     // bucket reads
     output logic                                        lkp_req_o,
@@ -53,6 +57,7 @@ module sme_sad_lookup
   } context_t;
 
   logic                                                     accept;
+  logic                                                     result_pop;
   logic     [CreditWidth-1:0]                               credit_q;
 
   logic     [   HitStage-1:1]                               valid_q;
@@ -73,12 +78,17 @@ module sme_sad_lookup
   assign sa_req_ready_o = init_done_i && credit_q != '0;
   assign accept         = sa_req_valid_i && sa_req_ready_o;
 
+  // We count the result handshake here rather than take a credit from sme_seq, so the place a
+  // result frees can be taken in the next cycle. The result ready ends in credit_q, which keeps
+  // it off every output of this part and of sme_seq.
+  assign result_pop     = sa_res_valid_i && sa_res_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CreditWidth'(ResultFifoDepth);
-    end else if (accept && !sa_credit_i) begin
+    end else if (accept && !result_pop) begin
       credit_q <= credit_q - 1'b1;
-    end else if (sa_credit_i && !accept) begin
+    end else if (result_pop && !accept) begin
       credit_q <= credit_q + 1'b1;
     end
   end
@@ -275,11 +285,12 @@ module sme_sad_lookup
   end
 
   `SME_ASSERT_KNOWN(ReqValidKnown, sa_req_valid_i)
-  `SME_ASSERT_KNOWN(CreditKnown, sa_credit_i)
+  `SME_ASSERT_KNOWN(ResultHandshakeKnown, {sa_res_valid_i, sa_res_ready_i})
   `SME_ASSERT_KNOWN(ReqKnown, accept ? sa_req_i : '0)
   `SME_ASSERT(ReqHeld, sa_req_valid_i && !sa_req_ready_o |=> sa_req_valid_i && $stable(sa_req_i))
   `SME_ASSERT(AcceptHasCredit, accept |-> credit_q != '0)
-  `SME_ASSERT(CreditNoOverflow, sa_credit_i && !accept |-> credit_q < CreditWidth'(ResultFifoDepth))
+  `SME_ASSERT(CreditInRange, 32'(credit_q) <= ResultFifoDepth)
+  `SME_ASSERT(PopHasCheck, result_pop |-> credit_q < CreditWidth'(ResultFifoDepth))
   `SME_ASSERT(HitAfterLatency, accept |-> ##SadLatency hit_valid_o)
   `SME_ASSERT(NoHitWithoutAccept, !accept |-> ##SadLatency !hit_valid_o)
   `SME_ASSERT_KNOWN(HitKnown, hit_valid_o ? hit_o : '0)

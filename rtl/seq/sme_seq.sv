@@ -22,7 +22,6 @@ module sme_seq
     output logic     sa_res_valid_o,
     input  logic     sa_res_ready_i,
     output sa_res_t  sa_res_o,
-    output logic     sa_credit_o,
 
     // commits
     input  logic        commit_req_valid_i,
@@ -102,7 +101,6 @@ module sme_seq
       .sa_res_valid_o  (sa_res_valid_o),
       .sa_res_ready_i  (sa_res_ready_i),
       .sa_res_o        (sa_res_o),
-      .sa_credit_o     (sa_credit_o),
       .replica_we_i    (replica_we),
       .replica_row_i   (replica_row),
       .replica_data_i  (replica_data),

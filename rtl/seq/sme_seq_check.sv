@@ -23,7 +23,6 @@ module sme_seq_check
     output logic    sa_res_valid_o,
     input  logic    sa_res_ready_i,
     output sa_res_t sa_res_o,
-    output logic    sa_credit_o,
 
     // replica write port
     input logic                         replica_we_i,
@@ -404,20 +403,6 @@ module sme_seq_check
       .count_o     (count)
   );
 
-  // The credit goes out a cycle after the pop, so that sa_res_ready_i has no path to sme_sad. The
-  // 32 entries cover the 24-cycle loop with room, so the late credit costs no throughput.
-  logic sa_credit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sa_credit_q <= 1'b0;
-    end else begin
-      sa_credit_q <= sa_res_valid_o && sa_res_ready_i;
-    end
-  end
-
-  assign sa_credit_o = sa_credit_q;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -431,6 +416,26 @@ module sme_seq_check
   `SME_ASSERT(ResultLatency, hit_valid_i |-> ##(PushStage) push)
   `SME_ASSERT(ResultHeld, sa_res_valid_o && !sa_res_ready_i |=> sa_res_valid_o && $stable(sa_res_o))
   `SME_ASSERT(ResultKnown, sa_res_valid_o |-> !$isunknown(sa_res_o))
-  `SME_ASSERT(CreditAfterPop, sa_credit_o == $past(sa_res_valid_o && sa_res_ready_i))
+
+`ifndef SYNTHESIS
+  // Every hit on its way to the FIFO must already have a place there
+  int unsigned hits_in_flight;
+
+  assign hits_in_flight = $countones(
+      {
+        hit_valid_i,
+        lookup_valid_q,
+        group_valid_q,
+        fetch_valid_q,
+        decode_valid_q,
+        infer_valid_q,
+        select_valid_q,
+        compare_valid_q,
+        delay_valid_q
+      }
+  );
+
+  `SME_ASSERT(RoomForHits, 32'(count) + hits_in_flight <= ResultFifoDepth)
+`endif
 
 endmodule

@@ -189,7 +189,6 @@ module sme_top
   // SA side
   logic       hit_valid;
   sad_hit_t   hit;
-  logic       sa_credit;
   logic       sad_req_valid;
   logic       sad_req_ready;
   sad_req_t   sad_req;
@@ -445,7 +444,8 @@ module sme_top
       .sa_req_valid_i (sa_req_valid_i),
       .sa_req_ready_o (sa_req_ready_o),
       .sa_req_i       (sa_req_i),
-      .sa_credit_i    (sa_credit),
+      .sa_res_valid_i (sa_res_valid_o),
+      .sa_res_ready_i (sa_res_ready_i),
       .hit_valid_o    (hit_valid),
       .hit_o          (hit),
       .sad_req_valid_i(sad_req_valid),
@@ -470,7 +470,6 @@ module sme_top
       .sa_res_valid_o    (sa_res_valid_o),
       .sa_res_ready_i    (sa_res_ready_i),
       .sa_res_o          (sa_res_o),
-      .sa_credit_o       (sa_credit),
       .commit_req_valid_i(commit_req_valid_i),
       .commit_req_ready_o(commit_req_ready_o),
       .commit_req_i      (commit_req_i),
