@@ -94,7 +94,8 @@ Ports
    * - ``irq_o``
      - out
      - 1
-     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Registered, so it follows a
+       change of either register one cycle later.
 
 Every channel uses valid/ready. A transfer happens in a cycle where both are high. Once
 valid is high, the payload must stay stable and valid must stay high until the transfer.
@@ -243,7 +244,7 @@ Latency and throughput
 ----------------------
 
 A lookup accepted in cycle c (valid and ready both high) has its result valid in cycle
-c + 24, provided that its channel's result queue was empty and its result ready was high.
+c + 24, provided that every earlier result of its channel has left by cycle c + 23.
 Results leave each channel in request order. Each result channel has a 32-entry queue, and
 a request is accepted only while its queue has room for it, so results are never dropped
 and a stalled result channel stops its own requests only.
@@ -330,8 +331,8 @@ SA request (``sa_req_t``) and result (``sa_res_t``)
      - ``ERROR``
      - The lookup read an uncorrectable word of the SA hash or of the SA's state.
 
-A request accepted in cycle c has its result valid in cycle c + 24 when the result queue
-was empty and ``sa_res_ready_i`` was high. The channel accepts one request every cycle
+A request accepted in cycle c has its result valid in cycle c + 24, provided that every
+earlier result has left by cycle c + 23. The channel accepts one request every cycle
 while its 32-entry result queue has room for it. A check reads the SA's state and changes
 nothing.
 
@@ -465,7 +466,7 @@ Registers
 Registers are 32 bits wide at word-aligned byte addresses. Writes with a partial strobe
 write only the enabled bytes. Reads of unmapped addresses return 0 with OKAY, writes to
 unmapped or read-only addresses are ignored with OKAY. The only SLVERR is a push into a
-full command queue. Reserved bits read as 0.
+full command queue. Reserved bits and write-only registers read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -555,7 +556,8 @@ and a completion and an event taken in the same cycle are posted with the comple
 Datapath events may fill at most 63 entries. A completion is taken in the cycle it is
 offered unless the queue holds 64 entries, and the command sequencer does not start the next
 command until its completion is taken, so a completion always finds the entry that events
-cannot take and never waits while software keeps popping.
+cannot take and never waits while software keeps popping. A command executes, with ``BUSY``
+set and not counted in ``CMDQ_LEVEL``, until its completion is taken.
 
 Entries reach the queue through a stage of two entries, which passes one entry on in every
 cycle. A completion that finds the stage empty goes straight into the queue. An entry counts
@@ -957,8 +959,8 @@ with the number of entries in data 1 and how many of them went to the stash in d
 
 The SA handle of an outbound protect policy must name an SA in use with that generation
 (``STALE_HANDLE``), and that SA must be outbound (``WRONG_DIRECTION``). These two checks
-come after ``ID_IN_USE``. The SA handle of any other policy is stored as given and not
-used.
+come directly after ``ID_IN_USE``, before ``TOO_MANY_ENTRIES``. The SA handle of any other
+policy is stored as given and not used.
 
 POLICY_DELETE and POLICY_MODIFY
 -------------------------------
@@ -1077,19 +1079,25 @@ deleted policy's replacement. ABORT drops every staged change, making the stagin
 equal to the committed one, and clears the mark. A committed copy that a repair wrote
 absent stays absent (see Repairing an uncorrectable action row). A successful COMMIT flips
 the epoch, completes with OK and the new epoch in data 0 bit 0, and then retires the old
-list. A COMMIT with nothing staged completes with OK without flipping. No command of any kind
-starts until the previous COMMIT's retire or the previous ABORT has finished, and
-``STATUS.BUSY`` stays set until then.
+list. A COMMIT with nothing staged completes with OK without flipping. A batch is staged
+once a staging command has completed with OK since the last flip or ABORT, even when later
+commands undo it, so an add and the delete of the same id make a COMMIT flip. No command of
+any kind starts until the previous COMMIT's retire or the previous ABORT has finished, and
+``STATUS.BUSY`` stays set until then. A retire ends within 178,000 cycles (gw4) or 175,000
+cycles (gw46) after the COMMIT completion, and an ABORT completes within the same bound after
+it leaves the command queue. When the staging commands that completed with OK in the batch
+name at most 64 distinct policy ids, the bounds are 8,000 cycles (gw4) and 5,500 cycles
+(gw46).
 
 TUPLE_SET
 ---------
 
 ARG0 bits 2:0 select the tuple. ARG1 holds its prefix lengths: bits 7:0 source, 15:8
 destination, 20:16 source port, 28:24 destination port, bit 31 protocol exact. ARG2 and
-ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. A length above the field width is
-``BAD_FIELD``. The command is refused with ``TABLES_NOT_EMPTY`` while any policy is present
-in either epoch, because stored entries were placed by the old hash. A policy whose row an
-aborted repair left with both copies absent is still present. After reset the
+ARG3 hold seed 0 (ARG2 low), ARG4 and ARG5 seed 1. Checks, in order: every length at most
+its field's width (``BAD_FIELD``); no policy present in either epoch (``TABLES_NOT_EMPTY``),
+because stored entries were placed by the old hash. A policy whose row an aborted repair
+left with both copies absent is still present. After reset the
 tuples have the prefix lengths below and the seeds given under Bucket hash. The lengths are
 the same in gw46, where they count from the top of the 128-bit field.
 
@@ -1241,7 +1249,8 @@ POLICY_READ and COUNTER_READ
 
 ARG0 bits 11:0 hold the id (``BAD_ID`` above the number of policies). POLICY_READ returns,
 for epoch 0 in data 0 and 1 and for epoch 1 in data 2 and 3, a word with bit 31 present,
-bits 25:24 action and bits 7:0 generation, followed by the SA handle. COUNTER_READ returns
+bits 25:24 action and bits 7:0 generation, followed by the SA handle. An absent copy has
+bit 31 clear, and its other bits and its SA handle word are undefined. COUNTER_READ returns
 the packet counter in data 0 (low) and data 1 (high) and the byte counter in data 2 and 3.
 With ARG0 bit 31 set, both counters are zeroed by the same read.
 
@@ -1253,9 +1262,9 @@ The value 3 is ``BAD_FIELD``.
 
 For a classifier slot, ARG0 bit 0 selects the stash. ARG1 bits 3:0 hold the bank, ARG2 the
 row, ARG3 the slot (0 to 3 in a bucket, 0 to 63 in the stash); a value out of range is
-``BAD_FIELD``. A slot that holds a correctable word is refused with ``NOT_POISONED``.
-Otherwise the slot is written empty. Software re-adds the lost policy before clearing its
-poisoned slot.
+``BAD_FIELD``. For the stash, ARG1 and ARG2 are ignored. A slot that holds a correctable
+word is refused with ``NOT_POISONED``. Otherwise the slot is written empty. Software
+re-adds the lost policy before clearing its poisoned slot.
 
 For an action or counter row, ARG1 bits 11:0 hold the policy id, and an id not below the
 number of policies is ``BAD_FIELD``. A row that holds a correctable word is refused with
@@ -1320,9 +1329,9 @@ SA_ADD
      - hard sequence number limit
 
 Software picks the index, like a policy id. Checks, in order: index below the number of
-SAs (``BAD_ID``); family IPv4 in gw4 (``BAD_FIELD``); ENGINE_SYNC since the reset
-(``ENGINE_NOT_SYNCED``); the SA's row correctable (``ECC_ERROR``); the index not in use
-(``ID_IN_USE``); for an inbound SA, the key (VRF, family, destination, SPI) held by no
+SAs (``BAD_ID``); family IPv4 in gw4, for an inbound SA (``BAD_FIELD``); ENGINE_SYNC since
+the reset (``ENGINE_NOT_SYNCED``); the SA's row correctable (``ECC_ERROR``); the index not
+in use (``ID_IN_USE``); for an inbound SA, the key (VRF, family, destination, SPI) held by no
 other SA (``KEY_IN_USE``) and a place for it in the SA hash (``TABLE_FULL``). With OK, data
 0 holds the new handle, index in bits 21:8 and generation in bits 7:0, the same layout as
 the SA handle of POLICY_ADD. The SA starts unstopped with zero counts, an outbound SA's
@@ -1370,7 +1379,7 @@ be read.
      - Data 2, data 3
    * - 0
      - bit 31 in use, bit 30 inbound, bit 29 extended sequence numbers, bit 28 stopped, bits 7:0 generation
-     - owning policy, id in 11:0 and generation in 23:16
+     - owning policy, id in 11:0 and generation in 23:16, 0 for an outbound SA
      - outbound: the last number issued; inbound: the window top T (low word first)
    * - 1
      - packet count, low word
@@ -1438,8 +1447,10 @@ SA state
 Every SA is outbound or inbound and has its own soft and hard limits in packets, bytes and
 sequence numbers. A limit of 0 is disabled. Packets and bytes are counted at an outbound
 allocation and at an accepted inbound commit. When a count reaches its soft limit the
-block posts ``SA_SOFT_LIMIT`` once. When a count reaches its hard limit the operation that
-reached it completes normally and the SA is stopped, with ``SA_HARD_LIMIT`` posted. A
+block posts ``SA_SOFT_LIMIT``. When a count reaches its hard limit the operation that
+reached it completes normally and the SA is stopped, with ``SA_HARD_LIMIT`` posted. Each of
+the two events is posted once in an SA's life, for the first limit of its kind that a count
+reaches, and not again for a limit that SA_MODIFY sets later. A
 stopped SA refuses every later allocation (reason ``SA_STOPPED``), check (verdict
 ``STOPPED``) and commit (status ``STOPPED``). The sequence number limits compare with the
 last number issued for an outbound SA and with the window top T for an inbound one. An
@@ -1547,8 +1558,9 @@ Reset and initialization
 ``rst_ni`` resets all control state and discards every request in flight. No result,
 completion or response is produced for a request that was in flight at the reset. After
 reset an initialization sweep writes every table row empty and correctly encoded, so all
-tables are empty, the epoch is 0, and the tuples hold their reset values. The sweep takes
-as many cycles as the deepest table has rows. ``STATUS.INIT_DONE`` rises when it ends.
+tables are empty, the epoch is 0, and the tuples hold their reset values. After the sweep
+every policy id and SA index has generation 0. The sweep takes as many cycles as the deepest
+table has rows. ``STATUS.INIT_DONE`` rises when it ends.
 
 ``rst_ni`` is released inside through a two-stage synchronizer, so the block leaves reset
 on the second rising clock edge after ``rst_ni`` rises. The AXI4-Lite port answers from
@@ -1677,10 +1689,11 @@ Placement limit
 
 An entry of a policy is crowded when, in every tuple it fits, more entries of the same
 policy share its masked key than 8 times the number of tuples with the same lengths as
-that tuple. Every other entry has a tuple where its group can never be full, whatever the
-order of the entries. On tables that hold no entries, POLICY_ADD refuses a policy with
-TABLE_FULL only when more than 64 of its entries are crowded. A policy with more crowded
-entries may still be taken, depending on the order of its entries and on their rows.
+that tuple that the entry fits. Every other entry has a tuple where its group can never be
+full, whatever the order of the entries. On tables that hold no entries, POLICY_ADD
+refuses a policy with TABLE_FULL only when more than 64 of its entries are crowded. A
+policy with more crowded entries may still be taken, depending on the order of its entries
+and on their rows.
 
 Under the tuples after reset, all 256 entries of each policy of the example are crowded,
 and the block refuses both on empty tables. Under the tuples of the example, the
