@@ -184,6 +184,46 @@ old epoch's fields, and sme_act does the same for every action row that the batc
 ABORT runs the same scan in the other direction. No command starts until the scan ends,
 because a second flip in the middle of a retire would show lookups half-retired rows.
 
+Software needs a bound on the scan for its command time-out, and we get one by counting
+operations, as under Time of one add. The scan issues one operation at a time. A bank row or
+the stash is one retire operation in a phase-3 slot, and alone at the port the next one enters
+12 cycles after the last (8 for the answer, 2 to issue the next, 2 to its slot). The scrubber
+can take one slot between two of them, but not two, because its next operation waits for the
+answer of the last and by then the retire operation is waiting at the port. Its write-back
+keeps the slot after it empty, so a row costs at most 20 cycles. Each id of the action pass
+costs a READ (8 cycles), a WRITE_COPY of the next generation when the batch freed it (9) and
+the action RETIRE (10). Each of the five accesses to the action RAM waits at most 3 cycles for
+a cycle without a lookup read, because one wheel phase in four carries no lookup, so an id
+costs at most 42 cycles. The pass covers the journal of up to 64 ids, or all 4,096 ids once
+the journal has overflowed. With 16 cycles for the start and the drain, 9 for the last row's
+answer and 8 to finish, the scan takes at most:
+
+.. list-table:: Bounds of one retire or ABORT, in cycles
+   :header-rows: 1
+
+   * - Variant
+     - Bank rows and stash
+     - Ids, journal
+     - Ids, overflowed
+     - Total, journal
+     - Total, overflowed
+   * - gw4
+     - 257 x 20
+     - 64 x 42
+     - 4,096 x 42
+     - 7,861
+     - 177,205
+   * - gw46
+     - 129 x 20
+     - 64 x 42
+     - 4,096 x 42
+     - 5,301
+     - 174,645
+
+The interface specification rounds these up to 8,000 and 178,000 cycles for gw4 and 5,500 and
+175,000 for gw46. An ABORT never frees an id, so its ids cost at most 27 cycles each and the
+same bounds cover it. The bounds come from reading the RTL, and no test measures them.
+
 Range expansion
 ---------------
 
