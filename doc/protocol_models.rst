@@ -332,9 +332,12 @@ Writing the models forced the following choices. Each is given as the rule it be
   slot: the entry found there would be written into the bucket planned for another entry,
   which its key does not reach once a bank has more than two rows. This last point is
   reasoning, not a run.
-* A POLICY_DELETE or POLICY_MODIFY that finds an entry of a listed policy missing ends with
-  a completion code of its own and marks the batch failed. The interface specification
-  has no code for this yet.
+* A POLICY_DELETE or POLICY_MODIFY skips an entry of the policy that it finds nowhere,
+  because only SLOT_CLEAR of an uncorrectable slot can have removed it (interface
+  specification, POLICY_DELETE and POLICY_MODIFY). The block does so too. The model
+  differs, because it has no SLOT_CLEAR. There a missing entry can only come from a fault of
+  the protocol, so the command ends with a code of the model's own and the run stops with an
+  error.
 * A policy id is reused only after the retire of its delete.
 * Allocations arrive in wheel phases 1 to 3. Of the four phase-0 slots, slots 0 and 8 go to
   commits, slot 4 to SA commands and slot 12 to the scrubber.
