@@ -972,12 +972,10 @@ Limits
 * The high-half inference of the model is implemented as written. With a top below 255 and
   a high half of 0 it gives a high half of 2^32-1 for numbers just below the window. The
   SA tests below run the model's SA rules at the top.
-* Where the specification is open, the tests take this reading: the generation of every
-  id is 0 after reset. "Nothing staged" means no staging command completed with OK since
-  the last COMMIT or ABORT. A result whose action is not protect carries SA handle 0,
-  IB_MISMATCH and IB_CLEAR included. No result comes earlier than 24 cycles. The random
-  commands never delete an id in the batch that added it, because the generation of such
-  an id is not specified.
+* Where the specification is open, the tests take this reading: a result whose action is
+  not protect carries SA handle 0, IB_MISMATCH and IB_CLEAR included. No result comes
+  earlier than 24 cycles. The random commands never delete an id in the batch that added
+  it, because the generation of such an id is not specified.
 * Result data of failed commands and of an empty COMMIT, and the action and generation
   bits of an absent copy in POLICY_READ, are not checked.
 * A COUNTER_READ under traffic is checked against bounds, and exactly only once the
