@@ -1,6 +1,6 @@
 // tb_top and the reset check on the synthesized gw4q netlist. The netlist and the kit's cell
-// models are added by the make target. dv/gate comes first so that its err_dispatch.svh and
-// tb_cover.svh stand in for the error area and the cover points.
+// models are added by the make target. dv/gate comes first so that its includes stand in for
+// the parts of tb_top that reach into the RTL hierarchy.
 +incdir+dv/gate
 +incdir+rtl/common
 +incdir+dv/tb
@@ -11,6 +11,7 @@ rtl/ecc/sme_ecc_pkg.sv
 rtl/ins/sme_ins_pkg.sv
 rtl/tss/sme_tss_pkg.sv
 rtl/sad/sme_sad_pkg.sv
+rtl/common/sme_ram_pkg.sv
 rtl/seq/sme_seq_pkg.sv
 rtl/common/asap7/fakeram7_256x256.sv
 rtl/common/asap7/fakeram7_2048x39.sv
