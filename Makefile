@@ -36,7 +36,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim model clean
+.PHONY: all ci lint test elab synth synth-gw46 pnr gate-sim gate-sim-rtl model clean
 all: ci
 
 # make ci runs two makes, which share one run list and between them run what make test,
@@ -203,8 +203,11 @@ pnr-resume-%:
 	$(pnr_finish)
 
 # ---------------------------------------------------------------------------
-# gate-sim: the synthesized gw4q top runs reg_reset of tb_top, and the reset check of
-# dv/gate starts it from X. It runs outside make ci.
+# gate-sim: the synthesized gw4q top runs reg_reset of tb_top and tb_gate_reset, both from X.
+# tb_gate_reset holds valid on every request channel through reset and the sweep, waits for
+# STATUS.INIT_DONE, runs random traffic with random result readies and drains, and checks
+# every control output for X or Z in every cycle. gate-sim-rtl runs tb_gate_reset on the
+# gw4q RTL in seconds. Both run outside make ci.
 # ---------------------------------------------------------------------------
 
 GATE_DIR := $(BUILD_DIR)/gate
@@ -228,6 +231,14 @@ gate-sim: $(GATE_NETLIST)
 	@! grep -q '^FAIL ' $(LOG_DIR)/gate_reg_reset.log $(LOG_DIR)/gate_reset.log
 	@grep -q '^PASS reg_reset' $(LOG_DIR)/gate_reg_reset.log
 	@grep -q '^PASS gate_reset' $(LOG_DIR)/gate_reset.log
+
+gate-sim-rtl:
+	@mkdir -p $(LOG_DIR)
+	@timeout $(RUN_TIMEOUT) $(call SIM_RUN,dv/gate/gate_reset_rtl.f,tb_gate_reset,1,) \
+	  > $(LOG_DIR)/gate_reset_rtl.log 2>&1 || echo "FAIL gate_reset: exit status $$?" >> $(LOG_DIR)/gate_reset_rtl.log
+	@grep -E '^(PASS|FAIL) ' $(LOG_DIR)/gate_reset_rtl.log
+	@! grep -q '^FAIL ' $(LOG_DIR)/gate_reset_rtl.log
+	@grep -q '^PASS gate_reset' $(LOG_DIR)/gate_reset_rtl.log
 
 # ---------------------------------------------------------------------------
 # test: unit and top-level tests, each in the simulator and in Verilator

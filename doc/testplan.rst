@@ -2612,6 +2612,118 @@ Where the specification leaves the outcome open, the tests accept what is listed
   as in the classifier tests, because the generation that a later add of such an id gets
   is open. The block gives it the generation it had before.
 
+Gate-level run
+==============
+
+``make gate-sim`` synthesizes the gw4q top and runs two testbenches on its netlist in the
+simulator, with the kit's cell models and no timing, so that the netlist starts from X. The file list ``dv/gate/gate_gw4q.f`` puts ``dv/gate`` ahead of the test
+folders, and its includes stand in for the parts of ``tb_top`` that reach into the RTL
+hierarchy: the error area, the cover points, the event stream probe of
+``evq_event_stream`` and the compute stage watcher of the ``sa_pair`` tests. ``reg_reset``
+of ``tb_top`` runs on the netlist as it does on the RTL.
+
+``tb_gate_reset`` is a small testbench of its own that drives every port of the top. It
+raises valid on the four request channels from the first cycle, with known random payloads,
+and holds reset for 8 cycles. Once reset is released, the AXI host model reads STATUS until
+INIT_DONE is set, and a run that has not seen it after 40,000 cycles fails. Traffic then
+runs for 10 phases of 400 cycles. In even phases every request channel offers a new request
+as soon as the last one is taken, and in odd phases with a chance of 50 to 90 % per cycle.
+Each result ready is high with a chance of 30 to 70 % per cycle, drawn again for each phase,
+except that every result channel is stalled (ready low) for one phase in five, so its queue
+fills and its requests are refused. Over the bus the host enables the ``EVQ_NONEMPTY``
+interrupt, pushes ENGINE_SYNC and then NOPs, and pops every completion it finds, so
+``irq_o`` rises and falls. The host adds random delays to the B and R ready. At the end no
+new requests are offered and every result ready is held high until each request has its
+result, within 2,000 cycles. Checks are made a nanosecond after each rising edge, from the
+second edge of reset to the end of the drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Specification section
+   * - Every control output is 0 or 1 in every cycle: the valid and ready of every request
+       and result channel, ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_bvalid_o``,
+       ``s_axi_arready_o``, ``s_axi_rvalid_o`` and ``irq_o``.
+     - Ports
+   * - No request ready is high while ``rst_ni`` is low.
+     - Reset and initialization
+   * - No request ready is high in or before the cycle in which a STATUS read that shows
+       INIT_DONE clear was taken.
+     - Reset and initialization
+   * - Every bus access is answered OKAY.
+     - Registers
+   * - No result comes ahead of its request, and after the drain every request has exactly
+       one result.
+     - Ports, Latency and throughput, SA lookups and commits
+   * - Every request channel takes at least 100 requests and is refused for at least 32
+       cycles in a row. The wheel and the commit schedule alone refuse only a few cycles in
+       a row, so the second needs a full queue.
+     - Latency and throughput, SA lookups and commits
+
+The testbench reads no cycle count of the credits or queues, so it does not depend on their
+timing. ``make gate-sim-rtl`` runs it on the gw4q RTL in a few seconds. Every run prints the
+requests and results of each channel, its refused cycles and longest refusal, the cycle of
+the last STATUS read that showed the sweep running and of the first request ready, and the
+commands, pops and rises of ``irq_o``.
+
+Status
+------
+
+Both testbenches pass on the netlist (``make gate-sim``), and ``tb_gate_reset`` passes on the
+RTL (``make gate-sim-rtl``). On the netlist it ran 8,146 cycles from the second edge of
+reset, 4,034 of them after the STATUS read that showed INIT_DONE. The last read that showed
+the sweep running was taken in cycle 4,103 and the first request ready rose in cycle 4,106.
+The RTL run printed the same figures in every line.
+
+.. list-table:: ``tb_gate_reset`` on the gw4q netlist, seed 1 (``make gate-sim``)
+   :header-rows: 1
+
+   * - Channel
+     - Requests taken
+     - Results given
+     - Cycles refused
+     - Longest refusal (cycles)
+   * - Outbound selectors
+     - 1,268
+     - 1,268
+     - 2,314
+     - 343
+   * - Inbound selectors
+     - 1,334
+     - 1,334
+     - 2,409
+     - 402
+   * - SA lookups
+     - 1,695
+     - 1,695
+     - 1,793
+     - 402
+   * - Commits
+     - 1,762
+     - 1,762
+     - 1,776
+     - 401
+
+Over the bus the host pushed 124 commands and popped 123 completions, and ``irq_o`` rose 84
+times. The netlist came from synthesis at +232.1 ps worst slack, TNS 0, 599,542 um2 with 629
+RAM macros and 993,929 cells. Synthesis took 6 minutes on 3 threads and the two simulator
+runs 3 minutes, on a machine shared with other jobs.
+
+To see that the checks can fail, copies of the testbench were run on the RTL with an
+output forced for one cycle: an SA request ready forced to X after INIT_DONE, a commit
+request ready forced high in cycle 2,000 of the sweep, and an outbound request ready
+forced high in reset. Each run failed with its own message. These runs were not repeated on
+the netlist.
+
+Limits
+------
+
+The check has limits. It runs one seed and applies reset once, so this testbench does not
+reset the netlist during the sweep or during traffic. No command adds a policy or an SA, so
+every request is answered from empty tables and the paths behind a hit are not driven.
+Result payloads and the other data outputs are not checked, for X or otherwise.
+
 Coverage
 ========
 
