@@ -2651,8 +2651,9 @@ second edge of reset to the end of the drain.
    * - No request ready is high in or before the cycle in which a STATUS read that shows
        INIT_DONE clear was taken.
      - Reset and initialization
-   * - Every bus access is answered OKAY.
-     - Registers
+   * - Every bus access is answered OKAY, and the host model sees no handshake time-out and
+       no response without a request.
+     - Registers, Ports
    * - No result comes ahead of its request, and after the drain every request has exactly
        one result.
      - Ports, Latency and throughput, SA lookups and commits
@@ -2708,7 +2709,7 @@ The RTL run printed the same figures in every line.
 Over the bus the host pushed 124 commands and popped 123 completions, and ``irq_o`` rose 84
 times. The netlist came from synthesis at +232.1 ps worst slack, TNS 0, 599,542 um2 with 629
 RAM macros and 993,929 cells. Synthesis took 6 minutes on 3 threads and the two simulator
-runs 3 minutes, on a machine shared with other jobs.
+runs 3 to 4 minutes, on a machine shared with other jobs.
 
 To see that the checks can fail, copies of the testbench were run on the RTL with an
 output forced for one cycle: an SA request ready forced to X after INIT_DONE, a commit

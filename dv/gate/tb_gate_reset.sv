@@ -488,6 +488,7 @@ module tb_gate_reset;
       @(posedge clk);
     end
 
+    if (host.errors != 0) note_error($sformatf("%0d bus errors in the host model", host.errors));
     if (errors == 0 && unknown_cycles == 0) final_checks();
     report();
     if (unknown_cycles != 0) begin
