@@ -209,6 +209,11 @@ module tb_top;
   string first_error = "";
   bit test_done = 1'b0;
 
+  // Print errors up to a limit well above what a listed test makes, because dv/summarize
+  // matches each error of a known failure against its list. A run with more errors than
+  // lines printed is a failure there.
+  localparam int unsigned PrintedErrors = 1000;
+
   // At time 0 the process of the named test claims it once test_started is set, and
   // a name that nobody claims is unknown. An area that dispatches from one process
   // counts itself in test_areas and declines the names it does not own.
@@ -231,7 +236,7 @@ module tb_top;
     if (test_done) return;
     if (error_count == 0) first_error = message;
     error_count++;
-    if (error_count <= 20) $display("[%0t] ERROR %s: %s", $time, test_name, message);
+    if (error_count <= PrintedErrors) $display("[%0t] ERROR %s: %s", $time, test_name, message);
   endfunction
 
   function automatic void check(input bit condition, input string message);
@@ -645,6 +650,7 @@ module tb_top;
       $display("PASS %s", verdict_name());
       $finish;
     end else begin
+      $display("ERRORS %s %0d", verdict_name(), error_count);
       $display("FAIL %s: %s", verdict_name(), first_error);
       $fatal(1, "%s failed with %0d errors", test_name, error_count);
     end
