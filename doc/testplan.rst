@@ -72,9 +72,19 @@ not judged. A run passes when its log holds a ``PASS`` line and no ``FAIL`` line
 without a log or a verdict, with an exit status other than 0, or over its wall-clock limit
 (an hour, 90 minutes for the fills in Verilator) is a failure, and so is a build error,
 which stops make. A run is a known failure, which does not fail ``make test``, only when
-the testbench fails a test listed in ``dv/known_failures.txt``, exits with status 1, and no
-assertion of the RTL or of ``dv/formal/sme_formal_sva.sv`` failed in it. A listed test that
-crashes, times out or trips an assertion is therefore still a failure, and a listed test
+the testbench fails a test listed in ``dv/known_failures.txt``, exits with status 1, no
+assertion of the RTL or of ``dv/formal/sme_formal_sva.sv`` failed in it, and every error it
+counted is one that the list expects of that test. A failing top-level test prints each of
+its errors as an ``ERROR`` line (up to 1,000 of them) and then ``ERRORS <verdict> <count>``
+ahead of its ``FAIL`` line. The list gives every listed test one or more lines, each with a
+number of errors (``+`` for one or more) and an extended regular expression that the whole
+message must match. Each printed error must match a line of its test, each line must match
+its number of errors, and the printed errors must add up to the count. For example
+``cls_random_wildcard`` may show any number of ``TABLE_FULL far below capacity`` errors and
+nothing else, while ``cls_cross_product`` must show exactly the 11 errors that follow from
+its two refused policies. A wrong lookup, a watchdog or any other error in a listed run
+fails it, and so does a run whose count is missing or above the lines printed. A listed
+test that crashes, times out or trips an assertion is still a failure, and a listed test
 that passes is noted in the summary so that its entry can go.
 
 ``make lint`` also runs slang on the testbench of both builds (``make lint-tb-gw4`` and
