@@ -22,7 +22,8 @@ module tb_sad;
   logic     sa_valid;
   logic     sa_ready;
   sa_req_t  sa_req;
-  logic     sa_credit;
+  logic     sa_res_valid;
+  logic     sa_res_ready;
   logic     hit_valid;
   sad_hit_t hit;
   logic     op_valid;
@@ -42,7 +43,8 @@ module tb_sad;
       .sa_req_valid_i (sa_valid),
       .sa_req_ready_o (sa_ready),
       .sa_req_i       (sa_req),
-      .sa_credit_i    (sa_credit),
+      .sa_res_valid_i (sa_res_valid),
+      .sa_res_ready_i (sa_res_ready),
       .hit_valid_o    (hit_valid),
       .hit_o          (hit),
       .sad_req_valid_i(op_valid),
@@ -295,7 +297,7 @@ module tb_sad;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Lookup driver: random keys, held until taken, and credit returns
+  // Lookup driver: random keys, held until taken, and the result handshake
   // ---------------------------------------------------------------------------
 
   int unsigned        lookup_rate;
@@ -322,7 +324,8 @@ module tb_sad;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      sa_credit = 1'b0;
+      sa_res_valid = 1'b0;
+      sa_res_ready = 1'b0;
     end else begin
       if (!sa_valid || sa_taken) begin
         sa_key_t key;
@@ -336,12 +339,14 @@ module tb_sad;
         sa_req.seq_low  = $urandom();
         next_tag++;
       end
-      sa_credit = credits_owed != 0 && chance(credit_rate);
+      // a result waits for every hit not yet answered, and ready is random
+      sa_res_valid = credits_owed != 0;
+      sa_res_ready = chance(credit_rate);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Monitor: acceptances, hits, credits, operations and their responses
+  // Monitor: acceptances, hits, results, operations and their responses
   // ---------------------------------------------------------------------------
 
   typedef struct {
@@ -588,7 +593,7 @@ module tb_sad;
         hits_seen++;
         credits_owed++;
       end
-      if (sa_credit) begin
+      if (sa_res_valid && sa_res_ready) begin
         credits_owed--;
         outstanding--;
       end

@@ -31,7 +31,6 @@ module tb_seq;
   logic              sa_res_valid;
   logic              sa_res_ready = 1'b1;
   sa_res_t           sa_res;
-  logic              sa_credit;
   logic              commit_valid = 1'b0;
   logic              commit_ready;
   commit_req_t       commit_req = '0;
@@ -84,7 +83,6 @@ module tb_seq;
       .sa_res_valid_o    (sa_res_valid),
       .sa_res_ready_i    (sa_res_ready),
       .sa_res_o          (sa_res),
-      .sa_credit_o       (sa_credit),
       .commit_req_valid_i(commit_valid),
       .commit_req_ready_o(commit_ready),
       .commit_req_i      (commit_req),
@@ -933,7 +931,7 @@ module tb_seq;
     probe_issue();
     if (!rst_n) begin
       if (alloc_rsp_valid === 1'b1 || commit_rsp_valid === 1'b1 || sa_res_valid === 1'b1 ||
-          op_rsp_valid === 1'b1 || evt_valid === 1'b1 || sa_credit === 1'b1) begin
+          op_rsp_valid === 1'b1 || evt_valid === 1'b1) begin
         note_error("an output is valid during reset");
       end
       if ((commit_valid && commit_ready === 1'b1) || (op_valid && op_ready === 1'b1)) begin
@@ -948,7 +946,6 @@ module tb_seq;
               sa_res_valid,
               op_rsp_valid,
               evt_valid,
-              sa_credit,
               commit_ready,
               op_ready,
               init_done
@@ -1018,9 +1015,10 @@ module tb_seq;
     longint unsigned first;
     longint unsigned last;
 
-    if (sa_credit) begin
+    // the SA hash counts a credit back in the cycle its result leaves
+    if (sa_res_valid && sa_res_ready) begin
       credits++;
-      if (credits > ResultFifoDepth) note_error("SA credit returned that was never taken");
+      if (credits > ResultFifoDepth) note_error("SA result left with every credit in hand");
     end
 
     // exact latency when the queue was empty and ready high
