@@ -350,7 +350,7 @@ Mutants
      - killed
    * - m031
      - sad
-     - ``rtl/sad/sme_sad_lookup.sv:229``
+     - ``rtl/sad/sme_sad_lookup.sv:239``
      - control
      - ``hit_valid_q <= 1'b0;``
      - ``hit_valid_q <= 1'b1;``
@@ -358,7 +358,7 @@ Mutants
      - killed
    * - m032
      - sad
-     - ``rtl/sad/sme_sad.sv:91``
+     - ``rtl/sad/sme_sad.sv:92``
      - control
      - ``odd_q <= !odd_q;``
      - ``odd_q <= odd_q;``
@@ -366,7 +366,7 @@ Mutants
      - killed
    * - m033
      - sad
-     - ``rtl/sad/sme_sad_lookup.sv:257``
+     - ``rtl/sad/sme_sad_lookup.sv:267``
      - control
      - ``for (int unsigned step = 1; step < Delay; step++) begin``
      - ``for (int unsigned step = 1; step <= Delay; step++) begin``
@@ -390,7 +390,7 @@ Mutants
      - killed
    * - m036
      - sad
-     - ``rtl/sad/sme_sad.sv:89``
+     - ``rtl/sad/sme_sad.sv:90``
      - data
      - ``odd_q <= 1'b0;``
      - ``odd_q <= 1'b1;``
