@@ -328,8 +328,8 @@ sme_seq_cmd runs the SA commands as short sequences of operations on the other t
 .. code-block:: text
 
    sa_req ----> sme_sad ----- hit -----> sme_seq check pipeline -----> sa_res
-                 ^   ^                          |
-                 |   +-------- credit ----------+
+                 ^   ^                                                   |
+                 |   +------------ result handshake (valid, ready) -----+
                  |
             SA hash ops
                  |
@@ -348,11 +348,13 @@ SA lookups
 ----------
 
 An SA request is accepted by sme_sad while sme_seq has room for its result. sme_sad keeps
-the credit counter for the 32-entry result queue, and sme_seq pulses ``sa_credit`` in the
-cycle after every result popped, much as the classifier does with sme_act. The credit comes
-from a flop, so that the result ready has no path to sme_sad, and the 32 entries cover the
-loop of 26 cycles with room to spare. The hash, the read of both ways and the
-slot match take 8 cycles (``SadLatency``), after which the hit carries the SA index, not
+the credit counter for the 32-entry result queue and watches the result handshake at the block
+port (``sa_res_valid_o`` of sme_seq and ``sa_res_ready_i``) to count the credits back. A
+result that leaves in cycle t returns its credit in the same cycle, so a full queue takes a
+check again in t + 1. The result valid comes from the head register of the result FIFO in
+sme_seq, and both signals end in the credit counter of sme_sad, so neither unit gets a path
+from an input to an output. The hash, the read of both ways and the slot match take 8 cycles
+(``SadLatency``), after which the hit carries the SA index, not
 found or uncorrectable. sme_seq then reads the SA's row in the check replica (state,
 generation, owning policy, window top T and the 256-bit map), infers the high half of the
 number and tests the window. The replica is built of row groups (see Row-grouped RAMs), so the
@@ -2287,9 +2289,10 @@ hold repair could not fit both bounds. After global routing ``sa_op_ready_o`` mi
 by 141 ps on that die (the kernel then stopped the run for want of memory), and by 74 ps on a
 die of 944 um at 25%, where ``commit_req_ready_o`` met setup at WC by only 5.8 ps.
 
-sme_seq now ends the block's sweep in a flop of its own (see Initialization and errors), sends
-the SA credit from a flop and takes the wheel phase from a flop one step ahead of the port. A
-timing report of its synthesized gw4q netlist lists no path from an input to an output. The
+sme_seq now ends the block's sweep in a flop of its own (see Initialization and errors) and
+takes the wheel phase from a flop one step ahead of the port. The SA credit is counted in sme_sad
+(see SA lookups), so ``sa_res_ready_i`` ends in the result FIFO of sme_seq. A timing report of
+the synthesized gw4q netlist of the third attempt lists no path from an input to an output. The
 third attempt first placed the tiles in the 24 columns of ``macro_columns.tcl``. They fit the die
 of 944 um, but the global routes were still short of about 397,000 tracks after 30 iterations,
 and after the clock tree a path from ``phase_i`` missed setup at WC by 3.66 ps behind hold

@@ -331,9 +331,9 @@ SA request (``sa_req_t``) and result (``sa_res_t``)
      - The lookup read an uncorrectable word of the SA hash or of the SA's state.
 
 A request accepted in cycle c has its result valid in cycle c + 24 when the result queue
-was empty and ``sa_res_ready_i`` was high. The channel accepts one request every cycle
-while its 32-entry result queue has room for it. A check reads the SA's state and changes
-nothing.
+was empty and ``sa_res_ready_i`` was high. The channel has a 32-entry result queue and
+accepts one request in every cycle that starts with fewer than 32 accepted checks whose
+results have not yet been taken. A check reads the SA's state and changes nothing.
 
 Commit request (``commit_req_t``) and response (``commit_rsp_t``)
 -----------------------------------------------------------------

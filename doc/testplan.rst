@@ -1451,17 +1451,20 @@ and ``sa_inbound_stall`` pass on gw46 in the simulator (``make test-top46-sim-TE
 without passing them. The Verilator runs of these tests after the change were not made,
 because both Verilator builds of the testbench were stopped before they finished.
 
-``sa_result_stall`` fails on gw4 and gw46, on seeds 1 to 3 in the simulator
-(``make test-top-sim-sa_result_stall.1``) and on seed 1 of gw4 in Verilator
-(``make test-top-vl-sa_result_stall.1``), and is a known failure. gw46 was not run in
-Verilator. Filling the queue works:
-exactly 32 checks are taken while ``sa_res_ready_i`` is low, and nothing is lost,
-duplicated or reordered in any round. But the SA channel takes its first check two cycles
-after the cycle in which the first result leaves, in every round. In the cycle between,
-31 checks are unanswered and a check is on offer, yet ``sa_req_ready_o`` is low. Under
-backpressure the same happens after every result that leaves a full queue. For example, in
-round 0 of seed 1 the first result leaves in cycle 16,747, the channel refuses the check in
-cycle 16,748 and takes it in cycle 16,749.
+``sa_result_stall`` passes on gw4 on seeds 1 to 3 in the simulator
+(``make test-top-sim-sa_result_stall.SEED``) and on gw46 on seed 1
+(``make test-top46-sim-sa_result_stall.1``). Exactly 32 checks are taken while
+``sa_res_ready_i`` is low, and nothing is lost, duplicated or reordered in any round. In
+every round of these runs the first check after the release is taken in the cycle after the
+first result leaves (``sa_stall_resume_0`` to ``sa_stall_resume_2`` are 1), and no cycle
+breaks the credit rule under backpressure. The runs took 781, 774 and 799 checks on gw4
+(``sa_stall_checks``). The Verilator runs of this test were not made. With the credit
+counted in sme_sad, ``sa_throughput``, ``sa_random``, ``sa_inbound_stall``,
+``sa_reset_traffic``, ``sa_protect_latency``, ``sa_check_after_commit`` and
+``sa_first_cycle`` pass on gw4 seed 1 in the simulator, and ``sa_throughput`` and
+``sa_random`` pass on gw46 seed 1. ``sa_throughput`` gives the same five figures on both
+builds.
+
 The tests of operations on one SA close together (``sa_protect_latency``,
 ``sa_limit_consecutive``, ``sa_last_row``, ``sa_pair_distance`` and
 ``sa_check_after_commit``) pass on gw4 in the simulator on seeds 1 to 3
@@ -1482,13 +1485,10 @@ the values read, which the specification does not require (see the README's Know
 Limits
 ------
 
-* The specification does not give the cycle in which a stalled SA result channel takes
-  checks again. It says that the channel takes one check every cycle while its result queue
-  has room, and that a check is taken only while the queue has room for its result.
-  ``sa_result_stall`` reads room as fewer than 32 checks unanswered at the start of a cycle,
-  so the latest cycle is the one after the first result leaves. It also lets a check be
-  taken in the cycle a result leaves a full queue, since the queue then never holds more
-  than 32.
+* The specification says that the SA channel takes a check in every cycle that starts with
+  fewer than 32 checks unanswered, but not whether it may take one in a cycle that starts
+  with 32 unanswered and in which a result leaves. ``sa_result_stall`` allows that, since
+  the queue then never holds more than 32. The design takes none in such a cycle.
 * The SA tests inject no errors, so they do not reach the ``ERROR`` verdict and status,
   ``SA_ERROR``, ``ECC_ERROR`` of the SA commands or the error events of the SA tables.
   The error tests (``err_sa_hash``, ``err_sa_state`` and the ``err_table`` tests of the SA
@@ -1540,7 +1540,8 @@ The wheel phase runs freely from 0 in the first cycle after reset. Allocations a
 only in cycles with phase 1, 2 or 3, at most one a cycle, and each response is expected
 exactly ``AllocLatency`` cycles later. The testbench stands in for the SA hash: it takes
 an SA lookup only while it holds one of the 32 result credits, presents the hit
-``SadLatency`` cycles later and counts the credits that come back. SA commands are sent
+``SadLatency`` cycles later and gets a credit back in every cycle in which an SA result is
+taken, as sme_sad does. SA commands are sent
 one at a time and each waits for its response, as the SA command engine sends them.
 Commits, commit responses and SA results get random valid and ready, and the event queue's
 ready (``evt_ready_i``) is high only in cycles where it has room. The crypto
