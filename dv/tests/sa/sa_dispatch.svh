@@ -59,6 +59,7 @@ if (1) begin : sa_area
   `SA_TEST("sa_event_dropped", sa_tests::test_event_dropped())
   `SA_TEST("sa_inbound_stall", sa_tests::test_inbound_stall())
   `SA_TEST("sa_result_stall", sa_tests::test_result_stall())
+  `SA_TEST("sa_commit_stall", sa_tests::test_commit_stall())
   `SA_TEST("sa_protect_latency", sa_tests::test_protect_latency())
   `SA_TEST("sa_limit_consecutive", sa_tests::test_limit_consecutive())
   `SA_TEST("sa_last_row", sa_tests::test_last_row())

@@ -440,3 +440,193 @@ static task automatic test_result_stall();
   crypto.auto_hold = 1'b1;
   sa_finish();
 endtask
+
+// Commit response queue held full by commit_rsp_ready_i, then released
+localparam int unsigned CommitRounds = 3;
+localparam int unsigned CommitHold = 300;
+localparam int unsigned CommitReleases = 4;
+localparam int unsigned CommitGap = 20;
+localparam int unsigned CommitSteady = 100;
+localparam int unsigned CommitRandom = 300;
+localparam logic [31:0] CommitSpi = 32'h600;
+
+// A commit in every cycle on one inbound SA. The numbers mostly climb. One in eight goes
+// back a little, one in 32 falls below the window and one in 16 fails its ICV, so OK,
+// DUPLICATE, TOO_OLD and ICV_FAIL all come back.
+static task automatic feed_stall_commits(input sa_handle_t handle);
+  logic [63:0] top = 0;
+  logic [63:0] number;
+  while (commit_stall_feeding) begin
+    if (crypto.directed.size() < 4) begin
+      number = top + 64'(1 + random_below(3));
+      if (top > 300 && random_below(32) == 0) number = top - 64'(260 + random_below(40));
+      else if (top > 8 && random_below(8) == 0) number = top - 64'(random_below(8));
+      else top = number;
+      void'(send_commit(commit_request(handle, number, random_below(16) != 0)));
+      commit_stall_sent++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+// One cycle of the commit channel against the response queue's credit. A commit must be
+// taken in every cycle that starts with fewer than 32 commits unanswered, and never in one
+// that starts with 32 unless a response leaves in that same cycle. Responses must answer
+// the commits in order.
+static function automatic void commit_stall_sample(input string what);
+  bit fire = commit_req_valid && commit_req_ready === 1'b1;
+  bit leave = commit_rsp_valid === 1'b1 && commit_rsp_ready;
+
+  if (commit_req_valid && commit_req_ready !== 1'b1 && commit_stall_outstanding < ResultFifoDepth) begin
+    commit_stall_rule_errors++;
+    note_error($sformatf("%s: commit refused in cycle %0d with %0d unanswered, the queue holds %0d",
+                         what, cycle, commit_stall_outstanding, ResultFifoDepth));
+  end
+  if (fire && commit_stall_outstanding >= ResultFifoDepth && !leave) begin
+    commit_stall_rule_errors++;
+    note_error($sformatf("%s: commit taken in cycle %0d with %0d unanswered and no response leaving",
+                         what, cycle, commit_stall_outstanding));
+  end
+
+  if (leave) begin
+    commit_stall_answered++;
+    if (commit_stall_outstanding >= ResultFifoDepth) commit_stall_full_releases++;
+    if (commit_stall_tags.size() == 0) begin
+      commit_stall_rule_errors++;
+      note_error($sformatf("%s: commit response tag 0x%04x in cycle %0d with no commit unanswered",
+                           what, commit_rsp.tag, cycle));
+    end else begin
+      if (commit_rsp.tag !== commit_stall_tags[0]) begin
+        commit_stall_rule_errors++;
+        note_error($sformatf("%s: commit response tag 0x%04x in cycle %0d, the oldest commit is 0x%04x",
+                             what, commit_rsp.tag, cycle, commit_stall_tags[0]));
+      end
+      void'(commit_stall_tags.pop_front());
+      commit_stall_outstanding--;
+    end
+  end
+  if (fire) begin
+    commit_stall_taken++;
+    commit_stall_tags.push_back(commit_req.tag);
+    commit_stall_outstanding++;
+  end
+endfunction
+
+static task automatic commit_stall_watch(input int unsigned cycles, input string what);
+  repeat (cycles) begin
+    @(negedge clk);
+    commit_stall_sample(what);
+  end
+endtask
+
+// With commit_rsp_ready_i low under a commit in every cycle, exactly 32 commits are taken.
+// Ready then rises for one cycle at a time, and each time the next commit must be taken in
+// the cycle the response leaves or the one after. Every cycle is checked against the
+// response queue's credit, also with ready high and at random, and the model judges every
+// status.
+static task automatic test_commit_stall();
+  sa_handle_t inbound;
+  longint unsigned release_at;
+  longint unsigned resumed_at;
+  longint unsigned deadline;
+  longint unsigned taken_before;
+  int unsigned resume_max = 0;
+  bit left;
+  string what;
+
+  start_block();
+  add_sa(sa_args(5, 1, 1, CommitSpi, 0, Owner), inbound, "inbound SA");
+  crypto.auto_hold = 1'b0;
+  drain("before the stall");
+
+  commit_stall_outstanding = 0;
+  commit_stall_tags.delete();
+  crypto.rsp_ready_percent = 0;
+  repeat (2) @(posedge clk);
+  commit_stall_feeding = 1'b1;
+  fork
+    feed_stall_commits(inbound);
+  join_none
+
+  for (int unsigned round = 0; round < CommitRounds; round++) begin
+    what = $sformatf("round %0d", round);
+
+    // fill and hold
+    crypto.rsp_ready_percent = 0;
+    taken_before = commit_stall_taken;
+    commit_stall_watch(CommitHold, {what, ", held"});
+    check(commit_stall_outstanding == ResultFifoDepth && commit_rsp_valid === 1'b1 &&
+          commit_rsp_ready === 1'b0 && commit_req_valid, $sformatf(
+          "%s: %0d commits unanswered after %0d cycles with commit_rsp_ready_i low, expected %0d",
+          what, commit_stall_outstanding, CommitHold, ResultFifoDepth));
+
+    // One response leaves per release. The percentage is set between rising edges, so
+    // ready is high in exactly the next cycle.
+    for (int unsigned pulse = 0; pulse < CommitReleases; pulse++) begin
+      crypto.rsp_ready_percent = 100;
+      @(negedge clk);
+      crypto.rsp_ready_percent = 0;
+      release_at = cycle;
+      left = commit_rsp_valid === 1'b1 && commit_rsp_ready;
+      resumed_at = commit_req_valid && commit_req_ready === 1'b1 ? cycle : StallNone;
+      commit_stall_sample({what, ", released"});
+      check(left, $sformatf("%s: no response left in cycle %0d with ready high", what, cycle));
+
+      deadline = cycle + 16;
+      while (resumed_at == StallNone && cycle < deadline) begin
+        @(negedge clk);
+        if (commit_req_valid && commit_req_ready === 1'b1) resumed_at = cycle;
+        commit_stall_sample({what, ", released"});
+      end
+      if (resumed_at == StallNone) begin
+        note_error($sformatf("%s: no commit taken within 16 cycles of the response in cycle %0d",
+                             what, release_at));
+      end else begin
+        check(resumed_at - release_at <= 1, $sformatf(
+              "%s: a response left in cycle %0d, the next commit was taken in cycle %0d", what,
+              release_at, resumed_at));
+        if (resumed_at - release_at > resume_max) resume_max = int'(resumed_at - release_at);
+        $display("%s: response left in cycle %0d, commit taken in cycle %0d", what, release_at,
+                 resumed_at);
+      end
+
+      // full again, and nothing more taken
+      commit_stall_watch(CommitGap + 3 * pulse, {what, ", held again"});
+      check(commit_stall_outstanding == ResultFifoDepth, $sformatf(
+            "%s: %0d commits unanswered after release %0d, expected %0d", what,
+            commit_stall_outstanding, pulse, ResultFifoDepth));
+    end
+
+    // flow, steady and then with random backpressure
+    crypto.rsp_ready_percent = 100;
+    commit_stall_watch(CommitSteady, {what, ", ready high"});
+    crypto.rsp_ready_percent = 50;
+    commit_stall_watch(CommitRandom, {what, ", backpressure"});
+    $display("%s: %0d commits taken since the hold began, %0d unanswered", what,
+             commit_stall_taken - taken_before, commit_stall_outstanding);
+  end
+
+  // the stream stops and every commit taken is answered
+  commit_stall_feeding = 1'b0;
+  crypto.rsp_ready_percent = 100;
+  deadline = cycle + ResultTimeout;
+  while ((crypto.backlog() != 0 || commit_stall_outstanding != 0) && cycle < deadline) begin
+    commit_stall_watch(1, "drain");
+  end
+  check(commit_stall_outstanding == 0 && commit_stall_tags.size() == 0, $sformatf(
+        "%0d commits without a response at the end", commit_stall_outstanding));
+  check(commit_stall_taken == commit_stall_sent && commit_stall_answered == commit_stall_taken,
+        $sformatf("%0d commits sent, %0d taken, %0d responses", commit_stall_sent,
+                  commit_stall_taken, commit_stall_answered));
+  check(commit_stall_full_releases >= CommitRounds * CommitReleases, $sformatf(
+        "%0d responses left a full queue, expected at least %0d", commit_stall_full_releases,
+        CommitRounds * CommitReleases));
+  check(commit_stall_rule_errors == 0, $sformatf("%0d cycles broke the queue's credit or order",
+                                                 commit_stall_rule_errors));
+  figure("sa_commit_stall_commits", $sformatf("%0d", commit_stall_taken));
+  figure("sa_commit_stall_full_releases", $sformatf("%0d", commit_stall_full_releases));
+  figure("sa_commit_stall_resume_max", $sformatf("%0d", resume_max));
+  crypto.auto_hold = 1'b1;
+  sa_finish();
+endtask
