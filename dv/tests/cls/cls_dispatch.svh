@@ -57,6 +57,7 @@ if (1) begin : cls_area
   `CLS_TEST("cls_latency", test_latency())
   `CLS_TEST("cls_latency_maint", test_latency_maint())
   `CLS_TEST("cls_stall", test_stall())
+  `CLS_TEST("cls_result_stall", test_result_stall())
   `CLS_TEST("cls_fill", test_fill("cls_fill", FAMILY_IPV4))
   `CLS_TEST("model_path_revisit", test_path_revisit())
   `CLS_TEST("cls_renumber", test_renumber())

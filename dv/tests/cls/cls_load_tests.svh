@@ -580,3 +580,269 @@ static task automatic test_fill(input string name = "cls_fill", input family_e f
   set_traffic(100, 90);
   random_lookups(300, "lookups on a full table");
 endtask
+
+// -----------------------------------------------------------------------------
+// Result queue credit
+// -----------------------------------------------------------------------------
+
+localparam int unsigned StallRounds = 4;
+localparam int unsigned StallFillLimit = 400;
+localparam int unsigned StallHold = 120;
+localparam int unsigned StallReleases = 4;
+localparam int unsigned StallGap = 12;
+localparam int unsigned StallSteady = 60;
+localparam int unsigned StallRandom = 300;
+localparam longint unsigned StallNone = '1;
+
+static function automatic bit request_valid(input int unsigned channel);
+  return channel == ChannelOut ? ob_req_valid : ib_req_valid;
+endfunction
+
+static function automatic bit request_taken(input int unsigned channel);
+  return channel == ChannelOut ? ob_req_valid && ob_req_ready === 1'b1 :
+      ib_req_valid && ib_req_ready === 1'b1;
+endfunction
+
+static function automatic bit result_leaves(input int unsigned channel);
+  return channel == ChannelOut ? ob_res_valid === 1'b1 && ob_res_ready :
+      ib_res_valid === 1'b1 && ib_res_ready;
+endfunction
+
+static function automatic void set_result_ready(input int unsigned channel,
+                                                input int unsigned percent);
+  if (channel == ChannelOut) ob_sink.ready_percent = percent;
+  else ib_sink.ready_percent = percent;
+endfunction
+
+// the first cycle from first on that the wheel gives to a lookup
+static function automatic longint unsigned lookup_cycle_from(input longint unsigned first);
+  return first % 4 == maintenance_phase ? first + 1 : first;
+endfunction
+
+// One cycle of both channels against their queues' credit and the wheel. A lookup may
+// be taken from a channel with 32 unanswered only if one of its results leaves in that
+// cycle. Once the maintenance cycle is known, nothing is taken in it, and in each of the
+// other three a channel that is valid and starts the cycle with fewer than 32 unanswered
+// must be taken, unless the other channel is taken in its turn of the round robin.
+static function automatic void stall_sample(input string what);
+  bit fire[2];
+  bit leave[2];
+  bit room[2];
+  bit lookup_cycle = maintenance_phase == NoPhase || cycle % 4 != maintenance_phase;
+  string name;
+
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    fire[channel] = request_taken(channel);
+    leave[channel] = result_leaves(channel);
+    room[channel] = stall_outstanding[channel] < ResultFifoDepth;
+  end
+
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    name = channel == ChannelOut ? "outbound" : "inbound";
+    if (fire[channel] && !room[channel] && !leave[channel]) begin
+      stall_rule_errors++;
+      note_error($sformatf("%s: %s lookup taken in cycle %0d with %0d unanswered and no result leaving",
+                           what, name, cycle, stall_outstanding[channel]));
+    end
+    if (maintenance_phase == NoPhase) continue;
+    if (fire[channel] && !lookup_cycle) begin
+      stall_rule_errors++;
+      note_error($sformatf("%s: %s lookup taken in cycle %0d, the wheel's maintenance cycle",
+                           what, name, cycle));
+    end
+    if (lookup_cycle && request_valid(channel) && room[channel] && !fire[channel] &&
+        !(fire[1-channel] && stall_last_channel == channel)) begin
+      stall_rule_errors++;
+      note_error($sformatf("%s: %s lookup refused in cycle %0d with %0d unanswered, %s",
+                           what, name, cycle, stall_outstanding[channel],
+                           fire[1-channel] ? "the other channel was taken out of turn" :
+                                             "no lookup taken"));
+    end
+  end
+
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    if (leave[channel]) begin
+      stall_answered[channel]++;
+      if (!room[channel]) stall_full_releases[channel]++;
+      if (stall_outstanding[channel] == 0) begin
+        stall_rule_errors++;
+        note_error($sformatf("%s: result in cycle %0d with no lookup unanswered", what, cycle));
+      end else begin
+        stall_outstanding[channel]--;
+      end
+    end
+    if (fire[channel]) begin
+      stall_taken[channel]++;
+      stall_outstanding[channel]++;
+      stall_last_channel = channel;
+    end
+  end
+endfunction
+
+static task automatic stall_watch(input int unsigned cycles, input string what);
+  repeat (cycles) begin
+    @(negedge clk);
+    stall_sample(what);
+  end
+endtask
+
+// One channel's result ready is held low with both channels valid in every cycle. The
+// stalled channel must take exactly 32 lookups, and the other one every cycle of the
+// wheel but the maintenance cycle, which the hold shows. Ready then rises for one cycle
+// at a time, aimed so that the cycle after the result leaves falls on each phase of the
+// wheel in turn. The queue has room again from that cycle, so the stalled channel must be
+// taken in the first lookup cycle from then on, which is the cycle after the result
+// leaves or, when that is the maintenance cycle, the one after it. Its turn of the round
+// robin has come, because the other channel took every lookup cycle of the hold. Rounds
+// stall the outbound and the inbound channel in turn and end under random backpressure,
+// and the scoreboard checks every result against the model.
+static task automatic test_result_stall();
+  int unsigned stalled;
+  int unsigned other;
+  int unsigned phase_cycles[4];
+  int unsigned phase_taken[4];
+  int unsigned idle_phase;
+  int unsigned idle_phases;
+  int unsigned resume_max = 0;
+  longint unsigned release_at;
+  longint unsigned resumed_at;
+  longint unsigned latest;
+  longint unsigned deadline;
+  string what;
+
+  start_dut();
+  add_random_policies(20, 8);
+  commit("commit seed policies");
+
+  set_traffic(100, 100);
+  stall_outstanding = '{0, 0};
+  stall_last_channel = 2;
+  maintenance_phase = NoPhase;
+  start_feeders(8);
+
+  for (int unsigned round = 0; round < StallRounds; round++) begin
+    stalled = round % 2 == 0 ? ChannelOut : ChannelIn;
+    other = 1 - stalled;
+    what = $sformatf("round %0d, %s stalled", round, stalled == ChannelOut ? "outbound" : "inbound");
+
+    // fill
+    set_result_ready(stalled, 0);
+    deadline = cycle + StallFillLimit;
+    while (stall_outstanding[stalled] < ResultFifoDepth && cycle < deadline) begin
+      stall_watch(1, {what, ", filling"});
+    end
+
+    // hold, and the wheel's maintenance cycle from the other channel's refusals
+    phase_cycles = '{default: 0};
+    phase_taken = '{default: 0};
+    repeat (StallHold) begin
+      @(negedge clk);
+      if (request_valid(other)) begin
+        phase_cycles[cycle%4]++;
+        if (request_taken(other)) phase_taken[cycle%4]++;
+      end
+      stall_sample({what, ", held"});
+    end
+    check(stall_outstanding[stalled] == ResultFifoDepth, $sformatf(
+          "%s: %0d lookups unanswered with result ready low, expected %0d", what,
+          stall_outstanding[stalled], ResultFifoDepth));
+    idle_phases = 0;
+    idle_phase = NoPhase;
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      if (phase_taken[phase] == 0) begin
+        idle_phases++;
+        idle_phase = phase;
+      end else if (phase_taken[phase] != phase_cycles[phase]) begin
+        idle_phases = 4;
+      end
+    end
+    if (idle_phases != 1 || phase_cycles[idle_phase] == 0) begin
+      fail_now($sformatf(
+               "%s: the other channel was taken in %0d %0d %0d %0d of %0d %0d %0d %0d cycles by cycle %% 4, expected all but one phase",
+               what, phase_taken[0], phase_taken[1], phase_taken[2], phase_taken[3],
+               phase_cycles[0], phase_cycles[1], phase_cycles[2], phase_cycles[3]));
+    end
+    if (maintenance_phase == NoPhase) begin
+      maintenance_phase = idle_phase;
+      figure("cls_result_stall_maintenance_phase", $sformatf("%0d", maintenance_phase));
+    end
+    check(idle_phase == maintenance_phase, $sformatf(
+          "%s: the maintenance cycle moved from phase %0d to %0d", what, maintenance_phase,
+          idle_phase));
+
+    // One result leaves per release. The percentage is set between rising edges, so
+    // ready is high in exactly the next cycle, chosen so that the cycle after it has
+    // phase maintenance_phase + pulse.
+    for (int unsigned pulse = 0; pulse < StallReleases; pulse++) begin
+      while ((cycle + 2) % 4 != (maintenance_phase + pulse) % 4) stall_watch(1, {what, ", held"});
+      set_result_ready(stalled, 100);
+      @(negedge clk);
+      set_result_ready(stalled, 0);
+      release_at = cycle;
+      check(result_leaves(stalled), $sformatf("%s: no result left in cycle %0d with ready high",
+                                              what, cycle));
+      resumed_at = request_taken(stalled) ? cycle : StallNone;
+      stall_sample({what, ", released"});
+      latest = lookup_cycle_from(release_at + 1);
+
+      deadline = cycle + 16;
+      while (resumed_at == StallNone && cycle < deadline) begin
+        @(negedge clk);
+        if (request_taken(stalled)) resumed_at = cycle;
+        stall_sample({what, ", released"});
+      end
+      if (resumed_at == StallNone) begin
+        note_error($sformatf("%s: no lookup taken within 16 cycles of the result in cycle %0d",
+                             what, release_at));
+      end else begin
+        check(resumed_at <= latest, $sformatf(
+              "%s: a result left in cycle %0d, the next lookup was taken in cycle %0d, expected by cycle %0d",
+              what, release_at, resumed_at, latest));
+        if (resumed_at - release_at > resume_max) resume_max = int'(resumed_at - release_at);
+        $display("%s: result left in cycle %0d (phase %0d), lookup taken in cycle %0d", what,
+                 release_at, release_at % 4, resumed_at);
+      end
+
+      // full again, and nothing more taken
+      stall_watch(StallGap, {what, ", held again"});
+      check(stall_outstanding[stalled] == ResultFifoDepth, $sformatf(
+            "%s: %0d lookups unanswered after release %0d, expected %0d", what,
+            stall_outstanding[stalled], pulse, ResultFifoDepth));
+    end
+
+    // flow, steady and then with random backpressure on both
+    set_result_ready(stalled, 100);
+    stall_watch(StallSteady, {what, ", ready high"});
+    set_result_ready(stalled, 30);
+    set_result_ready(other, 70);
+    stall_watch(StallRandom, {what, ", backpressure"});
+    set_traffic(100, 100);
+    $display("%s: %0d and %0d lookups taken, %0d and %0d unanswered", what, stall_taken[0],
+             stall_taken[1], stall_outstanding[0], stall_outstanding[1]);
+  end
+
+  // the feeders stop and every lookup taken is answered
+  feed_stop = 1'b1;
+  deadline = cycle + LookupTimeout;
+  while ((backlog(ChannelOut) != 0 || backlog(ChannelIn) != 0 || stall_outstanding[0] != 0 ||
+          stall_outstanding[1] != 0) && cycle < deadline) begin
+    stall_watch(1, "drain");
+  end
+  drain("after the stall rounds");
+  for (int unsigned channel = 0; channel < 2; channel++) begin
+    check(stall_outstanding[channel] == 0 && stall_answered[channel] == stall_taken[channel] &&
+          stall_taken[channel] == accepted[channel], $sformatf(
+          "%s: %0d lookups taken, %0d answered, %0d accepted by the scoreboard",
+          channel == ChannelOut ? "outbound" : "inbound", stall_taken[channel],
+          stall_answered[channel], accepted[channel]));
+    check(stall_full_releases[channel] >= StallRounds / 2 * StallReleases, $sformatf(
+          "%s: %0d results left a full queue, expected at least %0d",
+          channel == ChannelOut ? "outbound" : "inbound", stall_full_releases[channel],
+          StallRounds / 2 * StallReleases));
+  end
+  check(stall_rule_errors == 0, $sformatf("%0d cycles broke the queues' credit or the wheel",
+                                          stall_rule_errors));
+  figure("cls_result_stall_full_releases", $sformatf("%0d %0d", stall_full_releases[0],
+                                                     stall_full_releases[1]));
+  figure("cls_result_stall_resume_max", $sformatf("%0d", resume_max));
+endtask

@@ -220,3 +220,18 @@ int unsigned shadow_groups[cls_tuple_pkg::group_t];
 cls_tuple_pkg::group_t batch_groups[$];
 int unsigned stash_committed[3] = '{0, 0, 0};
 int unsigned stash_batch[3] = '{0, 0, 0};
+
+// -----------------------------------------------------------------------------
+// cls_result_stall
+// -----------------------------------------------------------------------------
+
+// Lookups taken and not yet answered per channel, as the channels show them. The wheel's
+// maintenance cycle is a value of cycle % 4 once learned, and NoPhase until then.
+localparam int unsigned NoPhase = 4;
+int unsigned stall_outstanding[2] = '{0, 0};
+longint unsigned stall_taken[2] = '{0, 0};
+longint unsigned stall_answered[2] = '{0, 0};
+longint unsigned stall_full_releases[2] = '{0, 0};
+int unsigned maintenance_phase = NoPhase;
+int unsigned stall_last_channel = 2;
+int unsigned stall_rule_errors = 0;
