@@ -19,6 +19,7 @@ CLS_TESTS := \
   cls_latency \
   cls_latency_maint \
   cls_stall \
+  cls_result_stall \
   cls_tuple_order \
   cls_cross_product_tuples \
   model_path_revisit \

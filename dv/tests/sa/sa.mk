@@ -5,7 +5,7 @@ SA_DIRECTED := \
   sa_events sa_first_cycle sa_pipe_ob sa_pipe_ib sa_pipe_life sa_throughput \
   model_forward_gap model_reset_stale_commit model_dropped_expiry sa_dual_stack sa_keys \
   sa_event_bound sa_event_queueing sa_event_dropped sa_inbound_stall
-SA_DIRECTED += sa_result_stall
+SA_DIRECTED += sa_result_stall sa_commit_stall
 
 # test.seed
 SA_RUNS := $(addsuffix .1,$(SA_DIRECTED)) sa_reset_traffic.1 sa_reset_traffic.2 \
