@@ -623,6 +623,23 @@ Tests
        outbound lookup is accepted once 32 are outstanding, and the inbound channel gets
        3 lookups in every 4 cycles.
      - Latency and throughput
+   * - ``cls_result_stall``
+     - 20 random policies and both channels valid in every cycle. Four rounds stall the
+       outbound and the inbound result channel in turn. The stalled channel must take
+       exactly 32 lookups, while the other one takes three cycles of every four, and the
+       cycle it never gets is taken as the wheel's maintenance cycle, which must stay in
+       the same phase of ``cycle % 4`` in every round. Ready then rises for one cycle at a
+       time, four times a round, aimed so that the cycle after the result leaves falls on
+       each phase of the wheel in turn. The stalled channel must be taken by the first
+       lookup cycle after the one in which the result leaves, that is in the next cycle, or
+       the one after when the next is the maintenance cycle. Each round ends with 60 cycles
+       of ready high and 300 with ready at 30 % on the stalled channel and 70 % on the
+       other. Every cycle is checked against both queues' credit and the wheel: no lookup
+       in the maintenance cycle, none from a channel with 32 unanswered unless one of its
+       results leaves in that cycle, and in every other cycle a channel that is valid with
+       fewer than 32 unanswered must be taken unless the other channel is taken in its
+       turn. The scoreboard checks every result against the model.
+     - Latency and throughput
    * - ``cls_latency``
      - Every result 24 cycles after acceptance with ready high, for sparse and
        back-to-back lookups, then the every-test rule under 50 % ready.
@@ -869,6 +886,17 @@ and the first of the new one were accepted one or two cycles apart, with 38 to 5
 the old list and 138 or 139 of the new one, and each ABORT had about 3,200 lookups across
 it.
 
+``cls_result_stall`` passes in the simulator on gw4, seeds 1 to 3
+(``make test-top-sim-cls_result_stall.SEED``), and on gw46, seed 1
+(``make test-top46-sim-cls_result_stall.1``), in 24,288 to 25,416 cycles. In every run the
+maintenance cycle was phase 2 of ``cycle % 4``, and each stalled channel held exactly 32
+lookups. Of the 16 single releases of a run, the 12 whose next cycle was a lookup cycle were
+taken in that cycle, and the 4 whose next cycle was the maintenance cycle in the cycle after
+it. In all, 10 to 42 results per channel and run left a full queue, the 8 single releases
+among them, and the cycle checks found no lookup late or out of turn. It also passes on gw4,
+seed 1, in Verilator (``make test-top-vl-cls_result_stall.1``) with the same cycles and
+figures. gw46 was not run in Verilator.
+
 Figures
 -------
 
@@ -927,6 +955,11 @@ Figures
      - 32
      - 32
      - ``make test-top-sim-cls_stall.1``
+   * - Cycles from a result that leaves a full queue to the next lookup of its channel
+       (``cls_result_stall_resume_max``)
+     - 1, or 2 when the next cycle is the maintenance cycle
+     - 1 in 12 releases and 2 in the 4 whose next cycle was the maintenance cycle
+     - ``make test-top-sim-cls_result_stall.1``
    * - gw46, IPv4 policies of ``cls_fill``: fill of the 8,192 bank entries at the first
        TABLE_FULL and adds refused below 85 %
      - at least 0.85, under 0.001
@@ -984,8 +1017,15 @@ Limits
   traffic has drained. The lower bound takes a result as counted by the time it leaves.
 * Results taken before a reset are checked where the model knows every list they may
   have used. The rest are dropped unchecked and counted in the log.
-* Channel alternation is checked in ``cls_throughput`` and ``cls_latency_maint`` only, where both channels are
-  always valid.
+* Channel alternation is checked in ``cls_throughput`` and ``cls_latency_maint``, where both
+  channels are always valid, and cycle by cycle in ``cls_result_stall``.
+* The specification does not give the phase of the wheel or the cycle in which a stalled
+  result channel is taken again. ``cls_result_stall`` takes the maintenance cycle from the
+  hold, where the other channel is valid with room in every cycle and is refused only in
+  one phase of ``cycle % 4``. It reads room as fewer than 32 lookups unanswered at the start
+  of a cycle, as ``sa_result_stall`` does, and lets a lookup be taken in the cycle a result
+  leaves a full queue. From the sentence on alternation it reads the round robin as giving
+  the next lookup cycle to the channel not taken last, among those valid with room.
 * A result later than 24 cycles is checked only for order, unless it was due at 24.
 * ``make test`` runs one fill per build to its end in Verilator and checks the fill target:
   the range-heavy family on gw4 and the random IPv6 family on gw46, seed 1. Every family on
@@ -1316,6 +1356,21 @@ Tests
        sent is taken and answered, and the model judges every verdict. It reaches
        ``CoverSaResultsFull``.
      - SA lookups and commits, Latency and throughput
+   * - ``sa_commit_stall``
+     - An inbound SA and a commit offered in every cycle. The numbers mostly climb, one in
+       eight goes back by up to 7, one in 32 falls 260 to 299 below the top and one in 16
+       fails its ICV, so ``OK``, ``DUPLICATE``, ``TOO_OLD`` and ``ICV_FAIL`` all come back.
+       With ``commit_rsp_ready_i`` held low for 300 cycles, exactly 32 commits are taken.
+       The 16-entry commit queue does not bound this, because with no allocation, command
+       or limit event running the commits are applied as they come and their responses
+       wait in the 32-entry response queue. Ready then rises for one cycle at a time, four
+       times, and each time the next commit must be taken in the cycle the response
+       leaves or the one after, and none more until the next release. Each round ends with
+       ready high for 100 cycles and at 50 % for 300, three rounds in all. Every cycle is
+       checked against the response queue's credit as in ``sa_result_stall``, every
+       response must answer the oldest commit, every commit sent must be taken and
+       answered, and the model judges every status.
+     - Commit request and response, Inbound window
    * - ``sa_protect_latency``
      - One outbound protect policy on an SA without limits. 600 lookups are kept waiting at
        the outbound channel with every result ready high, first alone and then beside a
@@ -1406,6 +1461,11 @@ Figures
      - none given
      - 0.7448
      - ``make test-top-sim-sa_alloc_full_rate.1``
+   * - Cycles from a response that leaves a full commit response queue to the next commit
+       taken (``sa_commit_stall_resume_max``)
+     - at most 1
+     - 1 in all 12 releases
+     - ``make test-top-sim-sa_commit_stall.1``
    * - Cycles until the SA scrub posts a dropped hard-limit event again, counted from the
        check that follows the drop (printed, the test allows up to 544,288 cycles)
      - within one scrub of the table, 1 ms (400,000 cycles)
@@ -1462,6 +1522,19 @@ after the cycle in which the first result leaves, in every round. In the cycle b
 backpressure the same happens after every result that leaves a full queue. For example, in
 round 0 of seed 1 the first result leaves in cycle 16,747, the channel refuses the check in
 cycle 16,748 and takes it in cycle 16,749.
+
+``sa_commit_stall`` passes in the simulator on gw4, seeds 1 to 3
+(``make test-top-sim-sa_commit_stall.SEED``), and on gw46, seed 1
+(``make test-top46-sim-sa_commit_stall.1``), in 19,012 or 19,013 cycles. The commit channel
+does not show the late credit of the SA channel. Exactly 32 commits were taken in every
+hold, and every one of the 12 single releases was followed by a commit in the next cycle.
+In all, 244 to 258 responses per run left a full queue, and the cycle checks found no
+refusal with fewer than 32 commits unanswered. Of the 811 commits of seed 1, 685 were
+answered ``OK``, 45 ``DUPLICATE``, 16 ``TOO_OLD`` and 65 ``ICV_FAIL``. It also passes on gw4,
+seed 1, in Verilator (``make test-top-vl-sa_commit_stall.1``), where 796 commits were sent
+and 241 responses left a full queue, with the same release cycles as in the simulator.
+gw46 was not run in Verilator.
+
 The tests of operations on one SA close together (``sa_protect_latency``,
 ``sa_limit_consecutive``, ``sa_last_row``, ``sa_pair_distance`` and
 ``sa_check_after_commit``) pass on gw4 in the simulator on seeds 1 to 3
@@ -1489,6 +1562,14 @@ Limits
   so the latest cycle is the one after the first result leaves. It also lets a check be
   taken in the cycle a result leaves a full queue, since the queue then never holds more
   than 32.
+* The specification says when a commit may be taken but not that it must be. It takes
+  commits into a 16-entry queue, takes one only while the 32-entry response queue has room
+  for its response, and gives commits every update cycle that no allocation, command or
+  limit event uses. ``sa_commit_stall`` runs none of those, so it reads the commit queue as
+  never full and requires a commit on offer to be taken in every cycle that starts with
+  fewer than 32 commits unanswered, the reading of ``sa_result_stall``. A commit may also
+  be taken in the cycle a response leaves a full queue. The steady phase of 100 cycles is
+  too short to fill the commit queue even if the scrubber kept one cycle in 16.
 * The SA tests inject no errors, so they do not reach the ``ERROR`` verdict and status,
   ``SA_ERROR``, ``ECC_ERROR`` of the SA commands or the error events of the SA tables.
   The error tests (``err_sa_hash``, ``err_sa_state`` and the ``err_table`` tests of the SA
