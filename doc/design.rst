@@ -1589,7 +1589,7 @@ Paths between units
 -------------------
 
 Units and the parts of a split unit are laid out apart, each under the port budgets of the
-layout constraints, which give each side of a boundary 30% of the period. These budgets compose
+layout constraints (Port budgets below). These budgets compose
 only when a signal that another part uses in the same cycle leaves from a flop or from a short
 gate after one, and does not depend on an input of its own part. The event take used to break
 this. The offer passed through the merge to the queue, and the queue's answer came back
@@ -1599,10 +1599,12 @@ inside sme_seq_update) only offers, and the answer is applied where it is used (
 and Lifetimes and events).
 
 The table lists the outputs on the paths of the take and the offer that still leave through
-gates. Each of them must settle within the input delay that its receiver assumes, 750 ps after
-the clock edge less the wire, which is an output delay of 1,750 ps in the layout constraints.
-The constraints set an output delay of 750 ps on every output today, which lets a part take
-1,750 ps, so layout does not check these budgets, and their delays have not been measured.
+gates. Each of them must settle within the output budget of 600 ps (Port budgets), and layout
+checks that at both corners. On commit 325938a ``limit_evt_ready_o`` and ``log_read_index_o``
+of sme_csr meet setup at WC with 20.4 ps and 23.1 ps to spare at gw4q, and ``evt_valid_o`` of
+sme_ecc_log with 53.1 ps. ``evt_o`` of sme_ecc_log misses by 188.6 ps at WC on both builds, so
+its pick has to move behind a register or to the taking side. At gw46q ``limit_evt_ready_o``
+also misses hold at BC by 37.6 ps, against the one port clock of both corners (Layout results).
 
 .. list-table:: Outputs that leave through gates
    :header-rows: 1
@@ -1721,7 +1723,7 @@ As an example, take the SA completion valid from ``sme_seq_cmd`` to ``sme_csr`` 
 ``cpl_valid_o`` leaves ``state_q`` of sme_seq_cmd through an inverter and an AND gate, and in
 the layout of ``make pnr-gw4q-sme_seq_cmd`` it arrives 333.1 ps after the edge at WC, 266.9 ps
 inside the 600 ps budget. The wire to sme_csr may take 250 ps, so the signal is at
-``sa_cpl_valid_i`` by 850 ps at the latest. The layout of ``make pnr-gw4q-sme_csr`` times that
+``sa_cpl_valid_i`` by 850 ps at the latest. The layout of ``make pnr-gw4q-sme_csr`` on b079041 times that
 input at 850 ps, and its worst path from it, through the completion mux to ``u_seq.post_q``,
 meets setup at WC with 726.4 ps to spare, so it takes at most 2,450 - 850 - 726.4 = 873.6 ps.
 The whole path from ``state_q`` to ``post_q`` thus needs at most 333.1 + 250 + 873.6 =
@@ -1739,32 +1741,32 @@ sme_seq_update has a ``commit_rsp_o`` of its own that stays inside sme_seq.
 The budgets count from the port clock, which has one latency for both corners: the earliest
 arrival of the unit's tree at BC and the latest at WC. At WC an output is therefore checked
 against an edge as early as the BC tree, and at BC against one as late as the WC tree. That
-costs an output the spread of the tree between the corners, 42 ps in sme_seq_cmd of gw4q,
-118 ps in sme_csr of gw4q and about 255 ps in sme_act of gw46q. The budgets still compose,
+costs an output the spread of the tree between the corners, from 42 ps in sme_seq_cmd of gw4q
+to 324 ps in sme_tss_stash of gw46q (Layout results). The budgets still compose,
 because the same spread makes every part's check stricter than the real path, but the 600 ps
 must hold it. A register and two gates took 333 ps at WC in sme_seq_cmd. In sme_csr the hold
 buffers that the outputs need at BC, against the late edge, brought its registered outputs to
 within 15 ps of the budget at WC, and with a budget of 500 ps ``cmd_valid_o`` missed by
-22.5 ps. In sme_act of gw46q the spread is too large for 600 ps (Layout results).
+22.5 ps. In the larger units and parts the spread is too large for 600 ps (Layout results).
 
 Some outputs still leave through more than a short gate after a register, and they miss under
 these budgets until their RTL changes:
 
-* The event path. ``sme_ecc_evt_merge`` passes the winning event and its grants straight from
-  its inputs, and ``evt_taken_o`` of sme_csr follows ``evt_valid_i``. An offer, grant and take
-  in one cycle chain two or three wires, so no budget of the parts holds them. The take must
-  come from the queue's registers and the turn must be chosen a cycle ahead.
+* The ports of the error log. ``evt_o`` of sme_ecc_log leaves through the level decode, a
+  priority encoder and a 16:1 mux (-188.6 ps at WC), and its read port follows ``read_index_i``
+  from sme_csr (-716.1 ps). The event take itself now comes from registers (Paths between
+  units).
 * ``hcheck_ready_o`` of sme_seq_cmd is its idle state ANDed with ``!cmd_valid_i``, so it also
   runs from an input to an output. It needs to be worked out from registers alone.
 * ``ob_credit_o`` and ``ib_credit_o`` of sme_act follow the readies of the block's result
   channels. ``err_drop_count_o`` of sme_act, sme_sad and sme_seq is counted by
   sme_ecc_report_merge from the reports of the same cycle, so that part also runs from
   ``src_valid_i`` to ``drop_count_o`` where it is laid out alone. They need registers at the
-  ports (Layout results).
-* The read words and refusal of a bank of sme_tss, gated by the operation from ``op_i``. These
-  need the operation registered again in each bank, after which they leave from registers
-  within the 600 ps. The reach flags that sme_life once drove from ``seq_i`` are gone, since the
-  limit compares now sit in the update pipeline.
+  ports (Layout results). ``alloc_ask_o`` of sme_act and its valid select the action and SA of
+  the resolved row by its epoch (-495.5 ps at gw46q).
+* The handshake of the wheel in sme_tss_ctrl. ``accept_o`` and the readies follow the request
+  valids and ``init_done_i`` (-386.6 ps at gw4q, see sme_tss).
+* The replica write port of sme_seq_update, muxed by ``init_write_i`` (Parts of sme_seq).
 
 An output that leaves a register through a deeper cone than a gate or two, with no input in
 it, needs an output budget equal to its own arrival, and its taker an input delay of that
@@ -1825,17 +1827,16 @@ A layout that the kernel stops for want of memory can go on from its last finish
 Layout results
 --------------
 
-The event merge has since moved into sme_csr (see Paths between units), so ``make pnr`` no
-longer lays it out alone. The layouts of sme_csr and sme_ecc_evt_merge in the first table below
-ran on the RTL before that change, and neither sme_csr, sme_ecc_log nor the parts of sme_seq has
-been laid out since.
-
-The port budgets above, the hold uncertainty of 20 ps and the slew and capacitance checks
-replaced budgets of 30% of the period on each side of every port, 50 ps of hold uncertainty
-and counts that were only printed. The layouts in the table below ran under the new settings
-(commit b079041), one at a time beside other jobs on a shared
-machine. Run times are wall-clock minutes from synthesis to the layout figures. Each miss is a
-single endpoint, whose TNS equals its worst slack.
+The first table lists the layouts under the composed port budgets (Port budgets above), with
+the hold uncertainty of 20 ps and the slew, capacitance and fanout checks. The commit of a row
+is that of the RTL and settings the layout ran on. From 66f43da to 325938a only the RTL of
+sme_sad and sme_seq changed, so every row on either commit describes the current RTL. The rows
+on b079041 are older. sme_rst_sync and sme_seq_cmd of gw4q have the same RTL today, and
+sme_ecc_evt_merge is no longer laid out alone, because the event merge now sits in sme_csr (see
+Paths between units). Run times are wall-clock minutes from synthesis to the end of the proof,
+or to the layout figures where the proof did not run, with up to two layouts at a time beside
+other jobs on a machine of 8 cores. The proof runs only after a layout that meets. Placed cells
+count the buffers of the repairs and leave out fill and tap cells.
 
 .. list-table:: Layouts under the composed port budgets
    :header-rows: 1
@@ -1849,6 +1850,257 @@ single endpoint, whose TNS equals its worst slack.
      - Run time
      - Result
      - Make target
+     - Commit
+   * - sme_csr
+     - gw4q
+     - 15,657 and 16 tiles / 33,659
+     - +7.1 / +72.2
+     - +360.3 / +0.5
+     - 0, 0, 0, 0, 0
+     - 3.0 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_csr``
+     - 325938a
+   * - sme_csr
+     - gw46q
+     - 16,029 and 16 tiles / 34,328
+     - +15.5 / +76.5
+     - +376.4 / -37.6
+     - 0, 0, 0, 0, 0
+     - 2.9 min
+     - missed hold at BC at 2 outputs, proof not run
+     - ``make pnr-gw46q-sme_csr``
+     - 325938a
+   * - sme_tss_ctrl
+     - gw4q
+     - 4,160 / 6,710
+     - -386.6 / +15.7
+     - -344.1 / -19.3
+     - 0, 0, 0, 0, 0
+     - 1.4 min
+     - missed setup and hold at ``accept_o`` alone, proof not run
+     - ``make pnr-gw4q-sme_tss_ctrl``
+     - 325938a
+   * - sme_tss_ctrl
+     - gw46q
+     - 7,848 / 15,017
+     - -411.4 / -5.8
+     - -368.3 / -41.7
+     - 0, 0, 0, 0, 0
+     - 1.9 min
+     - missed setup and hold at ``accept_o`` alone, proof not run
+     - ``make pnr-gw46q-sme_tss_ctrl``
+     - 325938a
+   * - sme_tss_bank
+     - gw4q
+     - 20,066 and 4 tiles / 34,197
+     - +62.2 / +62.9
+     - +375.1 / +33.6
+     - 0, 0, 0, 0, 0
+     - 2.9 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_tss_bank``
+     - 325938a
+   * - sme_tss_bank
+     - gw46q
+     - 39,285 and 7 tiles / 68,534
+     - +20.4 / +76.9
+     - +378.6 / -79.6
+     - 0, 0, 0, 0, 0
+     - 7.4 min
+     - missed hold at BC at 1,774 registered outputs, proof not run
+     - ``make pnr-gw46q-sme_tss_bank``
+     - 325938a
+   * - sme_tss_stash
+     - gw4q
+     - 209,843 / 256,294
+     - +8.8 / +56.3
+     - +408.4 / -119.4
+     - 0, 0, 0, 0, 0
+     - 16.7 min
+     - missed hold at BC at 2,829 registered outputs, proof not run
+     - ``make pnr-gw4q-sme_tss_stash``
+     - 325938a
+   * - sme_tss_stash
+     - gw46q
+     - 398,948 / 494,795
+     - -73.0 / +30.2
+     - +360.1 / -153.2
+     - 0, 0, 0, 0, 0
+     - 55.8 min
+     - missed setup at WC at 2,938 registered outputs and hold at BC at 3,025, proof not run
+     - ``make pnr-gw46q-sme_tss_stash``
+     - 66f43da
+   * - sme_tss_mnt
+     - gw4q
+     - 9,409 / 42,393
+     - +25.4 / +40.0
+     - +367.4 / +14.2
+     - 0, 0, 0, 0, 0
+     - 3.7 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_tss_mnt``
+     - 325938a
+   * - sme_act
+     - gw4q
+     - 45,592 and 31 tiles / 95,556
+     - -821.8 / +65.2
+     - -566.5 / -22.7
+     - 0, 0, 0, 0, 0
+     - 5.9 min
+     - missed setup at WC at 537 outputs and hold at BC at 98, proof not run
+     - ``make pnr-gw4q-sme_act``
+     - 325938a
+   * - sme_act
+     - gw46q
+     - 54,211 and 39 tiles / 130,206
+     - -939.9 / +53.4
+     - -663.0 / -42.8
+     - 0, 0, 4, 0, 0
+     - 22.7 min
+     - missed setup at WC at 923 outputs and hold at BC at 15, 4 pins over the slew limit, proof not run
+     - ``make pnr-gw46q-sme_act``
+     - 66f43da
+   * - sme_sad
+     - gw4q
+     - 79,872 and 16 tiles / 104,605
+     - +16.3 / +45.6
+     - +380.9 / -60.3
+     - 0, 0, 0, 0, 0
+     - 12.7 min
+     - missed hold at BC at 100 outputs, proof not run
+     - ``make pnr-gw4q-sme_sad``
+     - 325938a
+   * - sme_sad
+     - gw46q
+     - 160,588 and 32 tiles / 213,465
+     - -38.1 / +31.4
+     - +345.8 / -103.1
+     - 0, 0, 0, 0, 0
+     - 14.6 min
+     - missed setup at WC at 99 outputs and hold at BC at 100, proof not run
+     - ``make pnr-gw46q-sme_sad``
+     - 325938a
+   * - sme_sad_lookup
+     - gw4q
+     - 17,006 / 21,593
+     - +227.7 / +23.2
+     - +456.2 / +13.2
+     - 0, 0, 0, 0, 0
+     - 2.1 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_sad_lookup``
+     - 325938a
+   * - sme_sad_lookup
+     - gw46q
+     - 33,819 / 47,576
+     - +70.8 / +27.7
+     - +395.4 / +13.9
+     - 0, 0, 0, 0, 0
+     - 2.5 min
+     - met, proved equal
+     - ``make pnr-gw46q-sme_sad_lookup``
+     - 325938a
+   * - sme_sad_mnt
+     - gw4q
+     - 30,042 / 41,607
+     - -458.3 / -12.8
+     - -399.4 / -54.6
+     - 0, 0, 0, 0, 0
+     - 2.8 min
+     - missed setup and hold at 3 outputs that follow inputs, proof not run
+     - ``make pnr-gw4q-sme_sad_mnt``
+     - 325938a
+   * - sme_sad_mnt
+     - gw46q
+     - 56,803 / 86,621
+     - -476.0 / -57.4
+     - -424.3 / -91.9
+     - 0, 0, 0, 0, 0
+     - 4.3 min
+     - missed setup at WC at 35 outputs, hold at BC at 3 and at one register, proof not run
+     - ``make pnr-gw46q-sme_sad_mnt``
+     - 325938a
+   * - sme_sad_scrub
+     - gw4q
+     - 26,535 / 39,964
+     - -424.0 / -11.6
+     - -381.7 / -51.6
+     - 0, 0, 0, 0, 0
+     - 2.1 min
+     - missed setup and hold at ``hold_o``, which follows an input, proof not run
+     - ``make pnr-gw4q-sme_sad_scrub``
+     - 325938a
+   * - sme_sad_scrub
+     - gw46q
+     - 56,416 / 104,029
+     - -483.7 / -109.2
+     - -450.7 / -139.4
+     - 0, 0, 0, 0, 0
+     - 5.2 min
+     - missed setup at WC at 1,989 outputs and hold at ``hold_o``, proof not run
+     - ``make pnr-gw46q-sme_sad_scrub``
+     - 325938a
+   * - sme_seq_ctrl
+     - gw4q
+     - 60 / 84
+     - +404.9 / +14.5
+     - +517.1 / +18.6
+     - 0, 0, 0, 0, 0
+     - 1.2 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_seq_ctrl``
+     - 325938a
+   * - sme_seq_update
+     - gw4q
+     - 39,336 and 288 tiles / not reached
+     - -1,539.8 after global routing / not reached
+     - not reached
+     - not reached
+     - 23.6 min, then stopped in global routing
+     - missed setup on RTL paths (below), proof not run
+     - ``make pnr-gw4q-sme_seq_update``
+     - 325938a
+   * - sme_life
+     - gw4q
+     - 9,416 and 22 tiles / 15,867
+     - +57.4 / +31.7
+     - +372.8 / +0.2
+     - 0, 0, 0, 0, 0
+     - 6.6 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_life``
+     - 325938a
+   * - sme_seq_commit
+     - gw4q
+     - 9,261 / 11,267
+     - +165.2 / +27.6
+     - +433.0 / +20.8
+     - 0, 0, 0, 0, 0
+     - 2.1 min
+     - met, proved equal
+     - ``make pnr-gw4q-sme_seq_commit``
+     - 325938a
+   * - sme_ecc_log
+     - gw4q
+     - 13,085 / 15,320
+     - -716.1 / +13.9
+     - -519.3 / +18.4
+     - 0, 0, 0, 0, 0
+     - 1.8 min
+     - missed setup at WC at 89 outputs (the read port and ``evt_o``), proof not run
+     - ``make pnr-gw4q-sme_ecc_log``
+     - 325938a
+   * - sme_ecc_log
+     - gw46q
+     - 13,085 / 15,320
+     - -716.1 / +13.9
+     - -519.3 / +18.4
+     - 0, 0, 0, 0, 0
+     - 1.8 min
+     - missed setup at WC at 89 outputs (the read port and ``evt_o``), proof not run
+     - ``make pnr-gw46q-sme_ecc_log``
+     - 325938a
    * - sme_rst_sync
      - gw4q
      - 5 / 11
@@ -1858,15 +2110,7 @@ single endpoint, whose TNS equals its worst slack.
      - 1.1 min
      - met, proved equal
      - ``make pnr-gw4q-sme_rst_sync``
-   * - sme_ecc_evt_merge
-     - gw4q
-     - 155 / 581
-     - -501.8 / +16.3
-     - -372.8 / +10.3
-     - 0, 0, 0, 0, 0
-     - 1.2 min
-     - missed setup from port to port, proof not run
-     - ``make pnr-gw4q-sme_ecc_evt_merge``
+     - b079041
    * - sme_seq_cmd
      - gw4q
      - 2,206 / 5,985
@@ -1876,87 +2120,129 @@ single endpoint, whose TNS equals its worst slack.
      - 1.3 min
      - missed setup and BC hold at ``hcheck_ready_o`` alone, proof not run
      - ``make pnr-gw4q-sme_seq_cmd``
-   * - sme_csr
+     - b079041
+   * - sme_ecc_evt_merge
      - gw4q
-     - 15,598 / 33,997
-     - -461.3 / -40.1
-     - -413.9 / -81.5
+     - 155 / 581
+     - -501.8 / +16.3
+     - -372.8 / +10.3
      - 0, 0, 0, 0, 0
-     - 3.6 min
-     - missed setup and hold at ``evt_taken_o`` alone, proof not run
-     - ``make pnr-gw4q-sme_csr``
-   * - sme_act
-     - gw4q
-     - 45,726 / 95,723
-     - -688.2 / +72.9
-     - -514.3 / -56.5
-     - 0, 0, 0, 0, 0
-     - 6.6 min
-     - missed setup at 500 outputs and BC hold at 7, proof not run
-     - ``make pnr-gw4q-sme_act``
-   * - sme_act
-     - gw46q
-     - 54,220 / 127,451
-     - -846.5 / +80.2
-     - -609.1 / -58.9
-     - 0, 0, 0, 0, 0
-     - 12.9 min
-     - missed setup at 884 outputs and BC hold at 84, proof not run
-     - ``make pnr-gw46q-sme_act``
+     - 1.2 min
+     - missed setup from port to port, proof not run
+     - ``make pnr-gw4q-sme_ecc_evt_merge``
+     - b079041
 
-sme_rst_sync drives ``rst_no`` straight from its second flop and meets with room. Every output
-of sme_ecc_evt_merge follows its inputs in the same cycle, so the whole unit misses, by
-501.8 ps at WC. It needs the event path of the plan (see Port budgets above). In sme_seq_cmd
-and sme_csr only one port misses: ``hcheck_ready_o`` follows ``cmd_valid_i``, and
-``evt_taken_o`` follows ``evt_valid_i`` (and ``rst_ni``). A path that misses setup is left alone
-by the hold repair, so both also miss hold at BC. Every registered output of the two units
-meets the 600 ps budget. With a budget of 500 ps and 250 ps of wire, sme_csr also missed at
-``cmd_valid_o`` by 22.5 ps at WC, after hold buffers for BC, and sme_seq_cmd met at every other
-output with 151 ps to spare.
+Every layout that reached the end routed every net with no DRC violation. Where such a layout
+misses, the worst internal paths meet and the misses lie at output ports, except for one
+register of sme_sad_mnt at gw46q (below). sme_seq_update misses on paths inside the part as
+well and was stopped in global routing (Parts of sme_seq). The misses at the ports are of three
+kinds.
 
-Before the block ports kept the budgets of the block, sme_csr missed setup at its AXI4-Lite
-readies as well (``s_axi_arready_o`` by 550.4 ps), which follow the valids as AXI4-Lite allows.
+* Paths from an input port to an output port, which the budgets leave 250 ps short before any
+  logic. The read port of sme_ecc_log follows ``read_index_i`` (-716.1 ps at WC), which is the
+  loop with sme_csr described in Paths between units, and ``ob_credit_o`` and ``ib_credit_o``
+  of sme_act follow the result readies (-939.9 ps at gw46q). In the parts of sme_sad,
+  ``mnt_req_o`` of sme_sad_mnt follows ``mnt_ready_i``, its ``sad_req_ready_o`` follows
+  ``hold_i``, and ``hold_o`` of sme_sad_scrub follows ``init_done_i``. These ports face the
+  other parts and the ping-pong RAM wrappers inside sme_sad, so the whole layouts of sme_sad
+  hold them as internal paths.
+* Outputs behind more than a gate or two after their registers. ``err_drop_count_o`` of sme_act
+  counts the drops of sme_ecc_report_merge in the cycle of the reports (-916.6 ps at gw46q).
+  ``evt_o`` of sme_ecc_log passes the level decode, the priority encoder and the 16:1 mux
+  (-188.6 ps). ``alloc_ask_valid_o`` and ``alloc_ask_o`` of sme_act, which ask the row-grouped
+  SA master a cycle ahead, select the action and SA of the resolved row by its epoch (-495.5 ps
+  at gw46q).
+* Registered outputs against the one port clock. Its early latency is the earliest arrival of
+  the unit's tree at BC and its late one the latest at WC, so every output loses the spread
+  between them at both corners (see Port budgets). The spread grows with the die, as the table
+  below shows. Hold repair at BC adds buffers to the outputs that cost them setup at WC, and it
+  stops short where WC setup leaves no room.
 
-sme_act of gw46q shows what the slew margin does and what the one port clock costs. Its final
-report counts no pin over the slew, capacitance or fanout limit, where the layout under the
-earlier settings had 79 pins over the 320 ps slew limit. It peaked at 3.1 GB. Its timing, however,
-misses at 884 outputs at WC, and only at outputs (the worst internal and input paths meet).
-Three kinds of output miss:
+.. list-table:: Port clock and misses at registered outputs (ps)
+   :header-rows: 1
 
-* ``ob_credit_o`` and ``ib_credit_o`` are the result valids ANDed with ``ob_res_ready_i`` and
-  ``ib_res_ready_i``, so they run from a port of the block to another part (-840.0 ps). They
-  need to come from registers, or the credit must be counted in the part that takes it.
-* ``err_drop_count_o`` (-846.5 ps) counts the dropped reports of sme_ecc_report_merge in the
-  same cycle, behind the syndrome of a maintenance word from ``u_maint.desc_code_q``. It takes
-  580 ps at BC alone, so it needs a register at the output of the merge. sme_sad and sme_seq
-  have the same output.
-* The registered outputs, such as ``act_rsp_o`` from ``u_maint.rsp_q`` (-393.4 ps at bit 374)
-  and ``alloc_valid_o`` (-379.3 ps). The tree of this unit reaches its registers at about 540 ps
-  at WC, while the port clock takes 284.7 ps as its early latency, the tree's BC arrival. At BC
-  each output must also stay until the port clock's late edge, so hold repair put 15 buffers on
-  ``act_rsp_o[374]``, which take about 580 ps at WC. The output then arrives 993 ps after the
-  early edge, against the 600 ps budget, and 82 registered outputs still miss hold at BC by up
-  to 21.6 ps. An output budget of about 1,000 ps would hold this unit, but it leaves the taking
-  side only 1,200 ps. A port clock for each corner would remove the spread instead, so that
-  each corner's check counts from that corner's tree. The settings do not give one yet.
+   * - Layout
+     - Early latency
+     - Late latency
+     - Spread
+     - Registered outputs that miss
+   * - sme_csr, gw4q
+     - 153.0
+     - 281.2
+     - 128.2
+     - none (meets with +0.5 ps of BC hold)
+   * - sme_csr, gw46q
+     - 175.8
+     - 341.5
+     - 165.8
+     - BC hold at ``limit_evt_ready_o`` (-37.6 ps) and ``cmd_valid_o`` (-4.4 ps)
+   * - sme_tss_bank, gw46q
+     - 209.2
+     - 464.3
+     - 255.1
+     - BC hold at 1,774 (worst -79.6 ps at ``cand_o``)
+   * - sme_tss_stash, gw4q
+     - 301.9
+     - 558.9
+     - 257.0
+     - BC hold at 2,829 (worst -119.4 ps at ``read_entry_o``)
+   * - sme_tss_stash, gw46q
+     - 362.8
+     - 687.1
+     - 324.3
+     - WC setup at 2,938 (worst -73.0 ps at ``cand_o``), BC hold at 3,025 (worst -153.2 ps)
+   * - sme_act, gw4q
+     - 295.7
+     - 514.0
+     - 218.2
+     - WC setup (``act_rsp_o`` -165.3 ps, ``alloc_o`` -145.1 ps), BC hold at 98 (worst -22.7 ps)
+   * - sme_act, gw46q
+     - 343.9
+     - 652.6
+     - 308.7
+     - WC setup (``act_rsp_o`` -421.1 ps, ``alloc_o`` -385.7 ps), BC hold at 13 (worst -18.3 ps)
+   * - sme_sad, gw4q
+     - 201.4
+     - 411.5
+     - 210.1
+     - BC hold at 100 (worst -60.3 ps at ``err_drop_count_o``, -29.1 ps at ``hit_o``)
+   * - sme_sad, gw46q
+     - 339.2
+     - 614.9
+     - 275.7
+     - WC setup at 99 (worst -38.1 ps at ``hit_o``), BC hold at 100 (worst -103.1 ps)
+   * - sme_sad_scrub, gw46q
+     - 245.4
+     - 434.9
+     - 189.4
+     - WC setup at 1,988 (worst -135.9 ps at ``req_o``, ``wdata_o`` -92.5 ps)
 
-sme_act of gw4q misses in the same way at 500 outputs, the same kinds as at gw46q. Its tree
-reaches ``u_maint.rsp_q`` at 442.8 ps at WC against an early port latency of 244.6 ps, and
-``act_rsp_o[0]`` carries 16 hold buffers and misses setup by 137.2 ps.
+A port clock for each corner would remove this spread, but the settings do not give one yet.
 
-The rows below ran under the earlier budgets and have not been run again under the new ones.
+No layout was run a second time. Each miss is an RTL path at a port or the spread of the one
+port clock, and no hold margin or memory setting of the config removes either. A higher hold
+margin would put more buffers on outputs whose WC setup is already short. The one register
+that misses inside a part, ``u_read.u_bucket.code_q`` of sme_sad_mnt at gw46q (BC hold
+-3.2 ps), would take a hold margin above the shared 10 ps, but the layout still misses at its
+ports with any margin.
 
-The table below holds every layout of sme_sad, sme_seq, sme_seq_cmd, sme_pri, sme_r2p,
-sme_ecc_log, sme_ecc_evt_merge and sme_rst_sync run for this release, each unit whole, and the
-three parts of sme_sad (its lookup, maintenance engine and scrubber) on their own. A layout
-that passed routed every net with no DRC violation and no negative slack, and its routed netlist
-was proved equal to its RTL. Placed cells count the buffers that timing and hold repair add, but
-not fill and tap cells. The commit names the settings that the layout ran with, and the RTL of
-every unit but sme_seq is that of the final release (sme_seq's rows name their own commits). The
-small units were laid out again on the final RTL of this release and gave the same cells and
-slacks as before, and the flow's final report counted no slew, capacitance or fanout violation
-in any of them. Run times are wall-clock minutes from synthesis to the proof, on a machine
-shared with other jobs.
+sme_act of gw46q also ends with 4 pins over the 320 ps slew limit, all on buffers of the timing
+repair (the worst at 339.1 ps), where the run on b079041 had none.
+
+On b079041 sme_rst_sync drives ``rst_no`` straight from its second flop and meets with room.
+Every output of sme_ecc_evt_merge followed its inputs in the same cycle. In sme_seq_cmd only
+``hcheck_ready_o`` misses, because it follows ``cmd_valid_i``, and since the hold repair leaves
+a path that misses setup alone, it misses hold at BC as well.
+
+The second table holds the layouts under the earlier budgets (30% of the period on each side of
+every port, 50 ps of hold uncertainty, limit counts only printed) that have no counterpart in
+the first, and the whole layouts of sme_seq. The RTL of sme_rst_sync, sme_seq_cmd, sme_r2p and
+sme_pri has not changed since their commits, sme_ecc_evt_merge is no longer laid out alone, and
+sme_seq is now laid out as parts (Parts of sme_seq below). A layout that passed routed every net
+with no DRC violation and no negative slack, and its routed netlist was proved equal to its RTL.
+The commit names the RTL and settings of the run. The flow's final report counted no slew,
+capacitance or fanout violation in any of them. Run times are wall-clock minutes from synthesis
+to the proof, on a machine shared with other jobs.
 
 .. list-table:: Layouts at 400 MHz on ASAP7
    :header-rows: 1
@@ -1974,58 +2260,6 @@ shared with other jobs.
      - Result
      - Make target
      - Commit
-   * - sme_rst_sync
-     - gw4q
-     - whole
-     - 5
-     - 14
-     - +1557.6
-     - +28.4
-     - +1639.2
-     - +11.0
-     - 1.1 min
-     - pass
-     - ``make pnr-gw4q-sme_rst_sync``
-     - f802850
-   * - sme_ecc_evt_merge
-     - gw4q
-     - whole
-     - 148
-     - 577
-     - +488.5
-     - +30.4
-     - +726.1
-     - +12.3
-     - 0.7 min
-     - pass
-     - ``make pnr-gw4q-sme_ecc_evt_merge``
-     - 459d340
-   * - sme_seq_cmd
-     - gw4q
-     - whole
-     - 2,204
-     - 4,954
-     - +820.2
-     - +20.6
-     - +866.9
-     - +9.7
-     - 1.4 min
-     - pass
-     - ``make pnr-gw4q-sme_seq_cmd``
-     - 459d340
-   * - sme_ecc_log
-     - gw4q
-     - whole
-     - 12,715
-     - 14,579
-     - +215.2
-     - +27.7
-     - +555.0
-     - +9.5
-     - 3.0 min
-     - pass
-     - ``make pnr-gw4q-sme_ecc_log``
-     - 459d340
    * - sme_r2p
      - gw4q
      - whole
@@ -2052,123 +2286,6 @@ shared with other jobs.
      - pass
      - ``make pnr-gw4q-sme_pri``
      - 459d340
-   * - sme_sad
-     - gw4q
-     - whole
-     - 79,923
-     - 128,519
-     - +173.5
-     - +42.4
-     - +467.5
-     - +26.1
-     - 7.9 min
-     - pass
-     - ``make pnr-gw4q-sme_sad``
-     - e2ba81d
-   * - sme_sad
-     - gw46q
-     - whole, hold margin 10 ps
-     - 161,141
-     - 213,005
-     - +142.3
-     - +20.0
-     - +441.3
-     - -0.18
-     - 16.5 min to the layout figures
-     - missed hold at BC, routed clean, proof not run
-     - ``make pnr-gw46q-sme_sad``
-     - a1de917
-   * - sme_sad
-     - gw46q
-     - whole, hold margin 40 ps
-     - 161,141
-     - 259,793
-     - +71.5
-     - +44.6
-     - +406.3
-     - +20.0
-     - 19.1 min
-     - pass
-     - ``make pnr-gw46q-sme_sad``
-     - e2ba81d
-   * - sme_sad_lookup
-     - gw4q
-     - part of sme_sad
-     - 17,014
-     - 24,754
-     - +740.2
-     - +11.3
-     - +808.1
-     - +5.8
-     - 1.9 min
-     - pass
-     - ``make pnr-gw4q-sme_sad_lookup``
-     - 4c72979
-   * - sme_sad_scrub
-     - gw4q
-     - part of sme_sad
-     - 26,589
-     - 40,528
-     - +694.9
-     - +22.4
-     - +776.1
-     - +7.7
-     - 2.1 min
-     - pass
-     - ``make pnr-gw4q-sme_sad_scrub``
-     - 4c72979
-   * - sme_sad_mnt
-     - gw4q
-     - part of sme_sad
-     - 30,498
-     - 44,594
-     - +636.1
-     - +14.0
-     - +749.9
-     - +8.6
-     - 2.5 min
-     - pass
-     - ``make pnr-gw4q-sme_sad_mnt``
-     - 4c72979
-   * - sme_sad_lookup
-     - gw46q
-     - part of sme_sad
-     - 33,802
-     - 51,421
-     - +666.1
-     - +10.1
-     - +758.8
-     - +4.5
-     - 2.3 min
-     - pass
-     - ``make pnr-gw46q-sme_sad_lookup``
-     - 4c72979
-   * - sme_sad_scrub
-     - gw46q
-     - part of sme_sad
-     - 56,263
-     - 92,916
-     - +418.8
-     - +33.8
-     - +626.0
-     - +9.3
-     - 3.2 min
-     - pass
-     - ``make pnr-gw46q-sme_sad_scrub``
-     - 4c72979
-   * - sme_sad_mnt
-     - gw46q
-     - part of sme_sad
-     - 56,332
-     - 84,923
-     - +619.3
-     - +3.1
-     - +734.9
-     - +5.4
-     - 3.0 min
-     - pass
-     - ``make pnr-gw46q-sme_sad_mnt``
-     - 4c72979
    * - sme_rst_sync
      - gw46q
      - whole
@@ -2207,19 +2324,6 @@ shared with other jobs.
      - 1.9 min
      - pass
      - ``make pnr-gw46q-sme_seq_cmd``
-     - 459d340
-   * - sme_ecc_log
-     - gw46q
-     - whole
-     - 12,715
-     - 14,579
-     - +215.2
-     - +27.7
-     - +555.0
-     - +9.5
-     - 2.8 min
-     - pass
-     - ``make pnr-gw46q-sme_ecc_log``
      - 459d340
    * - sme_r2p
      - gw46q
@@ -2313,11 +2417,27 @@ sme_seq_update from ``forward_q`` through sme_seq_compute to ``write_row_q`` mis
 by 81.5 ps at ideal clocks, before any repair. The check and update parts place their tiles in
 columns (``PNR_MACRO_COLUMN_UNITS``), at the shared 15% utilization.
 
-The sweep, the sweep end and the phase flop have since moved into a sixth part, sme_seq_ctrl.
-``make pnr-split-gw4q-sme_seq`` and ``make pnr-split-gw46q-sme_seq`` then pass their parts
-check (merge commit 03fec56, with the master and the replica in row groups), each with 107,514
-cells: sme_seq_update 45,767, sme_seq_check 41,498, sme_life 9,284, sme_seq_commit 9,114,
-sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in sme_seq itself.
+The sweep, the sweep end and the phase flop sit in a sixth part, sme_seq_ctrl. On 325938a
+``make pnr-split-gw4q-sme_seq`` and ``make pnr-split-gw46q-sme_seq`` pass their parts check,
+and the two builds synthesize to the same netlist of 96,622 cells: sme_seq_update 39,674,
+sme_seq_check 36,684, sme_life 9,402, sme_seq_commit 9,007, sme_ecc_report_merge 1,789 and
+sme_seq_ctrl 64, and 2 wiring cells in sme_seq itself. The layouts of the parts on that commit
+are in the first table of Layout results.
+
+sme_seq_update misses on paths of its RTL. Its synthesis at ideal clocks already misses by
+535.7 ps from ``init_write_i`` through the init mux to ``replica_data_o`` and ``replica_row_o``,
+a path from port to port, and by 258.8 ps inside the part, from ``forward_q`` through
+sme_seq_compute to ``write_row_q``. After the clock tree the worst paths were -1,700.7 ps from
+``init_write_i`` to ``replica_row_o``, -1,234.1 ps from ``bounds_i`` to ``u_event.owed_q`` and
+-1,054.9 ps from ``forward_q`` to ``u_event.owed_q``. The repair after global routing left
+1,674 endpoints short of setup (worst -1,539.8 ps), with the global routes still short of
+36,116 tracks after 30 rounds, so we stopped the run there. The init write has to be muxed in
+sme_seq_check or behind a register, and the paths into ``write_row_q`` and ``u_event.owed_q``
+need a shorter cone or another stage.
+
+The table below keeps the earlier layouts, under the earlier budgets, of the parts that have
+not been laid out on the row-grouped RTL. The RTL of sme_ecc_report_merge has not changed since
+41e8ca3.
 
 .. list-table:: Parts of sme_seq at 400 MHz on ASAP7
    :header-rows: 1
@@ -2334,18 +2454,6 @@ sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in s
      - Result
      - Make target
      - Commit
-   * - sme_seq_commit
-     - gw4q, gw46q
-     - 9,270
-     - 13,322
-     - +745.7
-     - +17.2
-     - +811.4
-     - +9.9
-     - 1.0 and 0.9 min
-     - pass
-     - ``make pnr-gw4q-sme_seq_commit``, ``make pnr-gw46q-sme_seq_commit``
-     - 64e2b2b, 41e8ca3
    * - sme_ecc_report_merge
      - gw4q, gw46q
      - 1,855
@@ -2358,18 +2466,6 @@ sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in s
      - pass
      - ``make pnr-gw4q-sme_ecc_report_merge``, ``make pnr-gw46q-sme_ecc_report_merge``
      - 41e8ca3
-   * - sme_life
-     - gw4q, gw46q
-     - 9,560 and 22 RAMs
-     - 21,884
-     - -9.34
-     - +71.8
-     - +361.5
-     - -73.84
-     - 2.7 and 2.8 min
-     - missed setup and hold
-     - ``make pnr-gw4q-sme_life``, ``make pnr-gw46q-sme_life``
-     - 166306c
    * - sme_seq_check
      - gw4q
      - 31,213 and 192 tiles
@@ -2382,60 +2478,19 @@ sme_ecc_report_merge 1,784 and sme_seq_ctrl 65, and two buffer or tie cells in s
      - 376 DRC violations and unrouted nets
      - ``make pnr-gw4q-sme_seq_check``
      - 166306c
-   * - sme_seq_update
-     - gw4q
-     - 28,170 and 288 tiles
-     - not reached
-     - -660.21 after the clock tree
-     - 
-     - 
-     - not met after the clock tree
-     - 15 min, then stopped by a failed file copy after the clock tree
-     - missed setup
-     - ``make pnr-gw4q-sme_seq_update``
-     - 166306c
 
-The two builds give the same netlists for these parts, so their figures agree. Every net of
-sme_life routed with no DRC violation, but two of its ports miss. ``soft_reach_o`` is reached
-from ``seq_i`` through the limit compare and misses setup at WC by 9.34 ps, and ``hard_reach_o``
-is launched by ``limits_q`` and misses hold at BC by 73.84 ps. Both are paths between sme_life
-and sme_seq_update inside sme_seq, which the part times against the shared port budgets. In
-sme_seq_check the columns left the global routes short of only a few hundred tracks, but the
-detailed router stopped after five rounds with 376 violations and open nets, most of them at
-wires over the tiles of ``u_replica``. sme_seq_update ended its clock tree 660.21 ps short of
-setup at WC (TNS -156,953 ps), after hold repair had reached its buffer cap with hold still
-short, and the flow then stopped when a copy of its database failed (the log holds no cause). The
-parts of sme_seq_check and sme_seq_update at gw46q were not run.
+sme_sad repairs hold to 40 ps (its block in ``syn/pnr/config.mk``). Under the earlier budgets
+the gw46q layout with the shared margin of 10 ps missed hold at BC by 0.18 ps, from a write data
+register of a ping-pong wrapper to a data pin of a RAM tile, because the router took about
+10 ps from that path after global routing. At gw4q the 16 RAM tiles and 79,872 cells of the
+unit give a die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and
+160,588 cells give a die of about 865 um. Under the composed budgets neither build meets, only
+at outputs, against the one port clock (first table).
 
-The limit compares and the event port have since moved from sme_life into sme_seq_update (see
-Lifetimes and events), so the two ports that missed are gone. Every output of sme_life now
-leaves from a flop, and the inputs it takes from sme_seq_update are flops there. On the merge
-commit 03fec56 ``make pnr-gw4q-sme_life`` and ``make pnr-gw46q-sme_life`` meet in 5.7 and 6.6
-minutes with the same netlist: 8,883 synthesized and 16,640 placed cells, every net routed with no DRC violation, WC setup +338.12 ps, WC hold +12.48 ps,
-BC setup +924.89 ps and BC hold +5.51 ps, and the routed netlist is proved equal to its RTL.
-sme_seq_check, sme_seq_update and sme_seq_ctrl were not laid out on this RTL.
-
-sme_sad closes whole on both quarter builds. At gw4q its 16 RAM tiles and 79,923 cells give a
-die of about 615 um. At gw46q the 128-bit key doubles the buckets, and 32 tiles and 161,141
-cells give a die of about 865 um. On both the worst setup path at WC runs from ``init_done_i``
-to ``sa_req_ready_o``, straight from port to port.
-
-The first gw46q layout, with the common hold margin of 10 ps, routed clean but missed hold at BC
-by 0.18 ps, from a write data register of a ping-pong wrapper to a data pin of a RAM tile.
-Global routing had left every hold path at 10 ps or more, so the router took about 10 ps from
-that one. sme_sad therefore repairs hold to 40 ps (its block in ``syn/pnr/config.mk``), and the
-second gw46q layout met. Its worst hold path at BC again ends at a data pin of a tile, now with
-20.0 ps left, so the router took about 20 ps there. The price is size, because the 50 ps of
-clock uncertainty of the earlier constraints also applied to hold. The first repair stopped at
-its cap of 51,380 buffers, the repair after the clock tree added 22,589 and the one after global
-routing 1,348, so the unit placed 259,793 cells against 213,005 with the 10 ps margin. The port
-path from ``init_done_i`` kept 71.5 ps of setup slack at WC instead of 142.3. The gw4q layout
-was run again with the new margin and met as well, with 128,519 placed cells. With the 10 ps
-margin it had met with 102,654, +237.3 ps of setup slack at WC and +3.4 ps of hold slack at BC.
-
-The parts of sme_sad also meet on both builds with the common hold margin of 10 ps, since the
-block of sme_sad does not name them. They leave out the ping-pong RAM wrappers and the report
-merge, which only the whole layouts hold.
+The parts of sme_sad take the shared hold margin of 10 ps, since the block of sme_sad does not
+name them. They leave out the ping-pong RAM wrappers and the report merge, which only the whole
+layouts hold. The lookup meets on both builds, and the maintenance engine and the scrubber miss
+at the ports that face the wrappers and each other (first table).
 
 sme_seq of gw46q was not laid out whole on the new RTL.
 
@@ -2476,8 +2531,8 @@ Before the presence store, sme_act of gw46q missed hold at BC twice. With 60 ps 
 7.69 ps at the output ``ob_res_o``, launched by a register whose clock came 191 ps ahead of the
 port clock on a die of 609 um. A second attempt with a margin of 100 ps stopped after the clock
 tree, because the second hold repair reached its cap of 75,136 buffers with 12,943 ends still
-short of the margin, so that margin was taken back out. On the final RTL the unit closes whole
-at both builds with the shared settings (table below).
+short of the margin, so that margin was taken back out. On commit 7ef676b, under the earlier
+budgets, the unit closed whole at both builds with the shared settings (table below).
 
 ``ob_res_o`` is driven straight from the head register of the outbound result FIFO
 (``u_ob_fifo.head_data_q``), so the port already has a register of its own. What makes these
@@ -2511,15 +2566,16 @@ Layouts of sme_csr, sme_act and sme_ins
 
 The table lists every layout of these units since the tile columns came in, and the last one
 before them, with the stock macro placement. The earlier rows were run as
-``make pnr-BUILD-UNIT PNR_MAX_CELLS=100000000 PNR_THREADS=3`` under ``nice`` and the rows on the
-final RTL as ``make pnr-BUILD-UNIT PNR_THREADS=3``, each beside other layouts and simulations on
+``make pnr-BUILD-UNIT PNR_MAX_CELLS=100000000 PNR_THREADS=3`` under ``nice`` and the later rows
+as ``make pnr-BUILD-UNIT PNR_THREADS=3``, each beside other layouts and simulations on
 a machine with 8 cores, so the run times (wall clock, synthesis and the equivalence proof
 included) vary with the load. The slacks are in ps. Placed cells count the buffers of the
 repairs and leave out fill and tap cells. A layout is met when every net is routed, no DRC
 violation is left, no slack is negative and the routed netlist is proved equal to its RTL. The
 commit is that of the RTL and settings the run used. sme_act and sme_ins are laid out whole
-although they are over 40,000 cells. On the final RTL the synthesis for layout gave sme_act
-45,193 cells at gw4q and 53,751 at gw46q.
+although they are over 40,000 cells. Every row ran under the earlier budgets. The layouts of
+sme_csr and sme_act under the composed budgets are in the first table of Layout results, and
+sme_ins, sme_act_counter and sme_act_maint have the same RTL today as on 6069632.
 
 .. list-table:: Layouts of sme_csr, sme_act and sme_ins
    :header-rows: 1
@@ -2711,7 +2767,8 @@ Units over one layout
 Five units of gw4q and five of gw46q are over 40,000 cells when synthesized as their own top
 under the layout constraints. ``make synth-parts-BUILD-UNIT`` synthesizes one unit that way with
 every module below it kept whole and lists the cells and flops of each part, which shows where
-the cells go. The figures below are from that target on the RTL of this release.
+the cells go. The figures below are from that target on an earlier RTL, and it has not been
+run on the current one.
 
 .. list-table:: Units over one layout
    :header-rows: 1
@@ -2771,7 +2828,7 @@ cells. We have therefore not added such a build. Each unit needs a split instead
   ``sme_fifo_ram``. Either leaves about 19,800 cells. sme_act is laid out whole at both builds
   all the same (Layouts of sme_csr, sme_act and sme_ins).
 * sme_sad: the lookup, the maintenance engine and the scrubber each on their own. This needs no
-  change at gw4q, where the unit also closes whole (Layout results). At gw46q the engine (64,544) and the scrubber (57,463) are still over, and would
+  change at gw4q, where the unit closed whole under the earlier budgets (Layout results). At gw46q the engine (64,544) and the scrubber (57,463) are still over, and would
   have to be split by way.
 * sme_seq: the check pipeline, the update pipeline, and sme_life with the commit queues, each
   with its own RAM tiles.
@@ -2787,8 +2844,7 @@ maintenance and counter blocks of sme_act, the lookup, maintenance engine and sc
 submodules of sme_seq (Layout results). A part's ports get the same budgets as a unit's. These layouts leave
 out the rest of their unit, such as the ping-pong RAM wrappers and the report merge of sme_sad
 (9,922 cells at gw4q). In gw46q the maintenance engine and the scrubber of sme_sad are over
-40,000 cells themselves, and they have not been laid out since ``make pnr`` stopped refusing
-such layouts. The counter block of sme_act and sme_csr route clean with their tiles in columns
+40,000 cells themselves (56,803 and 56,416 in their layouts on 325938a). The counter block of sme_act and sme_csr route clean with their tiles in columns
 (RAM tile columns above).
 
 sme_tss
@@ -2904,11 +2960,12 @@ scrubber and the arbiter, because the arbiter's ready and request would otherwis
 inserter through control to the engine in one cycle. The scrubber's start, its finds and its
 reports keep their cycles.
 
-The outputs below still leave their part through gates after a register. The shared output
-budget leaves them 1,700 ps after the edge (70% of the period less the clock uncertainty), far
-more than these few gates need. No path through them is among the 400 worst endpoints of
-``make pnr-split-gw4q-sme_tss`` and ``make pnr-split-gw46q-sme_tss``, which end at +540.1 ps and
-+449.0 ps.
+The outputs below still leave their part through gates after a register, and each must settle
+within the output budget of 600 ps. In the syntheses of ``make pnr-split-gw4q-sme_tss`` and
+``make pnr-split-gw46q-sme_tss`` on 325938a, at ideal clocks, ``mnt_req_ready_o`` misses by
+5.9 ps at gw4q and meets with 23.6 ps at gw46q. In the layout of sme_tss_mnt at gw4q it is the
+worst setup endpoint and meets with 25.4 ps. The other outputs of the table are not among
+the 400 worst endpoints, which end at +375.3 ps and +321.3 ps.
 
 .. list-table:: Outputs that leave a part of sme_tss through gates
    :header-rows: 1
@@ -2951,18 +3008,18 @@ which all end in the OR in front of its response register. Its pins go on every 
 edge instead of every second one, and its die is sized for the pins (``PNR_DIE_*`` in
 ``syn/pnr/config.mk``, about 0.055 um of edge per pin).
 
-With its parts kept whole, ``make pnr-split-gw4q-sme_tss`` counts 617,038 cells at gw4q: the
-stash 231,456, each bank 19,903, the hash 53,763, the engine 9,206 and control 4,162, and 3
-wiring cells in sme_tss itself. ``make pnr-split-gw46q-sme_tss`` counts 1,188,470: the stash
-415,012, each bank 38,475, the hash 133,657, the engine 16,376 and control 7,822, and again 3
-wiring cells outside the parts. The worst slack of these syntheses at ideal clocks is +308.6 ps
-at gw4q and +229.1 ps at gw46q. Before the banks took their own copy of the tuple lengths, the
-gw46q figure was -174.5 ps, from the tuple register of the hash to a probe flag register of a
-bank.
+With its parts kept whole, ``make pnr-split-gw4q-sme_tss`` counts 619,899 cells at gw4q on
+325938a: the stash 233,739, each bank 19,919, the hash 53,853, the engine 9,424 and control
+4,172, and 7 wiring cells in sme_tss itself. ``make pnr-split-gw46q-sme_tss`` counts 1,183,702:
+the stash 410,793, each bank 38,417, the hash 133,633, the engine 16,775 and control 7,826, and
+3 wiring cells outside the parts. Both pass their parts check. The worst slack of these
+syntheses at ideal clocks is -291.3 ps at gw4q and -310.0 ps at gw46q, both at ``accept_o`` of
+the wheel, from ``init_done_i`` and from ``ib_req_valid_i``. These are paths from port to port,
+which the composed budgets cannot hold (Port budgets).
 
-The cell counts of ``make synth-parts`` and the layouts below are of the RTL before the banks and
-the stash took their own copies of the shared inputs and registered their read words and
-refusal. Every part of sme_tss has changed since, and none has been laid out again.
+The cell counts of ``make synth-parts`` below are of the RTL before the banks and the stash took
+their own copies of the shared inputs and registered their read words and refusal, and that
+target has not been run since.
 
 ``make synth-parts-gw4q-sme_tss`` counts 624,185 cells for the unit at gw4q: the stash
 239,028, each bank 19,852, the hash 52,739, the engine 8,617 and control 5,910. The other 259
@@ -2972,7 +3029,9 @@ cells for the bank numbers. At gw46q (``make synth-parts-gw46q-sme_tss``) the un
 cells: the stash 459,926, each bank 39,739, the hash 132,381, the engine 15,395, control
 10,514, and 604 cells in sme_tss itself, whose kinds we have not listed.
 
-Every part is laid out as its own top with ``make pnr-BUILD-PART``. Slack is in ps, the cells
+Every part is laid out as its own top with ``make pnr-BUILD-PART``. The layouts on the current
+RTL are in the first table of Layout results. The table below keeps the earlier layouts, under
+the earlier budgets, of the parts whose RTL has not changed since (sme_hash), and of the parts not laid out again. Slack is in ps, the cells
 are those of synthesis and those placed (buffers included, fill and tap cells not), and the
 run time is from synthesis to the proof on a machine shared with other jobs. A layout that
 met routed every net with no DRC violation and no negative slack at either corner, and the
@@ -2991,24 +3050,6 @@ and settings that a layout ran with.
      - Run time
      - Result
      - Commit
-   * - ``sme_tss_ctrl``
-     - gw4q
-     - 5,577 / 10,089
-     - +543.5 / +32.3
-     - +716.9 / +8.8
-     - 0, 0
-     - 1 min
-     - met, proved
-     - 05f44f8
-   * - ``sme_tss_ctrl``
-     - gw46q
-     - 9,856 / 21,971
-     - +488.9 / +38.1
-     - +682.2 / +9.1
-     - 0, 0
-     - 2 min
-     - met, proved
-     - 05f44f8
    * - ``sme_tss_bank``
      - gw4q
      - 17,267 / 28,897 (4 tiles)
@@ -3018,24 +3059,6 @@ and settings that a layout ran with.
      - 3 min
      - met, proved
      - 810873d
-   * - ``sme_tss_bank``
-     - gw46q
-     - 34,261 / 61,782 (7 tiles)
-     - +42.7 / +47.1
-     - +401.5 / +10.5
-     - 0, 0
-     - 8 min
-     - met, proved
-     - 810873d
-   * - ``sme_tss_mnt``
-     - gw4q
-     - 8,805 / 41,443
-     - +228.9 / +30.8
-     - +512.1 / +8.8
-     - 0, 0
-     - 2 min
-     - met, proved
-     - 05f44f8
    * - ``sme_tss_mnt``
      - gw46q
      - 16,166 / 90,540
@@ -3063,32 +3086,12 @@ and settings that a layout ran with.
      - 10 min
      - met, proved
      - 810873d
-   * - ``sme_tss_stash``
-     - gw4q
-     - 202,537 / 255,827
-     - +236.7 / +15.3
-     - +793.8 / +5.3
-     - 0, 0
-     - 9 min
-     - met, proved
-     - 5e1d1db
-   * - ``sme_tss_stash``
-     - gw46q
-     - 402,661 / 534,754
-     - +63.5 / +3.2
-     - +582.6 / +6.0
-     - 0, 0
-     - 23 min
-     - met, proved
-     - 5e1d1db
 
 The first bank layouts, with the shared hold margin of 10 ps, met at gw4q (25,768 placed
 cells, WC +253.3 / +28.4, BC +529.5 / +9.0) and missed hold at BC by 2.65 ps at gw46q (54,010
 placed cells, WC +144.7 / +24.6, BC +444.0 / -2.65, 5 minutes). Routing had taken about 12.7 ps of
-hold slack there, so the banks now repair hold to 40 ps, and both builds were laid out again
-with that setting (the rows above). The engine places 4.7 times its synthesized cells at
-gw4q and 5.6 times at gw46q. Nearly all of the added cells are input buffers and hold buffers
-on the read words (17,302 hold buffers at gw4q).
+hold slack there, so the banks repair hold to 40 ps. The engine places 4.5 times its synthesized cells at gw4q on 325938a. Nearly all of the
+added cells are input buffers and hold buffers on the read words.
 
 The first stash layout of gw4q (205,064 cells after synthesis) was stopped in clock tree
 synthesis. Its read mux took the slot of a read straight from ``op_i``, so the path from
