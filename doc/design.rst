@@ -1829,9 +1829,9 @@ Layout results
 
 The first table lists the layouts under the composed port budgets (Port budgets above), with
 the hold uncertainty of 20 ps and the slew, capacitance and fanout checks. The commit of a row
-is that of the RTL and settings the layout ran on. From 66f43da to 325938a only the RTL of
-sme_sad and sme_seq changed, so every row on either commit describes the current RTL. The rows
-on b079041 are older. sme_rst_sync and sme_seq_cmd of gw4q have the same RTL today, and
+is that of the RTL and settings the layout ran on. The rows on 66f43da, 325938a and 6ac89f1
+describe the same RTL, that of today, because 325938a changed only the RTL of sme_sad and
+sme_seq and 6ac89f1 only these notes. The rows on b079041 are older. sme_rst_sync and sme_seq_cmd of gw4q have the same RTL today, and
 sme_ecc_evt_merge is no longer laid out alone, because the event merge now sits in sme_csr (see
 Paths between units). Run times are wall-clock minutes from synthesis to the end of the proof,
 or to the layout figures where the proof did not run, with up to two layouts at a time beside
@@ -1941,6 +1941,16 @@ count the buffers of the repairs and leave out fill and tap cells.
      - met, proved equal
      - ``make pnr-gw4q-sme_tss_mnt``
      - 325938a
+   * - sme_tss_mnt
+     - gw46q
+     - 16,754 / 105,340
+     - -98.0 / +36.5
+     - +333.8 / -93.4
+     - 0, 0, 0, 0, 0
+     - 13.1 min
+     - missed setup at WC at 2,597 registered outputs and hold at BC at 2, proof not run
+     - ``make pnr-gw46q-sme_tss_mnt``
+     - 325938a
    * - sme_act
      - gw4q
      - 45,592 and 31 tiles / 95,556
@@ -2018,7 +2028,7 @@ count the buffers of the repairs and leave out fill and tap cells.
      - -424.3 / -91.9
      - 0, 0, 0, 0, 0
      - 4.3 min
-     - missed setup at WC at 35 outputs, hold at BC at 3 and at one register, proof not run
+     - missed setup at WC at 35 outputs and hold at BC at 3 outputs and one register, proof not run
      - ``make pnr-gw46q-sme_sad_mnt``
      - 325938a
    * - sme_sad_scrub
@@ -2051,6 +2061,26 @@ count the buffers of the repairs and leave out fill and tap cells.
      - met, proved equal
      - ``make pnr-gw4q-sme_seq_ctrl``
      - 325938a
+   * - sme_seq_ctrl
+     - gw46q
+     - 60 / 84
+     - +404.9 / +14.5
+     - +517.1 / +18.6
+     - 0, 0, 0, 0, 0
+     - 2.0 min
+     - met, proved equal
+     - ``make pnr-gw46q-sme_seq_ctrl``
+     - 6ac89f1
+   * - sme_seq_check
+     - gw4q
+     - 36,400 and 192 tiles / not reached
+     - +22.4 after global routing / not reached
+     - not reached
+     - not reached
+     - 26.4 min, then stopped in detailed routing
+     - stopped by the kernel for want of memory in detailed routing, no result
+     - ``make pnr-gw4q-sme_seq_check``
+     - 325938a
    * - sme_seq_update
      - gw4q
      - 39,336 and 288 tiles / not reached
@@ -2071,6 +2101,16 @@ count the buffers of the repairs and leave out fill and tap cells.
      - met, proved equal
      - ``make pnr-gw4q-sme_life``
      - 325938a
+   * - sme_life
+     - gw46q
+     - 9,416 and 22 tiles / 15,867
+     - +57.4 / +31.7
+     - +372.8 / +0.2
+     - 0, 0, 0, 0, 0
+     - 3.7 min
+     - met, proved equal
+     - ``make pnr-gw46q-sme_life``
+     - 6ac89f1
    * - sme_seq_commit
      - gw4q
      - 9,261 / 11,267
@@ -2081,6 +2121,36 @@ count the buffers of the repairs and leave out fill and tap cells.
      - met, proved equal
      - ``make pnr-gw4q-sme_seq_commit``
      - 325938a
+   * - sme_seq_commit
+     - gw46q
+     - 9,261 / 11,267
+     - +165.2 / +27.6
+     - +433.0 / +20.8
+     - 0, 0, 0, 0, 0
+     - 1.4 min
+     - met, proved equal
+     - ``make pnr-gw46q-sme_seq_commit``
+     - 6ac89f1
+   * - sme_ecc_report_merge
+     - gw4q
+     - 1,837 / 2,246
+     - -433.6 / +19.6
+     - -362.0 / -8.4
+     - 0, 0, 0, 0, 0
+     - 1.1 min
+     - missed setup at WC and hold at BC at ``drop_count_o``, which follows ``src_valid_i``, proof not run
+     - ``make pnr-gw4q-sme_ecc_report_merge``
+     - 6ac89f1
+   * - sme_ecc_report_merge
+     - gw46q
+     - 1,837 / 2,246
+     - -433.6 / +19.6
+     - -362.0 / -8.4
+     - 0, 0, 0, 0, 0
+     - 1.0 min
+     - missed setup at WC and hold at BC at ``drop_count_o``, which follows ``src_valid_i``, proof not run
+     - ``make pnr-gw46q-sme_ecc_report_merge``
+     - 6ac89f1
    * - sme_ecc_log
      - gw4q
      - 13,085 / 15,320
@@ -2135,8 +2205,8 @@ count the buffers of the repairs and leave out fill and tap cells.
 Every layout that reached the end routed every net with no DRC violation. Where such a layout
 misses, the worst internal paths meet and the misses lie at output ports, except for one
 register of sme_sad_mnt at gw46q (below). sme_seq_update misses on paths inside the part as
-well and was stopped in global routing (Parts of sme_seq). The misses at the ports are of three
-kinds.
+well and was stopped in global routing, and sme_seq_check was stopped by the kernel in detailed
+routing (Parts of sme_seq). The misses at the ports are of three kinds.
 
 * Paths from an input port to an output port, which the budgets leave 250 ps short before any
   logic. The read port of sme_ecc_log follows ``read_index_i`` (-716.1 ps at WC), which is the
@@ -2191,6 +2261,11 @@ kinds.
      - 687.1
      - 324.3
      - WC setup at 2,938 (worst -73.0 ps at ``cand_o``), BC hold at 3,025 (worst -153.2 ps)
+   * - sme_tss_mnt, gw46q
+     - 297.7
+     - 499.0
+     - 201.3
+     - WC setup at 2,597 (worst -98.0 ps at ``match_op_o``), BC hold at 2 (worst -93.4 ps at ``mnt_req_ready_o``)
    * - sme_act, gw4q
      - 295.7
      - 514.0
@@ -2219,8 +2294,8 @@ kinds.
 
 A port clock for each corner would remove this spread, but the settings do not give one yet.
 
-No layout was run a second time. Each miss is an RTL path at a port or the spread of the one
-port clock, and no hold margin or memory setting of the config removes either. A higher hold
+No layout was run a second time with other settings. Each miss is an RTL path at a port or the
+spread of the one port clock, and no hold margin or memory setting of the config removes either. A higher hold
 margin would put more buffers on outputs whose WC setup is already short. The one register
 that misses inside a part, ``u_read.u_bucket.code_q`` of sme_sad_mnt at gw46q (BC hold
 -3.2 ps), would take a hold margin above the shared 10 ps, but the layout still misses at its
@@ -2433,51 +2508,14 @@ sme_seq_compute to ``write_row_q``. After the clock tree the worst paths were -1
 1,674 endpoints short of setup (worst -1,539.8 ps), with the global routes still short of
 36,116 tracks after 30 rounds, so we stopped the run there. The init write has to be muxed in
 sme_seq_check or behind a register, and the paths into ``write_row_q`` and ``u_event.owed_q``
-need a shorter cone or another stage.
+need a shorter cone or another stage. sme_seq_update of gw46q, which synthesizes to the same
+netlist, was not run.
 
-The table below keeps the earlier layouts, under the earlier budgets, of the parts that have
-not been laid out on the row-grouped RTL. The RTL of sme_ecc_report_merge has not changed since
-41e8ca3.
-
-.. list-table:: Parts of sme_seq at 400 MHz on ASAP7
-   :header-rows: 1
-
-   * - Part
-     - Build
-     - Synthesized cells
-     - Placed cells
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - Run time
-     - Result
-     - Make target
-     - Commit
-   * - sme_ecc_report_merge
-     - gw4q, gw46q
-     - 1,855
-     - 2,768
-     - +729.0
-     - +17.6
-     - +822.2
-     - +9.9
-     - 0.6 min each
-     - pass
-     - ``make pnr-gw4q-sme_ecc_report_merge``, ``make pnr-gw46q-sme_ecc_report_merge``
-     - 41e8ca3
-   * - sme_seq_check
-     - gw4q
-     - 31,213 and 192 tiles
-     - not reached
-     - +59.0 after global routing
-     - 
-     - 
-     - +60.0 after global routing
-     - 8.9 min
-     - 376 DRC violations and unrouted nets
-     - ``make pnr-gw4q-sme_seq_check``
-     - 166306c
+sme_seq_check of gw4q, with its 192 tiles in columns, met setup after global routing (WC
++22.4 ps), but hold repair left the registered output ``report_row_o`` 257.0 ps short of hold,
+and the global routes were still short of 7,719 tracks. The kernel stopped the detailed router
+for want of memory at 5.6 GB, beside other jobs, with 10,516 violations before its third pass,
+so the layout has no result. sme_seq_check of gw46q, which synthesizes to the same netlist, was started last and did not finish before the machine was needed for other work.
 
 sme_sad repairs hold to 40 ps (its block in ``syn/pnr/config.mk``). Under the earlier budgets
 the gw46q layout with the shared margin of 10 ps missed hold at BC by 0.18 ps, from a write data
@@ -3031,7 +3069,7 @@ cells: the stash 459,926, each bank 39,739, the hash 132,381, the engine 15,395,
 
 Every part is laid out as its own top with ``make pnr-BUILD-PART``. The layouts on the current
 RTL are in the first table of Layout results. The table below keeps the earlier layouts, under
-the earlier budgets, of the parts whose RTL has not changed since (sme_hash), and of the parts not laid out again. Slack is in ps, the cells
+the earlier budgets, of sme_hash, whose RTL has not changed since. Slack is in ps, the cells
 are those of synthesis and those placed (buffers included, fill and tap cells not), and the
 run time is from synthesis to the proof on a machine shared with other jobs. A layout that
 met routed every net with no DRC violation and no negative slack at either corner, and the
@@ -3050,24 +3088,6 @@ and settings that a layout ran with.
      - Run time
      - Result
      - Commit
-   * - ``sme_tss_bank``
-     - gw4q
-     - 17,267 / 28,897 (4 tiles)
-     - +179.7 / +53.1
-     - +494.5 / +31.3
-     - 0, 0
-     - 3 min
-     - met, proved
-     - 810873d
-   * - ``sme_tss_mnt``
-     - gw46q
-     - 16,166 / 90,540
-     - +47.5 / +28.6
-     - +415.3 / +9.1
-     - 0, 0
-     - 5 min
-     - met, proved
-     - 05f44f8
    * - ``sme_hash``
      - gw4q
      - 52,684 / 67,572
@@ -3090,7 +3110,7 @@ and settings that a layout ran with.
 The first bank layouts, with the shared hold margin of 10 ps, met at gw4q (25,768 placed
 cells, WC +253.3 / +28.4, BC +529.5 / +9.0) and missed hold at BC by 2.65 ps at gw46q (54,010
 placed cells, WC +144.7 / +24.6, BC +444.0 / -2.65, 5 minutes). Routing had taken about 12.7 ps of
-hold slack there, so the banks repair hold to 40 ps. The engine places 4.5 times its synthesized cells at gw4q on 325938a. Nearly all of the
+hold slack there, so the banks repair hold to 40 ps. On 325938a the engine places 4.5 times its synthesized cells at gw4q and 6.3 times at gw46q. Nearly all of the
 added cells are input buffers and hold buffers on the read words.
 
 The first stash layout of gw4q (205,064 cells after synthesis) was stopped in clock tree
