@@ -2081,6 +2081,16 @@ count the buffers of the repairs and leave out fill and tap cells.
      - stopped by the kernel for want of memory in detailed routing, no result
      - ``make pnr-gw4q-sme_seq_check``
      - 325938a
+   * - sme_seq_check
+     - gw46q
+     - 36,400 and 192 tiles / not reached
+     - +22.4 after global routing / not reached
+     - not reached
+     - 2,349 DRC violations and unrouted nets after detailed routing
+     - 24.7 min, to the end of detailed routing
+     - the flow stopped on unrouted nets, proof not run
+     - ``make pnr-gw46q-sme_seq_check``
+     - 6ac89f1
    * - sme_seq_update
      - gw4q
      - 39,336 and 288 tiles / not reached
@@ -2202,11 +2212,11 @@ count the buffers of the repairs and leave out fill and tap cells.
      - ``make pnr-gw4q-sme_ecc_evt_merge``
      - b079041
 
-Every layout that reached the end routed every net with no DRC violation. Where such a layout
-misses, the worst internal paths meet and the misses lie at output ports, except for one
-register of sme_sad_mnt at gw46q (below). sme_seq_update misses on paths inside the part as
-well and was stopped in global routing, and sme_seq_check was stopped by the kernel in detailed
-routing (Parts of sme_seq). The misses at the ports are of three kinds.
+Every layout that reached the final report routed every net with no DRC violation. Where such a
+layout misses, the worst internal paths meet and the misses lie at output ports, except for one
+register of sme_sad_mnt at gw46q (below). sme_seq_update misses on paths inside the part as well
+and was stopped in global routing, and sme_seq_check did not route (Parts of sme_seq). The
+misses at the ports are of three kinds.
 
 * Paths from an input port to an output port, which the budgets leave 250 ps short before any
   logic. The read port of sme_ecc_log follows ``read_index_i`` (-716.1 ps at WC), which is the
@@ -2214,8 +2224,8 @@ routing (Parts of sme_seq). The misses at the ports are of three kinds.
   of sme_act follow the result readies (-939.9 ps at gw46q). In the parts of sme_sad,
   ``mnt_req_o`` of sme_sad_mnt follows ``mnt_ready_i``, its ``sad_req_ready_o`` follows
   ``hold_i``, and ``hold_o`` of sme_sad_scrub follows ``init_done_i``. These ports face the
-  other parts and the ping-pong RAM wrappers inside sme_sad, so the whole layouts of sme_sad
-  hold them as internal paths.
+  other parts and the ping-pong RAM wrappers inside sme_sad, so in the whole layouts of
+  sme_sad they are internal paths.
 * Outputs behind more than a gate or two after their registers. ``err_drop_count_o`` of sme_act
   counts the drops of sme_ecc_report_merge in the cycle of the reports (-916.6 ps at gw46q).
   ``evt_o`` of sme_ecc_log passes the level decode, the priority encoder and the 16:1 mux
@@ -2515,7 +2525,10 @@ sme_seq_check of gw4q, with its 192 tiles in columns, met setup after global rou
 +22.4 ps), but hold repair left the registered output ``report_row_o`` 257.0 ps short of hold,
 and the global routes were still short of 7,719 tracks. The kernel stopped the detailed router
 for want of memory at 5.6 GB, beside other jobs, with 10,516 violations before its third pass,
-so the layout has no result. sme_seq_check of gw46q, which synthesizes to the same netlist, was started last and did not finish before the machine was needed for other work.
+so the layout has no result. sme_seq_check of gw46q synthesizes to the same netlist and gave
+the same figures after global routing. Its detailed router ended with 2,349 violations and
+unrouted nets, most of them at wires over the tiles of ``u_replica``, and the flow stopped
+there.
 
 sme_sad repairs hold to 40 ps (its block in ``syn/pnr/config.mk``). Under the earlier budgets
 the gw46q layout with the shared margin of 10 ps missed hold at BC by 0.18 ps, from a write data
@@ -3110,8 +3123,9 @@ and settings that a layout ran with.
 The first bank layouts, with the shared hold margin of 10 ps, met at gw4q (25,768 placed
 cells, WC +253.3 / +28.4, BC +529.5 / +9.0) and missed hold at BC by 2.65 ps at gw46q (54,010
 placed cells, WC +144.7 / +24.6, BC +444.0 / -2.65, 5 minutes). Routing had taken about 12.7 ps of
-hold slack there, so the banks repair hold to 40 ps. On 325938a the engine places 4.5 times its synthesized cells at gw4q and 6.3 times at gw46q. Nearly all of the
-added cells are input buffers and hold buffers on the read words.
+hold slack there, so the banks repair hold to 40 ps. On 325938a the engine places 4.5 times
+its synthesized cells at gw4q and 6.3 times at gw46q. On the earlier RTL nearly all of the
+added cells were input buffers and hold buffers on the read words.
 
 The first stash layout of gw4q (205,064 cells after synthesis) was stopped in clock tree
 synthesis. Its read mux took the slot of a read straight from ``op_i``, so the path from
