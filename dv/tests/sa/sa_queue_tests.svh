@@ -478,20 +478,20 @@ static function automatic void commit_stall_sample(input string what);
   bit fire = commit_req_valid && commit_req_ready === 1'b1;
   bit leave = commit_rsp_valid === 1'b1 && commit_rsp_ready;
 
-  if (commit_req_valid && commit_req_ready !== 1'b1 && commit_stall_outstanding < ResultFifoDepth) begin
+  if (commit_req_valid && commit_req_ready !== 1'b1 && commit_stall_tags.size() < ResultFifoDepth) begin
     commit_stall_rule_errors++;
     note_error($sformatf("%s: commit refused in cycle %0d with %0d unanswered, the queue holds %0d",
-                         what, cycle, commit_stall_outstanding, ResultFifoDepth));
+                         what, cycle, commit_stall_tags.size(), ResultFifoDepth));
   end
-  if (fire && commit_stall_outstanding >= ResultFifoDepth && !leave) begin
+  if (fire && commit_stall_tags.size() >= ResultFifoDepth && !leave) begin
     commit_stall_rule_errors++;
     note_error($sformatf("%s: commit taken in cycle %0d with %0d unanswered and no response leaving",
-                         what, cycle, commit_stall_outstanding));
+                         what, cycle, commit_stall_tags.size()));
   end
 
   if (leave) begin
     commit_stall_answered++;
-    if (commit_stall_outstanding >= ResultFifoDepth) commit_stall_full_releases++;
+    if (commit_stall_tags.size() >= ResultFifoDepth) commit_stall_full_releases++;
     if (commit_stall_tags.size() == 0) begin
       commit_stall_rule_errors++;
       note_error($sformatf("%s: commit response tag 0x%04x in cycle %0d with no commit unanswered",
@@ -503,13 +503,11 @@ static function automatic void commit_stall_sample(input string what);
                              what, commit_rsp.tag, cycle, commit_stall_tags[0]));
       end
       void'(commit_stall_tags.pop_front());
-      commit_stall_outstanding--;
     end
   end
   if (fire) begin
     commit_stall_taken++;
     commit_stall_tags.push_back(commit_req.tag);
-    commit_stall_outstanding++;
   end
 endfunction
 
@@ -540,7 +538,6 @@ static task automatic test_commit_stall();
   crypto.auto_hold = 1'b0;
   drain("before the stall");
 
-  commit_stall_outstanding = 0;
   commit_stall_tags.delete();
   crypto.rsp_ready_percent = 0;
   repeat (2) @(posedge clk);
@@ -556,10 +553,10 @@ static task automatic test_commit_stall();
     crypto.rsp_ready_percent = 0;
     taken_before = commit_stall_taken;
     commit_stall_watch(CommitHold, {what, ", held"});
-    check(commit_stall_outstanding == ResultFifoDepth && commit_rsp_valid === 1'b1 &&
+    check(commit_stall_tags.size() == ResultFifoDepth && commit_rsp_valid === 1'b1 &&
           commit_rsp_ready === 1'b0 && commit_req_valid, $sformatf(
           "%s: %0d commits unanswered after %0d cycles with commit_rsp_ready_i low, expected %0d",
-          what, commit_stall_outstanding, CommitHold, ResultFifoDepth));
+          what, commit_stall_tags.size(), CommitHold, ResultFifoDepth));
 
     // One response leaves per release. The percentage is set between rising edges, so
     // ready is high in exactly the next cycle.
@@ -593,9 +590,9 @@ static task automatic test_commit_stall();
 
       // full again, and nothing more taken
       commit_stall_watch(CommitGap + 3 * pulse, {what, ", held again"});
-      check(commit_stall_outstanding == ResultFifoDepth, $sformatf(
+      check(commit_stall_tags.size() == ResultFifoDepth, $sformatf(
             "%s: %0d commits unanswered after release %0d, expected %0d", what,
-            commit_stall_outstanding, pulse, ResultFifoDepth));
+            commit_stall_tags.size(), pulse, ResultFifoDepth));
     end
 
     // flow, steady and then with random backpressure
@@ -604,18 +601,18 @@ static task automatic test_commit_stall();
     crypto.rsp_ready_percent = 50;
     commit_stall_watch(CommitRandom, {what, ", backpressure"});
     $display("%s: %0d commits taken since the hold began, %0d unanswered", what,
-             commit_stall_taken - taken_before, commit_stall_outstanding);
+             commit_stall_taken - taken_before, commit_stall_tags.size());
   end
 
   // the stream stops and every commit taken is answered
   commit_stall_feeding = 1'b0;
   crypto.rsp_ready_percent = 100;
   deadline = cycle + ResultTimeout;
-  while ((crypto.backlog() != 0 || commit_stall_outstanding != 0) && cycle < deadline) begin
+  while ((crypto.backlog() != 0 || commit_stall_tags.size() != 0) && cycle < deadline) begin
     commit_stall_watch(1, "drain");
   end
-  check(commit_stall_outstanding == 0 && commit_stall_tags.size() == 0, $sformatf(
-        "%0d commits without a response at the end", commit_stall_outstanding));
+  check(commit_stall_tags.size() == 0, $sformatf(
+        "%0d commits without a response at the end", commit_stall_tags.size()));
   check(commit_stall_taken == commit_stall_sent && commit_stall_answered == commit_stall_taken,
         $sformatf("%0d commits sent, %0d taken, %0d responses", commit_stall_sent,
                   commit_stall_taken, commit_stall_answered));

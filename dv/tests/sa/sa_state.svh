@@ -51,9 +51,8 @@ longint unsigned stall_accepted = 0;
 longint unsigned stall_taken = 0;
 int unsigned stall_rule_errors = 0;
 
-// sa_commit_stall: the commits taken and not yet answered, as the channel shows them
+// sa_commit_stall: the tags of the commits taken and not yet answered, as the channel shows them
 bit commit_stall_feeding = 1'b0;
-int unsigned commit_stall_outstanding = 0;
 logic [TagWidth-1:0] commit_stall_tags[$];
 longint unsigned commit_stall_sent = 0;
 longint unsigned commit_stall_taken = 0;
